@@ -1,0 +1,468 @@
+Coding specification
+====================
+
+This document defines the bits of a tile substream, the quantizer that makes
+the levels, and the dequantizer that turns them back into coefficients. A C
+model written from it produces the same bytes as the encoder and the same
+levels and coefficients as the decoder. The method follows *Quantization and
+Entropy Coding in the Versatile Video Coding (VVC) Standard* (below, the VVC
+paper) and *Entropy Coding of Syntax Elements Related to Block Structures and
+Transform Coefficient Levels in HEVC* (the HEVC paper). The format is the
+camera's own and is not a VVC bitstream.
+
+Notation: ``>>`` is an arithmetic right shift (floor), ``/`` on integers is not
+used, ``div`` and ``mod`` are floor division and remainder on non-negative
+values. Bits are written most significant first.
+
+Tiles and blocks
+----------------
+
+A tile is coded on its own. Its contexts are initialized from the frame's table
+bank at its start, and its arithmetic coder starts fresh. A block has width
+``W = 2^lw`` and height ``H = 2^lh`` with ``lw, lh`` in 2 to 6. Its stored region
+is ``Ws x Hs`` with ``Ws = min(W,32)`` and ``Hs = min(H,32)``, holding
+``N = Ws * Hs`` levels. Levels outside the stored region are zero.
+
+The stored region is divided into 4x4 coefficient groups, ``Ws/4`` across and
+``Hs/4`` down. The diagonal scan of an array of ``w x h`` elements orders them by
+``d = x + y`` ascending and, within one ``d``, by ``x`` ascending. The groups of a
+block are ordered by the diagonal scan of the group array, and the 16 positions
+of a group by the diagonal scan of 4x4. Position ``n`` (0 to 15) of group ``g``
+has block scan index ``S = 16 g + n``. Coding order is descending ``S``.
+
+Block coordinates are ``x`` (column) and ``y`` (row). The diagonal of a position
+is ``d = x + y`` in block coordinates.
+
+Substream syntax
+----------------
+
+A tile of ``K`` blocks is the sequence below. Context-coded bins name their
+context, bypass bins are marked ``B`` and terminate bins ``T``.
+
+::
+
+  for k in 0 .. K-1:
+    tail_flag                      T   (0; 1 starts the tail escape)
+    row_start                      ctx ROW_START
+    lw - 2                         B x3
+    lh - 2                         B x3
+    component                      B x2
+    qp_delta_nz                    ctx QP_DELTA
+    if qp_delta_nz:
+      qp_delta_sign                B   (1 negative)
+      |qp_delta| - 1               B   EG0
+    cbf                            ctx CBF + (component != 0)
+    if cbf:
+      last_x_prefix                ctx, TU
+      last_y_prefix                ctx, TU
+      last_x_suffix                B   FL
+      last_y_suffix                B   FL
+      residual groups
+  end_of_tile                      T   (1)
+  flush
+
+``qp_delta`` is the block QP minus the previous block's QP. Before block 0 the
+previous QP is the tile's start QP, which is the frame's initial QP. A block QP
+outside 0 to 63 is a decode error.
+
+The tail escape replaces everything from block ``k`` onward. The tail flag of
+block ``k`` is coded as 1, the coder flushes, and the stream continues from the
+next byte boundary with one raw header byte per block ``k`` to ``K-1``:
+``[4:0]`` shape ``5 (lw-2) + (lh-2)``, ``[6:5]`` component, ``[7]`` row start.
+Nothing follows the raw headers. The decoder writes every escaped block with
+all-zero coefficients.
+
+Last position
+~~~~~~~~~~~~~
+
+The last position is the position with nonzero level and the largest ``S``. Each
+coordinate ``v`` (``last_x`` against ``Ws``, ``last_y`` against ``Hs``) is coded as in
+the VVC paper, section III-C, Table III. With
+``groupIdx = {0,1,2,3,4,4,5,5,6,6,6,6,7,7,7,7,8,8,8,8,8,8,8,8,9,9,9,9,9,9,9,9}``
+and ``minInGroup = {0,1,2,3,4,6,8,12,16,24}``, the prefix is ``groupIdx[v]`` coded
+as truncated unary with ``cMax = groupIdx[dim - 1]`` (``dim`` is ``Ws`` or ``Hs``):
+``prefix`` ones then a zero, the zero left out when ``prefix = cMax``. When the
+prefix exceeds 3, the suffix is ``v - minInGroup[prefix]`` in
+``(prefix >> 1) - 1`` bypass bins.
+
+Prefix bin ``i`` of a coordinate whose full transform dimension is ``2^l`` uses
+context ``base + off + (i >> sh)``, with ``base`` LAST_X or LAST_Y. For luma,
+``off`` is 0, 3, 6, 10, 15 and ``sh`` is 0, 1, 1, 1, 1 for ``l`` of 2 to 6. For
+chroma, ``off`` is 20 and ``sh = min(2, l - 2)``. This is Table IV of the VVC paper.
+
+Residual groups
+~~~~~~~~~~~~~~~
+
+Let ``L`` be the group holding the last position. Groups are coded from ``L``
+down to 0. The budget of context-coded bins for the block is
+``rem = (7 N) >> 2`` (1.75 N, the VVC paper section III-D). The TCQ state
+``s`` is 0 at the last position.
+
+For each group ``g`` from ``L`` down to 0:
+
+1. Coded-group flag. For ``0 < g < L`` it is coded with context
+   ``CGF + 2 (component != 0) + (cg(right) | cg(below))``, where ``cg`` of the
+   group to the right and the group below is its coded-group value, 0 outside
+   the array. For ``g = L`` and ``g = 0`` it is 1 and not coded. A group after
+   ``L`` in scan has value 0.
+2. If the flag is 0, every position of the group is zero, and the TCQ state
+   steps once per position with parity 0.
+3. Pass 1. Positions ``n`` from the start position (the last position's ``n``
+   for ``g = L``, else 15) down to 0, while ``rem >= 4`` at the start of the
+   position:
+
+   - ``sig``, context below, unless inferred. It is inferred 1 at the last
+     position, and at ``n = 0`` of a group with ``0 < g < L`` when every ``sig``
+     coded before it in the group is 0.
+   - If ``sig``: ``gt1`` (``|q| > 1``). If ``gt1``: ``par`` (``(|q| - 2) & 1``) and
+     ``gt3`` (``|q| > 3``).
+   - Each coded bin takes one from ``rem``.
+   - The partial level is ``p1 = sig + gt1 + par + 2 gt3``, and the state steps
+     with ``p1 & 1``.
+
+   The first position at which ``rem < 4`` and every later position of the
+   block (in coding order) are coded in pass 3 instead. This can happen in the
+   middle of a group.
+4. Pass 2. For every pass-1 position of the group with ``gt3 = 1``, in coding
+   order: ``rem_value = (|q| - 4) >> 1``, binarized with Rice parameter
+   ``m = R(A - 20)``.
+5. Pass 3. For every pass-3 position of the group, in coding order:
+   ``decAbsLevel`` with Rice parameter ``m = R(A)``, and the state steps with
+   ``|q| & 1``. With ``pos0 = (s < 2 ? 1 : 2) << m``, where ``s`` is the state at the
+   position, the coded value is ``pos0`` for ``|q| = 0``, ``|q| - 1`` for
+   ``0 < |q| <= pos0`` and ``|q|`` otherwise (the VVC paper, equation (17)).
+6. Pass 4. For every nonzero position in coding order, a bypass sign bin, 1 for
+   negative, except the hidden sign. With sign hiding on, let ``f`` and ``l`` be
+   the smallest and largest ``n`` with a nonzero level in the group. When
+   ``l - f > 3`` the sign of position ``f`` is not coded. It is negative when the
+   sum of ``|q|`` over the group is odd.
+
+``A`` is the sum of ``|q|`` over the template of the position. ``R(v)`` is 0 for
+``v < 7``, 1 for ``v < 14``, 2 for ``v < 28`` and 3 otherwise (the VVC paper,
+equation (16)). The template of ``(x, y)`` is ``(x+1, y)``, ``(x+2, y)``,
+``(x, y+1)``, ``(x, y+2)`` and ``(x+1, y+1)``. Template positions outside the
+stored region count 0. Every template position is coded before the position
+itself, so its level is known to encoder and decoder.
+
+The TCQ state steps as ``s = trans[s][parity]`` with
+``trans = {{0,2},{2,0},{1,3},{3,1}}`` once per position, from the last position
+down to ``S = 0``, including positions of uncoded groups. With the uniform and
+sign-hiding quantizers the state stays 0 because the transition is not applied.
+
+Context selection
+~~~~~~~~~~~~~~~~~
+
+For a pass-1 position, ``P`` is the sum of ``p1`` over its template and ``Z`` the
+count of template positions with ``p1 > 0``. Template positions in pass 1 hold
+their ``p1``; positions outside the coded region hold 0.
+
+``sig``: with ``fs = min(3, (1 + P) >> 1)`` and ``t = max(0, s - 1)``:
+
+- luma: ``SIG + 12 t + fs + (d < 2 ? 8 : d < 5 ? 4 : 0)``
+- chroma: ``SIG + 36 + 8 t + fs + (d < 2 ? 4 : 0)``
+
+``gt1``, ``par`` and ``gt3`` share one offset ``o``. At the last position ``o = 0``.
+Elsewhere, with ``fg = min(4, P - Z)``:
+
+- luma: ``o = fg + (d = 0 ? 16 : d < 3 ? 11 : d < 10 ? 6 : 1)``
+- chroma: ``o = fg + (d = 0 ? 6 : 1)``
+
+The context is ``GT1 + o``, ``PAR + o`` or ``GT3 + o`` for luma and the same plus 21
+for chroma. ``P - Z`` is the sum of ``max(0, p1 - 1)`` (the VVC paper, equations
+(9) to (14)).
+
+Context map
+~~~~~~~~~~~
+
+Contexts are numbered 0 to 511, in four banks of 128.
+
+===== ========== ======= ==================================================
+Bank  Name       Index   Use
+===== ========== ======= ==================================================
+0     SIG        0       sig, 36 luma then 24 chroma
+1     GT1        128     gt1, 21 luma then 11 chroma
+1     PAR        160     par, same layout
+1     GT3        192     gt3, same layout
+2     LAST_X     256     last x prefix, 20 luma then 3 chroma
+2     LAST_Y     279     last y prefix, same layout
+2     CGF        302     coded-group flag, 2 luma then 2 chroma
+2     CBF        306     coded-block flag, luma then chroma
+2     ROW_START  308     row start
+2     QP_DELTA   309     QP change present
+3                384     reserved
+===== ========== ======= ==================================================
+
+Binarizations
+~~~~~~~~~~~~~
+
+EG ``k`` of a value ``u``: while ``u >= 2^k``, write 1, subtract ``2^k`` from ``u`` and
+add 1 to ``k``; then write 0 and ``u`` in ``k`` bits.
+
+Rice with parameter ``m`` of a value ``v`` (``rem_value`` and ``decAbsLevel``): when
+``v >> m < 6``, write ``v >> m`` ones, a zero, and the low ``m`` bits of ``v``.
+Otherwise write six ones and then EG ``(m + 1)`` of ``v - (6 << m)``, whose ones
+are limited to 14. This is the TR and EG concatenation of the VVC paper, section
+III-F, Table VI, without its 32-bin limit.
+
+The QP change uses EG0 of ``|qp_delta| - 1`` with at most 5 ones.
+
+Probability estimation
+----------------------
+
+Each context holds two 15-bit estimates ``p0`` and ``p1`` of the probability of a
+1, and two 4-bit shift rates ``s0`` and ``s1``. A table entry is 32 bits:
+``[14:0]`` initial estimate, ``[19:16]`` ``s0``, ``[23:20]`` ``s1``, others ignored. At
+tile start both estimates of context ``i`` are set from entry ``i`` of the named
+bank.
+
+After a bin ``b`` is coded with the context, each estimate is updated as
+``p = p - (p >> s) + (b ? (32767 >> s) : 0)`` with its own shift (the VVC paper,
+equation (26)). A shift of 0 is legal. The estimate always stays in 0 to 32767.
+
+Arithmetic coder
+----------------
+
+The coder range is 9 bits. For a context bin, with ``p = (p0 + p1) >> 1``,
+``mps = p >> 14`` and ``q = mps ? 32767 - p : p``, the LPS range is
+
+::
+
+  rlps = (((range >> 5) * (q >> 9)) >> 1) + 4
+
+Encoder
+~~~~~~~
+
+The encoder state is ``low`` (32 bits), ``range``, ``bits_left``, ``buffered`` (a
+count) and ``buffered_byte``. A tile starts with ``low = 0``, ``range = 510``,
+``bits_left = 23``, ``buffered = 0``, ``buffered_byte = 0xFF``.
+
+::
+
+  context bin b:
+    range -= rlps
+    if b != mps: n = shifts to bring rlps to 256 or more
+                 low = (low + range) << n; range = rlps << n; bits_left -= n
+    elif range < 256: low <<= 1; range <<= 1; bits_left -= 1
+    put_out()
+  bypass bin b:
+    low <<= 1; if b: low += range
+    bits_left -= 1; put_out()
+  terminate bin b:
+    range -= 2
+    if b: low += range; low <<= 7; range = 256; bits_left -= 7
+    elif range < 256: low <<= 1; range <<= 1; bits_left -= 1
+    put_out()
+  put_out():
+    if bits_left < 12:
+      lead = low >> (24 - bits_left); bits_left += 8
+      low &= 0xFFFFFFFF >> bits_left
+      if lead == 0xFF: buffered += 1
+      elif buffered > 0:
+        carry = lead >> 8
+        emit(buffered_byte + carry)
+        repeat buffered - 1 times: emit((0xFF + carry) & 0xFF)
+        buffered = 1; buffered_byte = lead & 0xFF
+      else: buffered = 1; buffered_byte = lead
+  flush (after a terminate bin of 1):
+    if low >> (32 - bits_left):
+      emit(buffered_byte + 1); repeat buffered - 1 times: emit(0x00)
+      low -= 1 << (32 - bits_left)
+    else:
+      if buffered > 0: emit(buffered_byte)
+      repeat buffered - 1 times: emit(0xFF)
+    write the low 24 - bits_left bits of (low >> 8)
+    write a 1 (stop bit), then zeros to the next byte boundary
+
+A run of buffered 0xFF bytes has no length limit. The tile length is the byte
+count after the final flush.
+
+The bit position of the encoder is the number of shifts of ``low`` since the
+tile started: one for each renormalization step and each bypass bin, and seven
+for a terminate bin of 1. A block retires when its last bin has been coded, and
+its retire event carries the bit position after that bin.
+
+Decoder
+~~~~~~~
+
+The decoder reads the substream bit by bit. It starts with ``range = 510`` and
+``offset`` equal to the first 9 bits.
+
+::
+
+  context bin: range -= rlps
+    if offset >= range: b = !mps; offset -= range; range = rlps
+    else: b = mps
+    while range < 256: range <<= 1; offset = (offset << 1) | next_bit
+  bypass bin: offset = (offset << 1) | next_bit
+    if offset >= range: b = 1; offset -= range else b = 0
+  terminate bin: range -= 2
+    if offset >= range: b = 1 (no renormalization)
+    else: b = 0; while range < 256: range <<= 1; offset = (offset << 1) | next_bit
+
+After a terminate bin of 1 the decoder has read exactly up to and including the
+stop bit. Raw headers begin at the next byte boundary.
+
+Quantizer
+---------
+
+The quantizer maps each stored coefficient ``c`` (signed 16 bits) to a level. Let
+``B`` be the bit depth, ``QP`` the block QP, ``w`` the scaling weight of the
+position, ``beta = ceil((lw + lh) / 2)``, ``gamma = 2 beta - lw - lh``,
+``p = QP div 6`` and ``m = QP mod 6``. The scaling weight of ``(x, y)`` for component
+``c`` is ``M_c[(y << 3) >> lh][(x << 3) >> lw]`` from the 8x8 matrix, or 16 with
+scaling lists off.
+
+::
+
+  Qs    = {{26214, 23302, 20560, 18396, 16384, 14564},
+           {18396, 16384, 14564, 13107, 11651, 10280}}   (round(2^20 / a))
+  recip = (131072 + w) div (2 w)                           (round(2^16 / w))
+  shift = 41 + p - B - beta                                (19 to 41)
+  A     = |c| * Qs[gamma][m] * recip
+  mag   = (A + (171 << (shift - 9))) >> shift
+  q     = c >= 0 ? min(mag, 32767) : -min(mag, 32768)
+  r     = clamp((A - (|q| << shift)) >> (shift - 8), -512, 511)
+
+``r`` is the rounding residual in 1/256 of a step, used by sign hiding. The
+clamp to signed 16 bits is applied before sign hiding and the trellis.
+
+A group whose ``max(|c| * recip)`` times ``Qs`` is below ``2^shift - (171 <<
+(shift - 9))`` quantizes to zero. The quantizer may use this to skip groups; it
+never changes a level.
+
+Sign hiding
+-----------
+
+With the sign-hiding quantizer, every group whose ``l - f > 3`` must satisfy the
+hiding rule: the parity of the sum of ``|q|`` over the group equals the sign of
+the level at ``f`` (odd for negative). For a group that breaks it, exactly one
+level changes by one. The candidates, tried for ``n`` from 15 down to 0, up
+before down, are:
+
+- up: ``|q_n| + 1``, when it stays within 32767 for a non-negative ``c_n`` and
+  32768 for a negative one, and ``n`` is not beyond the block's last position.
+  Cost ``128 - r_n``, plus 256 when ``q_n = 0``. The new level takes the sign of
+  ``c_n``.
+- down: ``|q_n| - 1``, when ``|q_n| >= 1`` and not (``n`` is the block's last
+  position and ``|q_n| = 1``). Cost ``128 + r_n``.
+
+A candidate is valid when, after it, the group's new ``f`` and ``l`` still have
+``l - f > 3`` and the parity matches the sign at the new ``f``. The valid candidate
+of least cost is taken, the first in the order above on a tie. Raising the
+level at ``f`` is always valid, and when that level is at its limit, lowering it
+is valid, so a change always exists. The last position and the coded-group
+flags never change.
+
+Block bit bound
+---------------
+
+For the cap check every block carries a bound ``W`` on its coded bits:
+
+::
+
+  W = 7 (32 + G + min(rem0, 4 P)) + 40 + sum over S <= S_last of byp(|q|)
+  byp(0) = 6;  byp(a) = 12 + 2 bitlen(a) for a >= 1
+
+``G = L + 1`` is the number of groups coded, ``P = S_last + 1``, ``rem0`` the block's
+budget and ``bitlen(a)`` the number of bits of ``a``. A block with ``cbf = 0`` has
+``W = 264``.
+
+Dequantizer
+-----------
+
+Each level is reconstructed by equation (4) of the VVC paper:
+
+::
+
+  t = (w * (a[gamma][m] << p) * q + ((1 << b) >> 1)) >> b
+  a = {{40, 45, 51, 57, 64, 72}, {57, 64, 72, 80, 90, 102}}
+
+With the uniform and sign-hiding quantizers ``b = B + beta - 5``, ``p = QP div 6``
+and ``m = QP mod 6``. With TCQ, ``q`` is replaced by ``q* = 2 q - (s >> 1) sgn(q)``
+where ``s`` is the TCQ state at the position, ``b = B + beta - 4``,
+``p = (QP + 1) div 6`` and ``m = (QP + 1) mod 6`` (the VVC paper, section II-B).
+The result is clipped to -32768 to 32767. Positions outside the stored region
+are not written. Positions of the stored region without a nonzero level are 0.
+
+Decoder errors
+--------------
+
+The decoder stops a tile with a decode error at the first of:
+
+- a level outside the signed 16-bit range (``|q| > 32768``, or 32768 with a
+  positive sign);
+- ``lw - 2`` or ``lh - 2`` above 4, a raw shape above 24, or a component that is
+  3 or, in a 4:0:0 frame, not 0;
+- a block whose ``8 + 2 N`` bytes exceed the tile's remaining decoded bytes;
+- a bit needed past the tile's bytes;
+- a QP change prefix with 6 ones, an escape prefix with 15 ones, or a block QP
+  outside 0 to 63;
+- an end-of-tile bin of 0;
+- decoded bytes at the end of the tile that differ from the index.
+
+Blocks completed before the error are written. The block in progress is not.
+
+Retirement lag and rate shadow
+------------------------------
+
+Three encoder decisions for block ``k`` use the state at the retirement of block
+``k - 4``: the trellis rates, the rate controller's QP and the cap check. For
+``k < 4`` that state is the tile's start (bit position 0, initial contexts). The
+result therefore depends only on the input, never on lane timing.
+
+Cap check and tail escape
+-------------------------
+
+Let ``C = 8 (cap - 4)`` be the tile's bit capacity and ``P(k-4)`` the bit position
+at the retirement of block ``k - 4``. Before coding block ``k`` the encoder checks
+
+::
+
+  P(k-4) + W(k-3) + W(k-2) + W(k-1) + W(k) + 32 + 8 (K - 1 - k) <= C
+
+with terms of blocks below 0 left out. When it fails, block ``k`` starts the tail
+escape. The setup budget check guarantees that block 0 can always escape.
+
+Rate control
+------------
+
+The QP of a block is the previous block's QP, changed only at blocks with
+``row_start`` set, and then by one step at most. At such a block ``k >= 4``, with
+``D`` the stored coefficients of blocks 0 to ``k - 4``, ``Ctile`` those of the
+tile, ``Wmax`` the largest ``W`` so far in the tile and
+``T = C - 32 - 4 Wmax``:
+
+- when ``P(k-4) * Ctile > T * D``, the QP rises by one;
+- when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
+- when ``P(k-4) > T - T >> 3`` (the high-water mark), the QP rises by one at
+  every block, not only at row starts.
+
+The QP stays within 0 to 63.
+
+Trellis quantizer
+-----------------
+
+The TCQ quantizer's integer trellis and the floating-point trellis used for the
+rate-distortion target are not yet specified. A TCQ frame is decoded with the
+dequantizer above; the encoder refuses a TCQ descriptor with a descriptor error
+until the trellis exists.
+
+Synthetic test frames
+---------------------
+
+Test frames are made by a 32-bit xorshift generator (``x ^= x << 13;
+x ^= x >> 17; x ^= x << 5``) seeded from the test's seed, never 0. A dense
+frame uses bit depth 10, QP 4, 4:2:2 and the uniform quantizer. Its block
+shapes are drawn per block from this mix: 4x4 10%, 8x8 20%, 16x16 25%,
+32x32 25%, 64x64 5%, 8x4 and 4x8 5% each, 16x8 and 8x16 5% each (drawn as
+``next() mod 100``). The component cycles Y, Y, Cb, Cr. A coefficient at
+``(x, y)`` is ``sign * (next() mod (amp + 1))`` with
+``amp = 4095 >> min(8, (x + y) >> 3)`` and the sign from the next bit.
+
+Throughput is counted per lane. The quantizer's rate is stored coefficients
+quantized divided by the cycles in which it holds a coefficient it may take:
+its output has room and the retirement wait of its block is met. The encoder
+coder's rate is bins coded by ``scp_bace`` divided by the cycles in which it
+holds a packet. The decoder's rate is bins decoded by ``scp_bacd`` divided by
+the cycles in which it holds input bytes and its output has room. Each unit
+reports these counts on its ``perf_*`` ports.

@@ -1,0 +1,122 @@
+Microarchitecture
+=================
+
+The block runs on one clock with one reset, synchronized on release by
+``scp_reset_sync``. ``scp_top`` instantiates ``scp_regs``, ``scp_sched``, ``scp_dma``,
+``scp_pack``, ``NUM_LANES`` encoder lanes (``gen_enc_lane[i].u_enc_lane``) and
+``NUM_LANES`` decoder lanes (``gen_dec_lane[i].u_dec_lane``). An encoder lane is
+``u_tcq``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
+``u_ctx`` and ``u_deq``. Lanes, ``scp_enc_lane``, ``scp_dec_lane`` and ``scp_top``
+contain wiring only. Types come from ``scp_pkg``.
+
+Every stream between units is a valid/ready handshake. A valid is never
+withdrawn and its payload never changes until it is taken. Names end in
+``_valid``, ``_ready`` and the payload name.
+
+Frame control
+-------------
+
+``scp_regs`` takes the oldest pending descriptor when ``sched_idle_i`` is high,
+validates it and, when it passes, pulses ``frame_start_o`` with ``frame_cfg_o``
+held until ``frame_done_i``. ``scp_sched`` answers every frame start with one
+``frame_done_o`` pulse carrying ``frame_status_o``, ``frame_bytes_o`` and
+``check_code_o``, after the completion record's write response.
+
+``scp_sched`` drives ``lane_cfg_o`` (the effective frame parameters, from the
+frame header on decode) and broadcasts the scaling matrices as 24 ``scale_wr``
+beats before the first dispatch of a frame.
+
+Tile jobs and reports
+---------------------
+
+``scp_sched`` dispatches ``tile_job_t`` to a lane with ``job_valid``/``job_ready``.
+For an encoder lane, ``src_addr`` and ``src_bytes`` are the tile's data range in the
+coefficient buffer, ``dst_addr`` the slot address and ``dst_bytes`` the cap. For a
+decoder lane, ``src_addr`` is the slot address plus 4, ``src_bytes`` the tile
+bytes, ``dst_addr`` the tile's output address and ``dst_bytes`` its decoded bytes.
+When the tile is finished and all its data writes have been handed to the DMA,
+the lane returns ``tile_report_t`` with ``rpt_valid``/``rpt_ready``. A lane is free
+again once its report is taken and its read client reports ``rd_busy`` low.
+
+``scp_sched`` passes every report to ``scp_pack`` (``pk_rpt``), and for each encoder
+dispatch also sends the job to ``scp_pack`` (``pk_start``) so that the lane's
+substream writer knows its slot and cap.
+
+DMA read clients
+----------------
+
+Client 0 is ``scp_sched``, clients 1 to ``NUM_LANES`` the encoder lanes and the
+next ``NUM_LANES`` the decoder lanes. A client sends one ``rd_req_t`` per range.
+The DMA returns the range as 8-byte ``rd_item_t`` words covering the 8-byte
+aligned addresses from ``addr & ~7`` to the end of the range, in order. In
+``RD_MODE_BLOCK`` the words are tagged ``RD_ITEM_HEADER`` or ``RD_ITEM_DATA``; the
+header is checked and its stored count used to find the next one, and after
+``block_count`` blocks an ``RD_ITEM_END`` follows. In ``RD_MODE_RAW`` every word is
+``RD_ITEM_DATA`` and the last is followed by ``RD_ITEM_END``. ``RD_ITEM_RERR``,
+``RD_ITEM_BADHDR`` and ``RD_ITEM_DIRERR`` end a range early. ``rd_abort`` discards
+whatever is left of the range, and ``rd_busy`` is high while any read of the
+client is outstanding or a range is open.
+
+DMA write clients
+-----------------
+
+``scp_pack`` has ``NUM_LANES + 1`` burst write clients: one per encoder lane
+substream and one for the header, index, directory and record. A burst client
+sends ``wr_cmd_t`` (a bus-aligned address and beats minus one, at most 16 beats,
+never across a 16-beat boundary) and then exactly that many data beats with
+strobes, the last marked. Each decoder lane has a block writer in the DMA: after
+``bw_base`` it takes ``bw_item_t`` words (an 8-byte header or four coefficients)
+and writes them at consecutive 8-byte addresses, and ``BW_ITEM_END`` flushes the
+last partial beat. ``wr_idle`` is high when no write is queued, in flight or
+awaiting its response.
+
+Encoder lane
+------------
+
+``scp_tcq`` accepts the job, opens the block-mode read, and passes the tile start
+to ``scp_ctx`` (table copy) and ``scp_bin`` (block count, start QP). It stores
+each block's groups in its input pool with the weighted group maxima, waits for
+the retirement of block ``k - 4``, quantizes two coefficients a cycle in coding
+order, and sends groups with their residuals to ``scp_sdh``. ``scp_sdh`` fixes the
+parity of groups that need it, computes the block bound ``W`` and writes the
+level pool of ``scp_bin`` and the block's ``block_meta_t``.
+
+``scp_bin`` codes a block once its metadata is present and the context copy is
+done, and sends ``bin_pkt_t`` to ``scp_ctx``. ``scp_ctx`` reads the context, sends
+``coder_pkt_t`` with the probability to ``scp_bace`` and writes the updated entry
+back, forwarding it when the same context follows within the read latency.
+``scp_bace`` codes the packet, emits substream bytes (``sub_bytes_t``) to
+``scp_pack``, and raises ``retire_valid`` with the bit position when a packet
+marked ``block_end`` is coded. After ``scp_pack`` reports the slot's length
+(``sub_done``), ``scp_bin`` sends the tile report.
+
+Decoder lane
+------------
+
+``scp_bacd`` accepts the job, opens the raw read of the substream, starts the
+context copy in ``scp_ctx``, gives ``scp_deq`` the tile's output address, parses
+the substream, and sends ``dec_block_t`` headers and ``dec_level_t`` nonzero levels
+to ``scp_deq``. ``scp_deq`` reconstructs into a ping-pong raster buffer and writes
+each block with its header through the block writer. ``scp_bacd`` uses the
+decoder ports of ``scp_ctx``: two reads from different banks a cycle, one write,
+and forwarding of a write to a read of the same context in the next cycle.
+
+Context memory ports
+--------------------
+
+``scp_ctx`` holds four banks of 128 entries in ``scp_ram_1r1w``. In the encoder it
+is a pipeline stage between ``scp_bin`` and ``scp_bace``. In the decoder it offers
+two read ports ``dec_rd_en_i[1:0]``/``dec_rd_idx_i[1:0]`` whose ``dec_rd_entry_o``
+is valid one cycle later, and one write port ``dec_wr_en_i``/``dec_wr_idx_i``/
+``dec_wr_entry_i``. A read returns the latest write to its index, including a
+write in the same cycle as the read. The two reads of a cycle address different
+banks or the same index. ``init_start_i`` starts the copy of the frame's table
+bank, and ``init_done_o`` rises when it is complete.
+
+Performance ports
+-----------------
+
+``scp_tcq`` drives ``perf_coefs_o`` (coefficients taken this cycle) and
+``perf_eligible_o``; ``scp_bace`` drives ``perf_bins_o`` and ``perf_eligible_o``;
+``scp_bacd`` drives ``perf_bins_o`` and ``perf_eligible_o``. The lanes bring them to
+their own ports. The testbench sums them.

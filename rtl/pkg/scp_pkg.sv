@@ -1,0 +1,459 @@
+// Scorpius-CABAC shared definitions
+
+package scp_pkg;
+
+  // Build and bus geometry
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_BURST_BEATS = 16;
+  localparam int unsigned APB_ADDR_W = 13;
+  localparam int unsigned APB_DATA_W = 32;
+
+  localparam int unsigned MAX_TILES = 64;
+  localparam int unsigned TILE_IDX_W = 6;
+  localparam int unsigned TILE_CNT_W = 7;
+  localparam int unsigned RING_DEPTH = 4;
+  localparam int unsigned RING_IDX_W = 3;
+  localparam int unsigned DESC_WORDS = 16;
+  localparam int unsigned READ_SLOTS = 16;
+
+  // Coefficients and levels
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned QP_W = 6;
+  localparam int unsigned QP_MAX = 63;
+  localparam int unsigned BIT_DEPTH_W = 5;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned GROUP_COEFS = 16;
+  localparam int unsigned GROUP_WORD_W = GROUP_COEFS * COEF_W;
+  localparam int unsigned ROW_WORD_W = 4 * COEF_W;
+  localparam int unsigned MAX_GROUPS = 64;
+  localparam int unsigned GROUP_IDX_W = 6;
+  localparam int unsigned POS_W = 5;
+  localparam int unsigned SCAN_W = 10;
+  localparam int unsigned POOL_WORDS = 128;
+  localparam int unsigned POOL_ADDR_W = 7;
+  localparam int unsigned POOL_BLOCKS = 4;
+  localparam int unsigned RETIRE_LAG = 4;
+  localparam int unsigned WBOUND_W = 24;
+
+  // Stream and memory formats (byte offsets and sizes)
+  localparam int unsigned DIR_ENTRY_BYTES = 16;
+  localparam int unsigned BLOCK_HDR_BYTES = 8;
+  localparam int unsigned STREAM_HDR_FIXED_BYTES = 64;
+  localparam int unsigned SCALING_BYTES = 192;
+  localparam int unsigned INDEX_ENTRY_BYTES = 32;
+  localparam int unsigned STREAM_HDR_BYTES = 2304;
+  localparam int unsigned SLOT_PREFIX_BYTES = 4;
+  localparam int unsigned CAP_ALIGN_BYTES = 32;
+  localparam int unsigned RECORD_HDR_BYTES = 32;
+  localparam int unsigned RECORD_TILE_BYTES = 8;
+  localparam int unsigned RECORD_BYTES = 544;
+  localparam logic [31:0] STREAM_MAGIC = 32'h4350_4353;
+  localparam logic [15:0] STREAM_VERSION = 16'h0001;
+  localparam logic [31:0] BLOCK_ID = 32'h5343_0100;
+
+  // Tail escape and reserve, in bits
+  localparam int unsigned ESCAPE_BITS = 32;
+  localparam int unsigned RAW_HEADER_BITS = 8;
+
+  // Contexts
+  localparam int unsigned CTX_BANKS = 4;
+  localparam int unsigned CTX_PER_BANK = 128;
+  localparam int unsigned CTX_IDX_W = 9;
+  localparam int unsigned CTX_BANK_IDX_W = 7;
+  localparam int unsigned PROB_W = 15;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned TABLE_ENTRIES = 512;
+  localparam int unsigned TABLE_BANKS = 2;
+  localparam int unsigned TABLE_COPY_ENTRIES = 4;
+
+  // Arithmetic coder
+  localparam int unsigned RANGE_W = 9;
+  localparam int unsigned BYPASS_MAX = 4;
+  localparam int unsigned BITPOS_W = 32;
+
+  // Bank 0: sig
+  localparam int unsigned CTX_SIG_LUMA = 0;
+  localparam int unsigned CTX_SIG_CHROMA = 36;
+  // Bank 1: gt1, par, gt3 (21 luma then 11 chroma each)
+  localparam int unsigned CTX_GT1 = 128 + 0;
+  localparam int unsigned CTX_PAR = 128 + 32;
+  localparam int unsigned CTX_GT3 = 128 + 64;
+  localparam int unsigned CTX_GTX_CHROMA = 21;
+  // Bank 2: last position, coded group, coded block, header
+  localparam int unsigned CTX_LAST_X = 256 + 0;
+  localparam int unsigned CTX_LAST_Y = 256 + 23;
+  localparam int unsigned CTX_LAST_CHROMA = 20;
+  localparam int unsigned CTX_CGF = 256 + 46;
+  localparam int unsigned CTX_CBF = 256 + 50;
+  localparam int unsigned CTX_ROW_START = 256 + 52;
+  localparam int unsigned CTX_QP_DELTA = 256 + 53;
+  // Bank 3 is reserved
+
+  typedef enum logic [1:0] {
+    CHROMA_400 = 2'd0,
+    CHROMA_420 = 2'd1,
+    CHROMA_422 = 2'd2,
+    CHROMA_444 = 2'd3
+  } chroma_e;
+
+  typedef enum logic [1:0] {
+    QUANT_UNIFORM = 2'd0,
+    QUANT_SDH     = 2'd1,
+    QUANT_TCQ     = 2'd2,
+    QUANT_RSVD    = 2'd3
+  } quant_e;
+
+  typedef enum logic [1:0] {
+    COMP_Y  = 2'd0,
+    COMP_CB = 2'd1,
+    COMP_CR = 2'd2,
+    COMP_XX = 2'd3
+  } comp_e;
+
+  typedef enum logic {
+    DIR_ENCODE = 1'b0,
+    DIR_DECODE = 1'b1
+  } dir_e;
+
+  // Tile status bits (index entry, record, tile report)
+  localparam int unsigned TS_READ_ERR = 0;
+  localparam int unsigned TS_BAD_HEADER = 1;
+  localparam int unsigned TS_DIR_ERR = 2;
+  localparam int unsigned TS_DECODE_ERR = 3;
+  localparam int unsigned TS_CAP_OVERFLOW = 4;
+  localparam int unsigned TS_ESCAPED = 5;
+  localparam int unsigned TS_WRITE_ERR = 6;
+  typedef logic [7:0] tile_status_t;
+
+  // Frame status bits (low byte); the high byte is the OR of tile status
+  localparam int unsigned FS_DESC_ERR = 0;
+  localparam int unsigned FS_BUDGET_ERR = 1;
+  localparam int unsigned FS_SETUP_READ_ERR = 2;
+  localparam int unsigned FS_SETUP_CHECK_ERR = 3;
+  localparam int unsigned FS_WRITE_ERR = 4;
+  localparam int unsigned FS_TILE_ERR = 5;
+  typedef logic [15:0] frame_status_t;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_FRAME_DONE = 0;
+  localparam int unsigned IRQ_FRAME_ERR = 1;
+  localparam int unsigned IRQ_DESC_ERR = 2;
+  localparam int unsigned IRQ_WIDTH = 3;
+
+  // Decode setup check codes, reported in STATUS.check_code
+  typedef enum logic [3:0] {
+    CHK_NONE        = 4'd0,
+    CHK_MAGIC       = 4'd1,
+    CHK_FIELD_RANGE = 4'd2,
+    CHK_TABLE_ID    = 4'd3,
+    CHK_SLOT_RANGE  = 4'd4,
+    CHK_COEF_SIZE   = 4'd5,
+    CHK_WEIGHT      = 4'd6,
+    CHK_DIR_RANGE   = 4'd7,
+    CHK_BUDGET      = 4'd8
+  } check_e;
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+
+  // Descriptor word 0
+  typedef struct packed {
+    logic [9:0]       rsvd31;
+    logic [QP_W-1:0]  init_qp;
+    logic [2:0]       rsvd15;
+    logic [4:0]       bit_depth;
+    logic             rsvd7;
+    logic             scaling_en;
+    quant_e           quant;
+    chroma_e          chroma;
+    logic             bank;
+    dir_e             dir;
+  } desc_ctrl_t;
+
+  // Frame parameters latched from the descriptor and, on decode, the frame header
+  typedef struct packed {
+    dir_e                  dir;
+    logic                  bank;
+    chroma_e               chroma;
+    quant_e                quant;
+    logic                  scaling_en;
+    logic [4:0]            bit_depth;
+    logic [QP_W-1:0]       init_qp;
+    logic [15:0]           width;
+    logic [15:0]           height;
+    logic [7:0]            tile_cols;
+    logic [7:0]            tile_rows;
+    logic [TILE_CNT_W-1:0] tile_count;
+    logic [31:0]           budget_bits;
+    addr_t                 coef_base;
+    addr_t                 stream_base;
+    addr_t                 scaling_base;
+    addr_t                 record_base;
+    logic [31:0]           stream_size;
+    logic [31:0]           coef_size;
+    logic [31:0]           table_id;
+    logic [RING_IDX_W-1:0] desc_index;
+  } frame_cfg_t;
+
+  // Scaling matrix row broadcast to every lane at setup
+  typedef struct packed {
+    comp_e                      comp;
+    logic [2:0]                 row;
+    logic [8*WEIGHT_W-1:0]      weights;
+  } scale_wr_t;
+
+  // Tile job from scp_sched to a lane
+  typedef struct packed {
+    logic [TILE_IDX_W-1:0] tile;
+    addr_t                 src_addr;
+    logic [31:0]           src_bytes;
+    logic [31:0]           block_count;
+    logic [31:0]           coef_count;
+    addr_t                 dst_addr;
+    logic [31:0]           dst_bytes;
+    logic [QP_W-1:0]       qp;
+  } tile_job_t;
+
+  // Tile report from a lane to scp_sched
+  typedef struct packed {
+    logic [TILE_IDX_W-1:0] tile;
+    tile_status_t          status;
+    logic [31:0]           bytes;
+    logic [31:0]           blocks;
+    logic [31:0]           decoded_bytes;
+    logic [31:0]           coef_count;
+    logic [31:0]           escaped;
+    logic [QP_W-1:0]       first_qp;
+    logic [QP_W-1:0]       final_qp;
+  } tile_report_t;
+
+  // Block header as stored in the coefficient buffer
+  typedef struct packed {
+    logic [15:0] rsvd;
+    logic [15:0] stored;
+    logic [7:0]  flags;
+    logic [7:0]  comp;
+    logic [7:0]  log2h;
+    logic [7:0]  log2w;
+  } block_hdr_raw_t;
+
+  // Block header as carried inside a lane
+  typedef struct packed {
+    logic [2:0]  log2w;
+    logic [2:0]  log2h;
+    comp_e       comp;
+    logic        row_start;
+    logic [10:0] stored;
+  } block_hdr_t;
+
+  // DMA read client request
+  typedef enum logic [1:0] {
+    RD_MODE_RAW   = 2'd0,
+    RD_MODE_BLOCK = 2'd1
+  } rd_mode_e;
+
+  typedef struct packed {
+    addr_t       addr;
+    logic [31:0] bytes;
+    rd_mode_e    mode;
+    logic [31:0] block_count;
+  } rd_req_t;
+
+  // DMA read delivery, one 8-byte word per item
+  typedef enum logic [2:0] {
+    RD_ITEM_DATA   = 3'd0,
+    RD_ITEM_HEADER = 3'd1,
+    RD_ITEM_END    = 3'd2,
+    RD_ITEM_RERR   = 3'd3,
+    RD_ITEM_BADHDR = 3'd4,
+    RD_ITEM_DIRERR = 3'd5
+  } rd_item_e;
+
+  typedef struct packed {
+    rd_item_e    kind;
+    logic [63:0] data;
+  } rd_item_t;
+
+  // DMA write client burst command: beat-aligned, at most 16 beats, never
+  // across a 16-beat boundary
+  typedef struct packed {
+    addr_t      addr;
+    logic [3:0] beats_m1;
+  } wr_cmd_t;
+
+  // Decoder block writer item
+  typedef enum logic [1:0] {
+    BW_ITEM_HEADER = 2'd0,
+    BW_ITEM_DATA   = 2'd1,
+    BW_ITEM_END    = 2'd2
+  } bw_item_e;
+
+  typedef struct packed {
+    bw_item_e    kind;
+    logic [63:0] data;
+  } bw_item_t;
+
+  // Substream bytes from an encoder lane to scp_pack
+  typedef struct packed {
+    logic [31:0] data;
+    logic [2:0]  count;
+    logic        tile_end;
+  } sub_bytes_t;
+
+  // Context entry and table entry
+  typedef struct packed {
+    logic [SHIFT_W-1:0] shift1;
+    logic [SHIFT_W-1:0] shift0;
+    logic [PROB_W-1:0]  prob1;
+    logic [PROB_W-1:0]  prob0;
+  } ctx_entry_t;
+
+  typedef struct packed {
+    logic [7:0]         rsvd;
+    logic [SHIFT_W-1:0] shift1;
+    logic [SHIFT_W-1:0] shift0;
+    logic               rsvd15;
+    logic [PROB_W-1:0]  prob;
+  } table_entry_t;
+
+  // Table copy beat broadcast from scp_regs
+  typedef struct packed {
+    logic [CTX_BANK_IDX_W-1:0]   row;
+    logic [4*32-1:0]             entries;
+  } table_beat_t;
+
+  // Coder packet: one optional context bin, then up to four bypass bins,
+  // or one terminate bin
+  typedef struct packed {
+    logic                 ctx_valid;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+    logic                 ctx_bin;
+    logic [2:0]           byp_count;
+    logic [3:0]           byp_bins;
+    logic                 term_valid;
+    logic                 term_bin;
+    logic                 block_end;
+    logic                 flush;
+  } bin_pkt_t;
+
+  // Context-coded bin with its probability, scp_ctx to scp_bace
+  typedef struct packed {
+    logic                 ctx_valid;
+    logic [PROB_W-1:0]    prob;
+    logic                 ctx_bin;
+    logic [2:0]           byp_count;
+    logic [3:0]           byp_bins;
+    logic                 term_valid;
+    logic                 term_bin;
+    logic                 block_end;
+    logic                 flush;
+  } coder_pkt_t;
+
+  // Block metadata handed from the quantizer to scp_bin
+  typedef struct packed {
+    block_hdr_t              hdr;
+    logic [QP_W-1:0]         qp;
+    logic                    cbf;
+    logic [POS_W-1:0]        last_x;
+    logic [POS_W-1:0]        last_y;
+    logic [MAX_GROUPS-1:0]   cg_flags;
+    logic [WBOUND_W-1:0]     wbound;
+    logic [POOL_ADDR_W-1:0]  base;
+    logic                    tile_last;
+    logic                    error_end;
+  } block_meta_t;
+
+  // Level pool write: one group of 16 levels in raster order inside the group
+  typedef struct packed {
+    logic [POOL_ADDR_W-1:0]  addr;
+    logic [GROUP_WORD_W-1:0] levels;
+  } pool_wr_t;
+
+  // Decoded level from scp_bacd to scp_deq
+  typedef struct packed {
+    logic [POS_W-1:0]   x;
+    logic [POS_W-1:0]   y;
+    logic [LEVEL_W-1:0] level;
+    logic [1:0]         state;
+  } dec_level_t;
+
+  // Decoded block header from scp_bacd to scp_deq
+  typedef struct packed {
+    block_hdr_t       hdr;
+    logic [QP_W-1:0]  qp;
+    logic             zero;
+  } dec_block_t;
+
+  // Retire event from scp_bace
+  typedef struct packed {
+    logic [BITPOS_W-1:0] bitpos;
+  } retire_t;
+
+
+  // Frame summary handed to scp_pack when every tile has reported
+  typedef struct packed {
+    frame_status_t         status;
+    logic [31:0]           cap_bytes;
+    logic                  setup_failed;
+  } pack_finish_t;
+
+  // Context probability of a 1
+  function automatic logic [PROB_W-1:0] ctx_prob(input ctx_entry_t entry);
+    logic [PROB_W:0] sum;
+    sum = {1'b0, entry.prob0} + {1'b0, entry.prob1};
+    return sum[PROB_W:1];
+  endfunction
+
+  // LPS range from the coder range and the context probability
+  function automatic logic [7:0] ctx_rlps(input logic [RANGE_W-1:0] range,
+                                          input logic [PROB_W-1:0] prob);
+    logic [PROB_W-2:0] q;
+    logic [8:0] product;
+    q = prob[PROB_W-1] ? ~prob[PROB_W-2:0] : prob[PROB_W-2:0];
+    product = range[8:5] * q[13:9];
+    return 8'(product[8:1]) + 8'd4;
+  endfunction
+
+  // Estimate update after a coded bin
+  function automatic logic [PROB_W-1:0] prob_step(input logic [PROB_W-1:0] p,
+                                                  input logic [SHIFT_W-1:0] s,
+                                                  input logic bin);
+    logic [PROB_W-1:0] up;
+    up = bin ? (15'h7fff >> s) : '0;
+    return p - (p >> s) + up;
+  endfunction
+
+  function automatic ctx_entry_t ctx_update(input ctx_entry_t entry, input logic bin);
+    ctx_entry_t next;
+    next = entry;
+    next.prob0 = prob_step(entry.prob0, entry.shift0, bin);
+    next.prob1 = prob_step(entry.prob1, entry.shift1, bin);
+    return next;
+  endfunction
+
+  function automatic ctx_entry_t ctx_from_table(input logic [31:0] word);
+    table_entry_t t;
+    ctx_entry_t e;
+    t = table_entry_t'(word);
+    e.prob0 = t.prob;
+    e.prob1 = t.prob;
+    e.shift0 = t.shift0;
+    e.shift1 = t.shift1;
+    return e;
+  endfunction
+
+  // Helpers
+  function automatic logic [10:0] stored_count(input logic [2:0] log2w, input logic [2:0] log2h);
+    logic [2:0] sw;
+    logic [2:0] sh;
+    sw = (log2w > 3'd5) ? 3'd5 : log2w;
+    sh = (log2h > 3'd5) ? 3'd5 : log2h;
+    return 11'(1) << (sw + sh);
+  endfunction
+
+  function automatic logic comp_legal(input chroma_e chroma, input logic [7:0] comp);
+    return (chroma == CHROMA_400) ? (comp == 8'd0) : (comp <= 8'd2);
+  endfunction
+
+endpackage
