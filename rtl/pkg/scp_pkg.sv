@@ -1,5 +1,7 @@
 // Scorpius-CABAC shared definitions
 
+// Constants here serve many units, so a build that leaves one unused is normal
+/* verilator lint_off UNUSEDPARAM */
 package scp_pkg;
 
   // Build and bus geometry
@@ -360,9 +362,28 @@ package scp_pkg;
     logic [MAX_GROUPS-1:0]   cg_flags;
     logic [WBOUND_W-1:0]     wbound;
     logic [POOL_ADDR_W-1:0]  base;
+    logic [GROUP_IDX_W-1:0]  last_group;
+    logic [3:0]              last_n;
+    logic                    no_block;
     logic                    tile_last;
-    logic                    error_end;
+    tile_status_t            status;
   } block_meta_t;
+
+  // Quantized group from scp_tcq to scp_sdh, in coding order from the group
+  // holding the last position down to group 0, then one block-end item
+  typedef enum logic {
+    TQ_ITEM_GROUP = 1'b0,
+    TQ_ITEM_BLOCK = 1'b1
+  } tq_item_e;
+
+  typedef struct packed {
+    tq_item_e                 kind;
+    logic [GROUP_IDX_W-1:0]   group;
+    logic [GROUP_WORD_W-1:0]  levels;
+    logic [16*10-1:0]         residuals;
+    logic [15:0]              coef_neg;
+    block_meta_t              meta;
+  } tq_item_t;
 
   // Level pool write: one group of 16 levels in raster order inside the group
   typedef struct packed {
@@ -399,9 +420,13 @@ package scp_pkg;
   } pack_finish_t;
 
   // Context probability of a 1
-  function automatic logic [PROB_W-1:0] ctx_prob(input ctx_entry_t entry);
+  function automatic logic [PROB_W-1:0] ctx_prob(input logic [PROB_W-1:0] prob0,
+                                                  input logic [PROB_W-1:0] prob1);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The low bit of the sum is dropped by the average
     logic [PROB_W:0] sum;
-    sum = {1'b0, entry.prob0} + {1'b0, entry.prob1};
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = {1'b0, prob0} + {1'b0, prob1};
     return sum[PROB_W:1];
   endfunction
 
@@ -457,3 +482,4 @@ package scp_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
