@@ -419,13 +419,13 @@ package scp_pkg;
     logic                  setup_failed;
   } pack_finish_t;
 
+  // Helper functions take whole fields and use only some of their bits
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Context probability of a 1
   function automatic logic [PROB_W-1:0] ctx_prob(input logic [PROB_W-1:0] prob0,
                                                   input logic [PROB_W-1:0] prob1);
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The low bit of the sum is dropped by the average
     logic [PROB_W:0] sum;
-    /* verilator lint_on UNUSEDSIGNAL */
     sum = {1'b0, prob0} + {1'b0, prob1};
     return sum[PROB_W:1];
   endfunction
@@ -468,7 +468,7 @@ package scp_pkg;
     return e;
   endfunction
 
-  // Helpers
+  // Shape helpers
   function automatic logic [10:0] stored_count(input logic [2:0] log2w, input logic [2:0] log2h);
     logic [2:0] sw;
     logic [2:0] sh;
@@ -480,6 +480,8 @@ package scp_pkg;
   function automatic logic comp_legal(input chroma_e chroma, input logic [7:0] comp);
     return (chroma == CHROMA_400) ? (comp == 8'd0) : (comp <= 8'd2);
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
