@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan was reviewed twice before and during design by reviewers who had no
+part in it, working concrete cases through it. This table keeps every finding,
+its severity, the fix now in the specification or the reason there is none, and
+the test or run that covers it. A row whose test does not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 7 30 30 17
+
+   * - #
+     - Finding
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 1
+     - A sign-hiding change can move the hidden sign
+     - high
+     - Levels +1, -1 and +1 at scan 0, 1 and 6. The sum is odd but the hidden
+       sign is positive. Dropping scan 0 to zero hides the sign of scan 1
+       (negative) behind an even sum.
+     - ``scp_sdh`` only takes a change after which the hiding rule holds and
+       the parity matches the sign then hidden.
+     - open
+   * - 2
+     - Levels overflow 16 bits at low QP and small weights
+     - high
+     - Bit depth 16, QP 0, weight 1, 4x4 block, coefficient 32767 gives a
+       level near 6.7 million.
+     - Levels are clamped to signed 16 bits in the quantizer. The escape code
+       is bounded and the decoder treats a larger level as a decode error.
+     - open
+   * - 3
+     - A malformed decode stream writes outside its tile and buffer
+     - high
+     - The index gives one 4x4 block in tile 63, a corrupt shape decodes as
+       64x64 and 2,056 bytes land past the buffer.
+     - Decode descriptors carry both buffer sizes, setup checks header, slots
+       and decoded bytes, and each block's size is checked against the tile's
+       remaining bytes.
+     - open
+   * - 4
+     - Prefetched reads of an aborted tile feed the next tile
+     - high
+     - A decoder lane holds four slots for tile 3, the first slot's data is
+       bad, and the lane drains the other slots into tile 11.
+     - Slots of an aborted tile are discarded at their last beat, the landing
+       buffer is flushed, and a lane is free only with no read outstanding.
+     - open
+   * - 5
+     - The decoder cannot tell which context table a stream used
+     - medium
+     - A clip encoded with table A in bank 0 is played back after bank 0 was
+       reloaded with table B, and decodes wrong levels without an error.
+     - Banks carry firmware-written identifiers, the frame header stores the
+       identifier, decode setup compares them, and a bank named by a pending
+       descriptor is busy.
+     - open
+   * - 6
+     - Rate-shadow pending arrays carry one tile into the next
+     - high
+     - Lane 0 ends tile 0 with pending writes unmerged and merges them into
+       the rates of tile 8.
+     - Pending arrays and shadow are reset from the table during the
+       tile-start copy.
+     - open (the rate shadow belongs to the trellis, which is not built)
+   * - 7
+     - Per-group nonzero flag computed with a QP that is not yet known
+     - high
+     - Block k lands before QP(k) exists and a group between two thresholds is
+       skipped or not depending on AXI latency.
+     - The input pool keeps a QP-independent weighted maximum per group,
+       compared with QP(k)'s threshold when block k starts. The comparison is
+       exact, so it never changes a level.
+     - open
+   * - 8
+     - The decoder's two-bank read meets pairs in one bank
+     - medium
+     - The top-left position of a group after gt3, an inferred last sig and
+       last-position prefix bins have both candidates in one bank.
+     - These cases take one planned extra cycle, counted in the 1.2 bins a
+       cycle target.
+     - open
+   * - 9
+     - The zero-block reserve refuses the requirement's example frame
+     - high
+     - 8K, 50,000,000 bits, 64 tiles of 4x4 blocks need more reserve than the
+       781 kbit cap.
+     - A terminate-coded tail flag and raw 8-bit headers after the escape
+       bring the reserve to 32 + 8 bits a block, and the frame is accepted.
+     - open (the cap check is not built; the setup budget rule is)
+   * - 10
+     - A retirement lag of two blocks serializes small blocks
+     - high
+     - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
+       available.
+     - The lag is four blocks, with pools for four small blocks.
+     - open
+   * - 11
+     - The radix-4 add-compare-select misses the clock
+     - medium
+     - Six candidates an end state and 40-bit metrics take about 3.0 ns.
+     - Carry-save compares in parallel with the adds, worst-case metric
+       width, uncoded state outside the modular ring, and a synthesis run of
+       the trellis on its own.
+     - open (the trellis is not built)
+   * - 12
+     - Read slots sized for latency only, and headers left out of bandwidth
+     - medium
+     - 4x4 blocks at 8K60 need 16.1 slots when slots drain at the
+       quantizer's pace.
+     - Reads are issued only against free landing space, so slots drain at
+       bus rate, and the budget table counts header bytes.
+     - open
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 7 30 30 17
+
+   * - #
+     - Finding
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 1
+     - A tile that lands on its budget has its last blocks escaped
+     - high
+     - A tile of 1,036,800 coefficients and a 781 kbit cap with 771-bit 32x32
+       blocks fails the cap check 17 blocks before its end, because the
+       trajectory aims at the full cap.
+     - Rate control steers to the cap less the escape cost and four times the
+       largest bound seen, with the high-water mark below that target (coding
+       specification, Rate control).
+     - open (rate control is not built)
+   * - 2
+     - After a bad block header the encoder cannot code the tail escape
+     - high
+     - Block 500 of 1,000 has an illegal width, so the shapes of blocks 501
+       to 999 cannot be known for the raw headers.
+     - An input error ends the substream normally after the last good block.
+       The index gives the blocks and decoded bytes actually coded, with the
+       status. The escape serves the budget only.
+     - open
+   * - 3
+     - The decode size check omits the tile directory
+     - high
+     - 64 tiles whose decoded bytes sum to exactly the buffer size overrun it
+       by the 1,024-byte directory.
+     - Setup check 5 compares ``16 T`` plus the 40-bit sum of decoded bytes with
+       the buffer size.
+     - open
+   * - 4
+     - Sign hiding can push a clamped level out of range
+     - high
+     - QP 0, weight 1: a level clamped to 32,767 is raised to 32,768 by a
+       parity fix and wraps to -32,768.
+     - An up change never leaves 32,767 (or 32,768 for a negative level). A
+       hidden level at the limit can always be lowered.
+     - open
+   * - 5
+     - The landing buffer is too small for 150 cycles of latency
+     - high
+     - With 512 bytes in the small build a lane holds two 256-byte bursts in
+       flight and reaches 3.1 bytes a cycle against 3.6 needed.
+     - Every lane's landing buffer is 2 KB in both builds, matching four
+       512-byte or eight 256-byte bursts. Throughput is also reported with
+       input starvation counted.
+     - open
+   * - 6
+     - Reads and writes abandoned by a reset corrupt the next frame
+     - high
+     - A read with ARID 0 returns after reset and is taken as the next frame's
+       directory, and a half-sent burst is completed by the next frame's beats.
+     - The AXI subordinate must be reset with the block and drop every
+       outstanding transaction. The testbench memory does so and asserts that
+       no stale response arrives.
+     - open
