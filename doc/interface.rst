@@ -371,15 +371,17 @@ Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 [3] setup check error, [4] write error, [5] some tile has an error bit ([0] to
 [4] or [6]); bits [15:8] are the OR of every tile status.
 
-An encode frame completes with ``IRQ_STATUS[0]``, and also ``IRQ_STATUS[1]`` when
-its frame status has any bit other than [13] (tail escape) set.
+A frame of either direction completes with ``IRQ_STATUS[0]``, and also
+``IRQ_STATUS[1]`` when its frame status has any bit other than [13] (tail
+escape) set. A write error without a tile to blame sets frame status bit [4]
+only.
 
 Errors
 ------
 
-A descriptor, budget, setup read or setup check error ends the frame before any
-tile runs. The record is still written, with zero tile entries, when the
-record address passed validation.
+A descriptor error completes the descriptor without a record (see Ring). A
+budget, setup read or setup check error ends the frame before any tile runs,
+and the record is written with zero tile entries.
 
 A read error, bad block header or inconsistent directory entry ends the encoder
 tile after the last good block. The substream is terminated normally and the
