@@ -95,7 +95,8 @@ Residual groups
 
 Let ``L`` be the group holding the last position. Groups are coded from ``L``
 down to 0. The budget of context-coded bins for the block is
-``rem = (7 N) >> 2`` (1.75 N, the VVC paper section III-D). The TCQ state
+``rem = (7 N) >> 2`` (1.75 N, the VVC paper section III-D). Only ``sig``, ``gt1``,
+``par`` and ``gt3`` bins count against it. The TCQ state
 ``s`` is 0 at the last position.
 
 For each group ``g`` from ``L`` down to 0:
@@ -395,8 +396,8 @@ The decoder stops a tile with a decode error at the first of:
   3 or, in a 4:0:0 frame, not 0;
 - a block whose ``8 + 2 N`` bytes exceed the tile's remaining decoded bytes;
 - a bit needed past the tile's bytes;
-- a QP change prefix with 6 ones, an escape prefix with 15 ones, or a block QP
-  outside 0 to 63;
+- a QP change prefix with 6 ones, 15 ones in the Exp-Golomb part of a Rice
+  escape (after its six leading ones), or a block QP outside 0 to 63;
 - an end-of-tile bin of 0;
 - decoded bytes at the end of the tile that differ from the index.
 
@@ -434,8 +435,12 @@ tile, ``Wmax`` the largest ``W`` so far in the tile and
 
 - when ``P(k-4) * Ctile > T * D``, the QP rises by one;
 - when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
-- when ``P(k-4) > T - T >> 3`` (the high-water mark), the QP rises by one at
-  every block, not only at row starts.
+- when ``P(k-4) > T - (T >> 3)`` (the high-water mark), the QP rises by one at
+  every block from block 4 on, not only at row starts.
+
+``Wmax`` covers blocks 0 to ``k - 1``. A block's QP moves one step at most, and
+a rise takes precedence over a fall. ``Ctile`` is the directory's coefficient
+count of the tile.
 
 The QP stays within 0 to 63.
 
@@ -453,11 +458,12 @@ Synthetic test frames
 Test frames are made by a 32-bit xorshift generator (``x ^= x << 13;
 x ^= x >> 17; x ^= x << 5``) seeded from the test's seed, never 0. A dense
 frame uses bit depth 10, QP 4, 4:2:2 and the uniform quantizer. Its block
-shapes are drawn per block from this mix: 4x4 10%, 8x8 20%, 16x16 25%,
-32x32 25%, 64x64 5%, 8x4 and 4x8 5% each, 16x8 and 8x16 5% each (drawn as
-``next() mod 100``). The component cycles Y, Y, Cb, Cr. A coefficient at
+shapes are drawn per block from this mix, in this order: 4x4 10%, 8x8 20%,
+16x16 25%, 32x32 20%, 64x64 5%, 8x4 5%, 4x8 5%, 16x8 5% and 8x16 5% (drawn as
+``next() mod 100`` against the running sum). The component cycles Y, Y, Cb, Cr. A coefficient at
 ``(x, y)`` is ``sign * (next() mod (amp + 1))`` with
-``amp = 4095 >> min(8, (x + y) >> 3)`` and the sign from the next bit.
+``amp = 4095 >> min(8, (x + y) >> 3)`` and the sign from bit 0 of the next
+draw (1 for negative).
 
 Throughput is counted per lane. The quantizer's rate is stored coefficients
 quantized divided by the cycles in which it holds a coefficient it may take:

@@ -365,7 +365,9 @@ Status
 
 Tile status bits: [0] read error, [1] bad block header, [2] inconsistent
 directory entry, [3] decode error, [4] cap overflow, [5] tail escape used,
-[6] write error.
+[6] write error. The decoder sets bit [5] when it meets a tail escape. A
+tile's final QP is the QP of its last block coded before any escape, or its
+start QP when it has none.
 
 Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 [3] setup check error, [4] write error, [5] some tile has an error bit ([0] to

@@ -1,0 +1,247 @@
+/* Scorpius-CABAC reference model */
+
+#ifndef SCP_MODEL_H
+#define SCP_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Every call takes DPI-compatible types, so scp_model_dpi.svh imports them
+ * as they are. An address in params or a descriptor is two words, the low 32
+ * bits and then the high 8.
+ */
+
+/* Sparse memory
+ *
+ * This store backs the testbench's AXI memory. Unwritten bytes read as zero.
+ * scp_mem_write64 marks its bytes as written by the design, which the checks
+ * use to find missing and stray writes. Bit i of strb enables byte i of the
+ * 8-byte granule that holds addr.
+ */
+void scp_mem_reset(void);
+unsigned long long scp_mem_read64(unsigned long long addr);
+void scp_mem_write64(unsigned long long addr, unsigned long long data, unsigned char strb);
+void scp_mem_clear_marks(unsigned long long addr, unsigned long long bytes);
+/* Testbench stores that the checks must not count as written by the design */
+void scp_mem_store64(unsigned long long addr, unsigned long long data, unsigned char strb);
+
+/* Context-init tables
+ *
+ * The model keeps its own copy of both banks and their identifiers, so the
+ * testbench must mirror every table or identifier write that it makes over
+ * APB. scp_model_reset_tables loads the default table (scp_table.c, made by
+ * table_gen from the model's own frames, shift0 4 and shift1 7 everywhere)
+ * into both banks, with identifiers 0x7AB10000 and 0x7AB10001.
+ */
+void scp_model_reset_tables(void);
+unsigned int scp_model_table_word(int bank, int index);
+void scp_model_set_table_word(int bank, int index, unsigned int word);
+unsigned int scp_model_table_id(int bank);
+void scp_model_set_table_id(int bank, unsigned int id);
+
+/* Frame parameter slots (params[32]) */
+enum scp_param {
+  SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */
+  SCP_P_CHROMA = 1,       /* 0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4 */
+  SCP_P_BIT_DEPTH = 2,    /* 8 to 16 */
+  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ (decode only) */
+  SCP_P_SCALING = 4,      /* scaling lists on */
+  SCP_P_QP = 5,           /* initial QP */
+  SCP_P_TILE_COLS = 6,
+  SCP_P_TILE_ROWS = 7,
+  SCP_P_BLOCKS = 8,       /* blocks per tile */
+  SCP_P_SHAPE = 9,        /* enum scp_shape */
+  SCP_P_LW = 10,          /* log2 width for SCP_SHAPE_FIXED */
+  SCP_P_LH = 11,          /* log2 height for SCP_SHAPE_FIXED */
+  SCP_P_BUDGET = 12,      /* frame budget in bits, 0 picks a generous one */
+  SCP_P_CASE = 13,        /* enum scp_case */
+  SCP_P_BANK = 14,        /* table bank named by the descriptor */
+  SCP_P_ROW_EVERY = 15,   /* row start every n blocks, 0 only at block 0 */
+  SCP_P_COEF_LO = 16,     /* encode input and decode output, 0 picks a default */
+  SCP_P_COEF_HI = 17,
+  SCP_P_STREAM_LO = 18,
+  SCP_P_STREAM_HI = 19,
+  SCP_P_SCALING_LO = 20,
+  SCP_P_SCALING_HI = 21,
+  SCP_P_RECORD_LO = 22,
+  SCP_P_RECORD_HI = 23,
+  SCP_P_CORRUPT = 24,     /* enum scp_corrupt, decode only */
+  SCP_P_CORRUPT_SEED = 25,
+  SCP_P_WIDTH = 26,       /* descriptor width, 0 gives 64 per tile column */
+  SCP_P_HEIGHT = 27,      /* descriptor height, 0 gives 64 per tile row */
+  SCP_P_AMPLITUDE = 28,   /* coefficient amplitude, 0 gives the dense 4095 */
+  SCP_P_QP_MODE = 29,     /* decode only: 0 rate control, 1 random QP per block */
+  SCP_P_COEF_SIZE = 30,   /* decode only: output buffer size, 0 gives exact fit */
+  SCP_P_RESERVED = 31
+};
+
+enum scp_shape {
+  SCP_SHAPE_RANDOM = 0,   /* any lw, lh in 2..6, uniform */
+  SCP_SHAPE_DENSE = 1,    /* dense test frame: also sets 10 bits, QP 4, 4:2:2, uniform */
+  SCP_SHAPE_FIXED = 2     /* every block SCP_P_LW x SCP_P_LH */
+};
+
+/* A directed case overrides the parameters it depends on */
+enum scp_case {
+  SCP_CASE_NONE = 0,
+  SCP_CASE_CARRY = 1,     /* long 0xFF run ended by a carry */
+  SCP_CASE_BUDGET = 2,    /* context-bin budget runs out mid-group */
+  SCP_CASE_SDH_DIST = 3,  /* sign-hiding groups at first-to-last distance 3 and 4 */
+  SCP_CASE_SDH_MOVE = 4,  /* +1 at scan 0, -1 at 1, +1 at 6 */
+  SCP_CASE_CLAMP = 5,     /* bit depth 16, QP 0, weight 1, level clamp */
+  SCP_CASE_SDH_LIMIT = 6, /* hidden level at the 16-bit limit */
+  SCP_CASE_ESCAPE = 7,    /* tight budget that forces the tail escape */
+  SCP_CASE_BAD_HEADER = 8,/* a bad block header in the middle of tile 0 */
+  SCP_CASE_DIR_SHORT = 9, /* tile 0 data bytes end inside a block */
+  SCP_CASE_DEQ_CLIP = 10  /* bit depth 16, QP 63, weight 255, dequantizer clip */
+};
+
+enum scp_corrupt {
+  SCP_CORRUPT_NONE = 0,
+  SCP_CORRUPT_FLIP = 1,       /* random byte flips in one tile's substream */
+  SCP_CORRUPT_TRUNCATE = 2,   /* tile bytes in the index made shorter */
+  SCP_CORRUPT_HEADER = 3,     /* a fixed header field out of range */
+  SCP_CORRUPT_INDEX = 4,      /* block count or decoded bytes of one tile */
+  SCP_CORRUPT_TABLE_ID = 5,   /* header identifier differs from the bank */
+  SCP_CORRUPT_SLOT = 6,       /* a slot past the stream size */
+  SCP_CORRUPT_COEF_SIZE = 7,  /* coefficient buffer one byte too small */
+  SCP_CORRUPT_MAGIC = 8,
+  SCP_CORRUPT_WEIGHT = 9      /* a zero weight in the header with scaling on */
+};
+
+/* Frame generation
+ *
+ * scp_model_make_encode writes the tile directory, tile data and scaling
+ * matrices for params and fills desc with an encode descriptor.
+ * scp_model_make_decode also encodes that frame with the model, writes the
+ * stream (header, index, slots) at the stream base, applies the corruption,
+ * clears the coefficient buffer for the decoder's output and fills desc with
+ * a decode descriptor. Both clear the written marks of the frame's buffers.
+ * Both return 0, or -1 when params are out of range or the model cannot
+ * encode the frame (a budget below the setup limit, for example).
+ */
+int scp_model_make_encode(const int params[32], int desc[16]);
+int scp_model_make_decode(const int params[32], int desc[16]);
+
+/* Checks
+ *
+ * ring_index is the producer index (0 to 7) at which the descriptor was
+ * submitted, as it appears in the record. Each check runs the model on the
+ * frame in memory, compares everything the design must have written (stream
+ * header, index, slot prefixes and substreams, or directory and blocks, and the
+ * record) with memory, and reports bytes written outside those ranges inside
+ * the frame's buffers. It prints the first few differences with their offsets
+ * and returns the number of mismatches (0 passes).
+ */
+int scp_model_check_encode(const int desc[16], int ring_index);
+int scp_model_check_decode(const int desc[16], int ring_index);
+
+/* Expected results
+ *
+ * scp_model_expect runs the model on a descriptor of either direction without
+ * comparing, so the testbench can predict registers. The check functions
+ * update the same results. Values refer to the last frame run.
+ */
+int scp_model_expect(const int desc[16], int ring_index);
+
+enum scp_result {
+  SCP_R_FRAME_STATUS = 0,  /* LAST_STATUS[15:0] */
+  SCP_R_BYTES = 1,         /* LAST_BYTES */
+  SCP_R_CHECK_CODE = 2,    /* STATUS[5:2], decode setup check code */
+  SCP_R_IRQ = 3,           /* IRQ_STATUS bits raised by the frame */
+  SCP_R_RECORD = 4,        /* 1 when a record is written */
+  SCP_R_TILES = 5,         /* tile count */
+  SCP_R_ESCAPED = 6,       /* blocks sent through the tail escape */
+  SCP_R_CAP = 7,           /* tile cap in bytes (encode) */
+  SCP_R_BINS = 8,          /* bins coded, all tiles */
+  SCP_R_CTX_BINS = 9       /* context-coded bins, all tiles */
+};
+long long scp_model_result(int what);
+
+enum scp_tile_result {
+  SCP_T_STATUS = 0,
+  SCP_T_BYTES = 1,         /* tile bytes (encode) or decoded bytes written */
+  SCP_T_BLOCKS = 2,        /* blocks coded or written */
+  SCP_T_FIRST_QP = 3,
+  SCP_T_FINAL_QP = 4,
+  SCP_T_ESCAPED = 5
+};
+long long scp_model_tile_result(int tile, int what);
+
+/* Block monitor
+ *
+ * Per block of the last frame run, in tile order: shape, component, QP and the
+ * levels of the stored region in raster order (x fastest). For an encode the
+ * levels are those after sign hiding, for a decode those decoded. The return
+ * is the stored count N, or -1 when the block does not exist.
+ */
+int scp_model_block_info(int tile, int block, int info[8]);
+int scp_model_block_levels(int tile, int block, int levels[1024]);
+/* Dequantized coefficients of a decoded block, also raster order */
+int scp_model_block_coefs(int tile, int block, int coefs[1024]);
+
+enum scp_block_info {
+  SCP_B_LW = 0,
+  SCP_B_LH = 1,
+  SCP_B_COMP = 2,
+  SCP_B_ROW_START = 3,
+  SCP_B_QP = 4,
+  SCP_B_ESCAPED = 5,
+  SCP_B_BITPOS = 6,        /* bit position at retirement (encode) */
+  SCP_B_WBOUND = 7
+};
+
+/* Unit-level calls
+ *
+ * One arithmetic encoder instance for coder tests. A context bin takes the
+ * probability of a 1 as scp_ctx hands it over, (p0 + p1) >> 1. The bytes
+ * are those emitted so far, and all of them after scp_model_coder_flush.
+ */
+void scp_model_coder_reset(void);
+void scp_model_coder_ctx(int prob, int bin);
+void scp_model_coder_bypass(int bin);
+void scp_model_coder_term(int bin);
+void scp_model_coder_flush(void);
+long long scp_model_coder_bitpos(void);
+int scp_model_coder_range(void);
+int scp_model_coder_bytes(void);
+int scp_model_coder_byte(int index);
+
+/* Block settings (cfg[8]) of the quantizer and dequantizer calls */
+enum scp_unit_cfg {
+  SCP_U_LW = 0,
+  SCP_U_LH = 1,
+  SCP_U_QP = 2,
+  SCP_U_BIT_DEPTH = 3,
+  SCP_U_QUANT = 4,
+  SCP_U_SCALING = 5         /* weights[64] is the component's matrix when set */
+};
+
+/*
+ * Arrays hold the stored region in raster order. scp_model_quantize returns
+ * the last scan position (-1 for an empty block, -2 for bad settings), the
+ * final levels and the residuals r of the levels before sign hiding.
+ * scp_model_wbound returns W, and scp_model_dequantize the stored count.
+ */
+int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[1024],
+                       int levels[1024], int residuals[1024]);
+int scp_model_wbound(int lw, int lh, const int levels[1024]);
+int scp_model_dequantize(const int cfg[8], const int weights[64], const int levels[1024],
+                         int coefs[1024]);
+
+/* Options */
+enum scp_option {
+  SCP_OPT_RATE_CONTROL = 0, /* 1 (default) applies the rate controller */
+  SCP_OPT_CAP_CHECK = 1,    /* 1 (default) applies the cap check and escape */
+  SCP_OPT_MAX_PRINT = 2,    /* differences printed a check, default 8 */
+  SCP_OPT_VERBOSE = 3       /* 1 prints every tile result of a check */
+};
+void scp_model_set_option(int option, int value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

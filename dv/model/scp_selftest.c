@@ -1,0 +1,902 @@
+/* Reference model self-test */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "scp_internal.h"
+#include "scp_model.h"
+
+static long failures;
+static long checks;
+
+#define EXPECT(cond, ...)          \
+  do {                             \
+    checks++;                      \
+    if (!(cond)) {                 \
+      failures++;                  \
+      if (failures <= 20) {        \
+        printf("  FAIL: ");        \
+        printf(__VA_ARGS__);       \
+        printf("\n");              \
+      }                            \
+    }                              \
+  } while (0)
+
+static scp_rng test_rng;
+
+static uint32_t draw(uint32_t limit) {
+  return scp_rng_next(&test_rng) % limit;
+}
+
+/* Hand-worked quantizer and dequantizer values */
+static void test_fixed_values(void) {
+  scp_qparams qp;
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  int i;
+
+  printf("fixed quantizer and dequantizer values\n");
+  memset(&qp, 0, sizeof(qp));
+
+  /* 16-bit depth, QP 0, weight 1 clamps to the level range */
+  qp.bit_depth = 16;
+  qp.quant = QUANT_UNIFORM;
+  qp.scaling = 1;
+  memset(qp.weight, 1, sizeof(qp.weight));
+  scp_block_shape(blk, 2, 2);
+  blk->qp = 0;
+  blk->coef[0] = 32767;
+  blk->coef[1] = -32768;
+  scp_quantize(&qp, blk);
+  EXPECT(blk->level[0] == 32767 && blk->level[1] == -32768, "clamp gives %d %d", blk->level[0],
+         blk->level[1]);
+
+  /* Step of 64 at bit depth 10, QP 22, 4x4, flat weights */
+  qp.bit_depth = 10;
+  qp.scaling = 0;
+  memset(blk->coef, 0, sizeof(blk->coef));
+  blk->qp = 22;
+  blk->coef[0] = 64;
+  blk->coef[1] = 43;
+  blk->coef[2] = 42;
+  blk->coef[3] = -150;
+  scp_quantize(&qp, blk);
+  EXPECT(blk->level[0] == 1 && blk->level[1] == 1 && blk->level[2] == 0 && blk->level[3] == -2,
+         "step 64 gives %d %d %d %d", blk->level[0], blk->level[1], blk->level[2], blk->level[3]);
+
+  /* Equation (4) at bit depth 10, QP 4, level 1 and -3 */
+  blk->qp = 4;
+  for (i = 0; i < 16; i++) blk->level[i] = 0;
+  blk->level[0] = 1;
+  blk->level[1] = -3;
+  blk->last_scan = 2;
+  scp_dequantize(&qp, blk);
+  EXPECT(blk->out[0] == 8 && blk->out[1] == -24, "dequantized %d %d", blk->out[0], blk->out[1]);
+
+  /* Clip at bit depth 16, QP 63, weight 255 */
+  qp.bit_depth = 16;
+  qp.scaling = 1;
+  memset(qp.weight, 255, sizeof(qp.weight));
+  blk->qp = 63;
+  blk->level[0] = 20;
+  blk->level[1] = -20;
+  scp_dequantize(&qp, blk);
+  EXPECT(blk->out[0] == 32767 && blk->out[1] == -32768, "clip gives %d %d", blk->out[0], blk->out[1]);
+
+  /* TCQ reconstruction uses q* = 2q - (s >> 1) sgn(q) */
+  qp.bit_depth = 10;
+  qp.scaling = 0;
+  qp.quant = QUANT_TCQ;
+  memset(blk->level, 0, sizeof(blk->level));
+  blk->qp = 3;
+  blk->level[0] = 2;
+  blk->level[4] = 1;
+  blk->last_scan = 1;
+  scp_dequantize(&qp, blk);
+  /* Scan 1 (x 0, y 1) has state 0 and q* 2; scan 0 follows an odd level in state 2, q* 3 */
+  EXPECT(blk->out[4] == 8 && blk->out[0] == 12, "tcq gives %d %d", blk->out[4], blk->out[0]);
+
+  free(blk);
+}
+
+/* Context indices and bytes worked out by hand */
+static int trace_block(int lw, int lh, int comp, int quant, const int *raster, int count,
+                       int *trace) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  scp_syntax *syn = calloc(1, sizeof(scp_syntax));
+  scp_encoder enc;
+  int i;
+
+  scp_ctx_init(syn->ctx, scp_tables[0]);
+  syn->chroma = 2;
+  syn->quant = quant;
+  scp_block_shape(blk, lw, lh);
+  blk->comp = comp;
+  for (i = 0; i < count; i += 2) blk->level[raster[i]] = raster[i + 1];
+  blk->last_scan = scp_last_scan(blk);
+  blk->cbf = 1;
+  memset(&enc, 0, sizeof(enc));
+  enc.trace = trace;
+  enc.trace_capacity = 256;
+  enc.trace_base = syn->ctx;
+  scp_enc_start(&enc);
+  scp_encode_block(syn, &enc, blk);
+  scp_bitbuf_free(&enc.out);
+  free(blk);
+  free(syn);
+  return enc.trace_count;
+}
+
+static void expect_trace(const char *name, const int *got, int got_count, const int *want,
+                         int want_count) {
+  int same = got_count == want_count;
+  int i;
+  for (i = 0; same && i < want_count; i++) same = got[i] == want[i];
+  EXPECT(same, "%s context sequence differs", name);
+  if (!same) {
+    printf("    got ");
+    for (i = 0; i < got_count; i++) printf(" %d", got[i]);
+    printf("\n");
+  }
+}
+
+static void test_hand_worked(void) {
+  static const int small[4] = {0, 1, 1, 2};
+  static const int small_luma[12] = {308, 309, 306, 256, 257, 279, 128, 160, 192, 8, 9, 145};
+  static const int small_chroma[12] = {308, 309, 307, 276, 277, 299, 149, 181, 213, 40, 41, 156};
+  static const int groups[4] = {4 * 8 + 4, 1, 4 * 8 + 0, 1};
+  static const int groups_luma[48] = {308, 309, 306, 259, 259, 260, 260, 261, 282, 282, 283, 283,
+                                      284, 128, 303, 303, 0,   0,   0,   0,   0,   0,   1,   0,
+                                      0,   0,   1,   0,   0,   0,   0,   134, 1,   0,   0,   4,
+                                      4,   4,   4,   4,   4,   5,   4,   4,   5,   8,   8,   8};
+  static const int tcq[4] = {0, 1, 1, 1};
+  static const int tcq_luma[10] = {308, 309, 306, 256, 257, 279, 128, 20, 9, 144};
+  int trace[256];
+  int count;
+  scp_encoder enc;
+  scp_decoder dec;
+
+  printf("context selection and bytes worked by hand\n");
+  count = trace_block(2, 2, 0, QUANT_UNIFORM, small, 4, trace);
+  expect_trace("4x4 luma", trace, count, small_luma, 12);
+  count = trace_block(2, 2, 1, QUANT_UNIFORM, small, 4, trace);
+  expect_trace("4x4 chroma", trace, count, small_chroma, 12);
+  count = trace_block(3, 3, 0, QUANT_UNIFORM, groups, 4, trace);
+  expect_trace("8x8 luma groups", trace, count, groups_luma, 48);
+  count = trace_block(2, 2, 0, QUANT_TCQ, tcq, 4, trace);
+  expect_trace("4x4 TCQ states", trace, count, tcq_luma, 10);
+
+  /* An empty tile is the end bin and its flush */
+  memset(&enc, 0, sizeof(enc));
+  scp_enc_start(&enc);
+  scp_enc_term(&enc, 1);
+  scp_enc_flush(&enc);
+  EXPECT(enc.out.bytes == 2 && enc.out.data[0] == 0xFE && enc.out.data[1] == 0x80,
+         "empty tile gives %zu bytes", enc.out.bytes);
+  scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+  EXPECT(scp_dec_term(&dec) == 1 && dec.bit == 9, "empty tile decode");
+  scp_bitbuf_free(&enc.out);
+}
+
+/* Random bins through the coder and back */
+static void test_coder(void) {
+  int round;
+  printf("arithmetic coder, random bins\n");
+  for (round = 0; round < 400; round++) {
+    int count = 1 + (int)draw(20000);
+    uint8_t *kind = malloc((size_t)count);
+    uint8_t *bin = malloc((size_t)count);
+    uint16_t *which = malloc(sizeof(uint16_t) * (size_t)count);
+    scp_context enc_ctx[SCP_TABLE_ENTRIES];
+    scp_context dec_ctx[SCP_TABLE_ENTRIES];
+    uint32_t table[SCP_TABLE_ENTRIES];
+    scp_encoder enc;
+    scp_decoder dec;
+    int i;
+    int ok = 1;
+    int bias = (int)draw(4);
+
+    for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+      table[i] = draw(32768) | draw(16) << 16 | draw(16) << 20;
+    }
+    scp_ctx_init(enc_ctx, table);
+    scp_ctx_init(dec_ctx, table);
+    for (i = 0; i < count; i++) {
+      kind[i] = (uint8_t)(draw(10) < 6 ? 0 : draw(30) ? 1 : 2);
+      which[i] = (uint16_t)draw(16);
+      bin[i] = (uint8_t)(bias == 0 ? draw(2) : bias == 1 ? (draw(16) != 0) : bias == 2 ? (draw(16) == 0) : 1);
+      if (kind[i] == 2) bin[i] = 0;
+    }
+
+    memset(&enc, 0, sizeof(enc));
+    scp_bitbuf_init(&enc.out);
+    scp_enc_start(&enc);
+    for (i = 0; i < count; i++) {
+      if (kind[i] == 0) scp_enc_ctx(&enc, &enc_ctx[which[i]], bin[i]);
+      if (kind[i] == 1) scp_enc_bypass(&enc, bin[i]);
+      if (kind[i] == 2) scp_enc_term(&enc, 0);
+    }
+    scp_enc_term(&enc, 1);
+    scp_enc_flush(&enc);
+    EXPECT(!enc.range_fault, "encoder range left its normalized interval, round %d", round);
+
+    scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+    for (i = 0; i < count && ok; i++) {
+      int got = 0;
+      if (kind[i] == 0) got = scp_dec_ctx(&dec, &dec_ctx[which[i]]);
+      if (kind[i] == 1) got = scp_dec_bypass(&dec);
+      if (kind[i] == 2) got = scp_dec_term(&dec);
+      if (got != bin[i]) ok = 0;
+    }
+    EXPECT(ok, "bin mismatch at %d of %d, round %d", i, count, round);
+    EXPECT(scp_dec_term(&dec) == 1 && !dec.error && !dec.range_fault, "end bin, round %d", round);
+
+    /* The decoder stops exactly after the stop bit */
+    {
+      uint64_t last_one = 8 * enc.out.bytes - 1;
+      while (!((enc.out.data[last_one >> 3] >> (7 - (last_one & 7))) & 1)) last_one--;
+      EXPECT(dec.bit == last_one + 1, "decoder read %llu bits, stop bit at %llu",
+             (unsigned long long)dec.bit, (unsigned long long)last_one);
+    }
+    scp_bitbuf_free(&enc.out);
+    free(kind);
+    free(bin);
+    free(which);
+  }
+}
+
+static void random_weights(scp_qparams *qp) {
+  int c;
+  int i;
+  for (c = 0; c < 3; c++) {
+    for (i = 0; i < 64; i++) qp->weight[c][i] = (uint8_t)(1 + draw(255));
+  }
+}
+
+static void random_coefs(scp_block *blk) {
+  int style = (int)draw(6);
+  int i;
+  for (i = 0; i < blk->stored; i++) {
+    int32_t c;
+    switch (style) {
+      case 0:
+        c = (int32_t)draw(65536) - 32768;
+        break;
+      case 1:
+        c = draw(8) ? 0 : (int32_t)draw(65536) - 32768;
+        break;
+      case 2:
+        c = (int32_t)draw(64) - 32;
+        break;
+      case 3:
+        c = draw(2) ? 32767 : -32768;
+        break;
+      case 4:
+        c = draw(40) ? 0 : (int32_t)draw(2000) - 1000;
+        break;
+      default:
+        c = ((int32_t)draw(8192) - 4096) >> (((i & 31) + (i >> 5)) >> 3);
+        break;
+    }
+    blk->coef[i] = (int16_t)c;
+  }
+}
+
+static int group_rule_holds(const scp_block *blk) {
+  int g;
+  for (g = 0; g < blk->stored / 16; g++) {
+    int32_t level[16];
+    int n;
+    for (n = 0; n < 16; n++) {
+      scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
+      level[n] = blk->level[(p.y << blk->lws) + p.x];
+    }
+    if (!scp_hiding_holds(level)) return 0;
+  }
+  return 1;
+}
+
+/* Blocks of every shape through quantizer, syntax, coder and parser */
+static void test_blocks(void) {
+  int round;
+  long blocks = 0;
+  long budget_mid_group = 0;
+  printf("block round trip, every shape, depth, QP and quantizer\n");
+
+  for (round = 0; round < 3000; round++) {
+    int count = 1 + (int)draw(6);
+    scp_block *blk = calloc((size_t)count, sizeof(scp_block));
+    scp_block *got = calloc(1, sizeof(scp_block));
+    scp_syntax *syn_enc = calloc(1, sizeof(scp_syntax));
+    scp_syntax *syn_dec = calloc(1, sizeof(scp_syntax));
+    uint64_t start_bits[8];
+    uint32_t table[SCP_TABLE_ENTRIES];
+    scp_qparams qp;
+    scp_encoder enc;
+    scp_decoder dec;
+    int start_qp = (int)draw(64);
+    int chroma = (int)draw(4);
+    int k;
+    int i;
+
+    memset(&qp, 0, sizeof(qp));
+    qp.bit_depth = 8 + (int)draw(9);
+    qp.quant = (int)draw(3);
+    qp.scaling = (int)draw(2);
+    random_weights(&qp);
+    for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+      table[i] = (round & 1) ? (1 + draw(32766)) | draw(8) << 16 | (4 + draw(4)) << 20 : 0x00744000u;
+    }
+    scp_ctx_init(syn_enc->ctx, table);
+    scp_ctx_init(syn_dec->ctx, table);
+    syn_enc->quant = syn_dec->quant = qp.quant;
+    syn_enc->chroma = syn_dec->chroma = chroma;
+    syn_enc->prev_qp = syn_dec->prev_qp = start_qp;
+
+    memset(&enc, 0, sizeof(enc));
+    scp_bitbuf_init(&enc.out);
+    scp_enc_start(&enc);
+    for (k = 0; k < count; k++) {
+      int shape = (round * 7 + k) % 25;
+      scp_block_shape(&blk[k], 2 + shape / 5, 2 + shape % 5);
+      blk[k].comp = chroma ? (int)draw(3) : 0;
+      blk[k].row_start = (int)draw(2);
+      blk[k].qp = draw(3) ? (int)draw(64) : start_qp;
+      random_coefs(&blk[k]);
+      scp_quantize(&qp, &blk[k]);
+      blk[k].wbound = scp_wbound(&blk[k]);
+      start_bits[k] = enc.bitpos;
+      scp_encode_block(syn_enc, &enc, &blk[k]);
+
+      EXPECT(enc.bitpos - start_bits[k] <= blk[k].wbound, "block used %llu bits, bound %u",
+             (unsigned long long)(enc.bitpos - start_bits[k]), blk[k].wbound);
+      EXPECT(blk[k].ctx_bins <= (7 * blk[k].stored) >> 2, "block took %d context bins of %d",
+             blk[k].ctx_bins, (7 * blk[k].stored) >> 2);
+      if (qp.quant == QUANT_SDH) EXPECT(group_rule_holds(&blk[k]), "hiding rule broken, round %d", round);
+      for (i = 0; i < blk[k].stored; i++) {
+        EXPECT(blk[k].level[i] >= -32768 && blk[k].level[i] <= 32767, "level %d out of range",
+               blk[k].level[i]);
+      }
+      budget_mid_group += blk[k].pass3_mid_group;
+      blocks++;
+    }
+    scp_enc_term(&enc, 1);
+    scp_enc_flush(&enc);
+    EXPECT(!enc.range_fault, "encoder range fault, round %d", round);
+
+    scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+    for (k = 0; k < count; k++) {
+      int result = scp_decode_block(syn_dec, &dec, got, 1u << 20);
+      int same = result == 0 && got->lw == blk[k].lw && got->lh == blk[k].lh &&
+                 got->comp == blk[k].comp && got->row_start == blk[k].row_start &&
+                 got->qp == blk[k].qp;
+      for (i = 0; same && i < blk[k].stored; i++) same = got->level[i] == blk[k].level[i];
+      EXPECT(same, "round %d block %d (%dx%d, quant %d, depth %d) decoded differently", round, k,
+             1 << blk[k].lw, 1 << blk[k].lh, qp.quant, qp.bit_depth);
+      if (!same) break;
+    }
+    EXPECT(scp_dec_term(&dec) == 1 && !dec.error && !dec.range_fault, "end of tile, round %d", round);
+
+    scp_bitbuf_free(&enc.out);
+    free(blk);
+    free(got);
+    free(syn_enc);
+    free(syn_dec);
+  }
+  printf("  %ld blocks, %ld with the budget running out mid-group\n", blocks, budget_mid_group);
+  EXPECT(budget_mid_group > 0, "no block ran out of budget mid-group");
+}
+
+/* Frame parameters for a test */
+static void base_params(int p[32], int seed) {
+  memset(p, 0, 32 * sizeof(int));
+  p[SCP_P_SEED] = seed;
+  p[SCP_P_CHROMA] = 2;
+  p[SCP_P_BIT_DEPTH] = 10;
+  p[SCP_P_QP] = 24;
+  p[SCP_P_TILE_COLS] = 2;
+  p[SCP_P_TILE_ROWS] = 2;
+  p[SCP_P_BLOCKS] = 8;
+  p[SCP_P_SHAPE] = SCP_SHAPE_RANDOM;
+}
+
+static void random_params(int p[32], int seed) {
+  base_params(p, seed);
+  p[SCP_P_CHROMA] = (int)draw(4);
+  p[SCP_P_BIT_DEPTH] = 8 + (int)draw(9);
+  p[SCP_P_QUANT] = (int)draw(3);
+  p[SCP_P_SCALING] = (int)draw(2);
+  p[SCP_P_QP] = (int)draw(64);
+  p[SCP_P_TILE_COLS] = 1 + (int)draw(8);
+  p[SCP_P_TILE_ROWS] = 1 + (int)draw(8);
+  p[SCP_P_BLOCKS] = (int)draw(p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > 16 ? 3 : 12);
+  p[SCP_P_ROW_EVERY] = (int)draw(5);
+  p[SCP_P_BANK] = (int)draw(2);
+  p[SCP_P_SHAPE] = (int)draw(3);
+  p[SCP_P_LW] = 2 + (int)draw(5);
+  p[SCP_P_LH] = 2 + (int)draw(5);
+  p[SCP_P_AMPLITUDE] = draw(2) ? 0 : 1 + (int)draw(32767);
+}
+
+/* Encode a frame with the model, store it, decode it and compare */
+static int round_trip(const int p[32], int allow_tcq, long *escaped) {
+  int desc[16];
+  int dec_desc[16];
+  scp_frame *enc = calloc(1, sizeof(scp_frame));
+  scp_frame *dec = calloc(1, sizeof(scp_frame));
+  scp_image image;
+  scp_image out;
+  uint64_t coef_size;
+  int t;
+  int ok = 1;
+
+  if (scp_model_make_encode(p, desc)) return 0;
+  scp_frame_from_desc(enc, desc, 0);
+  scp_image_init(&image);
+  scp_encode_frame(enc, &image, allow_tcq);
+  if (enc->frame_status & 0xFF) {
+    printf("  frame refused with status 0x%x\n", enc->frame_status);
+    ok = 0;
+    goto done;
+  }
+  scp_image_store(&image);
+
+  coef_size = 16 * (uint64_t)enc->tiles;
+  for (t = 0; t < enc->tiles; t++) coef_size += enc->tile[t].decoded_bytes;
+  memset(dec_desc, 0, sizeof(dec_desc));
+  dec_desc[0] = 1 | (desc[0] & 2);
+  dec_desc[4] = 0x40000000;
+  dec_desc[6] = desc[6];
+  dec_desc[7] = desc[7];
+  dec_desc[10] = desc[10] + 0x2000;
+  dec_desc[11] = desc[11];
+  dec_desc[12] = (int)(SCP_HEADER_BYTES + enc->tiles * enc->cap);
+  dec_desc[13] = (int)coef_size;
+  scp_frame_from_desc(dec, dec_desc, 0);
+  scp_image_init(&out);
+  scp_decode_frame(dec, &out);
+
+  EXPECT(dec->frame_status == enc->frame_status, "decode status 0x%x, encode status 0x%x",
+         dec->frame_status, enc->frame_status);
+  for (t = 0; t < enc->tiles; t++) {
+    const scp_tile *a = &enc->tile[t];
+    const scp_tile *b = &dec->tile[t];
+    int k;
+    EXPECT(!a->range_fault && !b->range_fault, "range fault in tile %d", t);
+    EXPECT(a->blocks == b->blocks && a->decoded_bytes == b->decoded_bytes,
+           "tile %d: %u blocks %u bytes coded, %u blocks %u bytes decoded", t, a->blocks,
+           a->decoded_bytes, b->blocks, b->decoded_bytes);
+    if (a->blocks != b->blocks) {
+      ok = 0;
+      continue;
+    }
+    for (k = 0; k < b->block_count; k++) {
+      const scp_block *x = &a->blocks_data[k];
+      const scp_block *y = &b->blocks_data[k];
+      int same = x->lw == y->lw && x->lh == y->lh && x->comp == y->comp && x->escaped == y->escaped;
+      int i;
+      for (i = 0; same && !x->escaped && i < x->stored; i++) same = x->level[i] == y->level[i];
+      for (i = 0; same && x->escaped && i < y->stored; i++) same = y->out[i] == 0;
+      if (!same) ok = 0;
+      EXPECT(same, "tile %d block %d differs after decode", t, k);
+    }
+    *escaped += a->escaped;
+  }
+
+  scp_image_free(&out);
+done:
+  scp_image_free(&image);
+  scp_frame_free(enc);
+  scp_frame_free(dec);
+  free(enc);
+  free(dec);
+  return ok;
+}
+
+static void test_frames(void) {
+  int round;
+  long escaped = 0;
+  int p[32];
+  printf("frame round trip through memory, random parameters\n");
+  for (round = 0; round < 300; round++) {
+    random_params(p, 1000 + round);
+    EXPECT(round_trip(p, 1, &escaped), "frame round trip, seed %d", p[SCP_P_SEED]);
+  }
+
+  printf("frame round trip, dense frames and 64 tiles\n");
+  base_params(p, 77);
+  p[SCP_P_SHAPE] = SCP_SHAPE_DENSE;
+  p[SCP_P_BLOCKS] = 40;
+  EXPECT(round_trip(p, 0, &escaped), "dense frame");
+  base_params(p, 78);
+  p[SCP_P_TILE_COLS] = 8;
+  p[SCP_P_TILE_ROWS] = 8;
+  p[SCP_P_BLOCKS] = 3;
+  EXPECT(round_trip(p, 0, &escaped), "64 tiles");
+
+  printf("frame round trip, tail escape under tight budgets\n");
+  for (round = 0; round < 40; round++) {
+    long before = escaped;
+    random_params(p, 5000 + round);
+    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_BLOCKS] = 12 + (int)draw(20);
+    p[SCP_P_TILE_COLS] = 1 + (int)draw(2);
+    p[SCP_P_TILE_ROWS] = 1;
+    p[SCP_P_CASE] = SCP_CASE_ESCAPE;
+    EXPECT(round_trip(p, 0, &escaped), "escape round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(escaped > before, "no block escaped, seed %d", p[SCP_P_SEED]);
+  }
+
+  printf("frame round trip, rate control with row starts\n");
+  for (round = 0; round < 20; round++) {
+    random_params(p, 7000 + round);
+    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_BLOCKS] = 30;
+    p[SCP_P_ROW_EVERY] = 3;
+    p[SCP_P_TILE_COLS] = 1;
+    p[SCP_P_TILE_ROWS] = 1;
+    p[SCP_P_BUDGET] = (int)(8 * (SCP_HEADER_BYTES + 3000 + draw(20000)));
+    EXPECT(round_trip(p, 0, &escaped), "rate control round trip, seed %d", p[SCP_P_SEED]);
+  }
+}
+
+/* Directed cases of the test plan */
+static void test_cases(void) {
+  int p[32];
+  int desc[16];
+  int levels[1024];
+  long escaped = 0;
+  int k;
+
+  printf("directed case: carry through a long 0xFF run\n");
+  base_params(p, 11);
+  p[SCP_P_CASE] = SCP_CASE_CARRY;
+  p[SCP_P_QP] = 0;
+  p[SCP_P_TILE_COLS] = 1;
+  p[SCP_P_TILE_ROWS] = 1;
+  p[SCP_P_BLOCKS] = 4;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  printf("  longest run resolved by a carry: %u bytes\n", scp_last.longest_carry_run);
+  EXPECT(scp_last.longest_carry_run >= 100, "carry run of %u bytes only", scp_last.longest_carry_run);
+  EXPECT(round_trip(p, 0, &escaped), "carry case round trip");
+
+  printf("directed case: budget runs out mid-group\n");
+  base_params(p, 12);
+  p[SCP_P_CASE] = SCP_CASE_BUDGET;
+  p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+  p[SCP_P_LW] = 2;
+  p[SCP_P_LH] = 2;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  {
+    int mid = 0;
+    int t;
+    for (t = 0; t < scp_last.tiles; t++) {
+      for (k = 0; k < scp_last.tile[t].block_count; k++) mid += scp_last.tile[t].blocks_data[k].pass3_mid_group;
+    }
+    printf("  %d blocks switch to pass 3 inside a group\n", mid);
+    EXPECT(mid > 0, "budget case never ran out mid-group");
+  }
+  EXPECT(round_trip(p, 0, &escaped), "budget case round trip");
+
+  printf("directed case: sign hiding at distance 3 and 4\n");
+  base_params(p, 13);
+  p[SCP_P_CASE] = SCP_CASE_SDH_DIST;
+  p[SCP_P_BLOCKS] = 32;
+  EXPECT(round_trip(p, 0, &escaped), "distance case round trip");
+
+  printf("directed case: +1, -1, +1 at scan 0, 1 and 6\n");
+  base_params(p, 14);
+  p[SCP_P_CASE] = SCP_CASE_SDH_MOVE;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  EXPECT(scp_model_block_levels(0, 0, levels) == 16, "block 0 missing");
+  printf("  levels at scan 0, 1, 6: %d %d %d\n", levels[0], levels[4], levels[12]);
+  EXPECT(levels[0] == 1 && levels[4] == -1 && levels[12] == 2, "parity fix chose %d %d %d",
+         levels[0], levels[4], levels[12]);
+  EXPECT(round_trip(p, 0, &escaped), "review case round trip");
+
+  printf("directed case: clamp at bit depth 16, QP 0, weight 1\n");
+  base_params(p, 15);
+  p[SCP_P_CASE] = SCP_CASE_CLAMP;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  scp_model_block_levels(0, 0, levels);
+  EXPECT(levels[0] == 32767 || levels[0] == -32768, "level %d not clamped", levels[0]);
+  EXPECT(round_trip(p, 0, &escaped), "clamp case round trip");
+
+  printf("directed case: sign hiding at the 16-bit limit\n");
+  base_params(p, 16);
+  p[SCP_P_CASE] = SCP_CASE_SDH_LIMIT;
+  p[SCP_P_BLOCKS] = 16;
+  EXPECT(round_trip(p, 0, &escaped), "limit case round trip");
+
+  printf("directed case: bad block header and short directory entry\n");
+  base_params(p, 17);
+  p[SCP_P_CASE] = SCP_CASE_BAD_HEADER;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  EXPECT(scp_model_tile_result(0, SCP_T_STATUS) == TS_BAD_HEADER, "tile status 0x%llx",
+         scp_model_tile_result(0, SCP_T_STATUS));
+  EXPECT(scp_model_tile_result(0, SCP_T_BLOCKS) == 4, "blocks coded %lld",
+         scp_model_tile_result(0, SCP_T_BLOCKS));
+  EXPECT(scp_model_result(SCP_R_IRQ) == 3, "irq %lld", scp_model_result(SCP_R_IRQ));
+  p[SCP_P_CASE] = SCP_CASE_DIR_SHORT;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  EXPECT(scp_model_tile_result(0, SCP_T_STATUS) == TS_DIR_ERR, "tile status 0x%llx",
+         scp_model_tile_result(0, SCP_T_STATUS));
+  EXPECT(scp_model_tile_result(0, SCP_T_BLOCKS) == 7, "blocks coded %lld",
+         scp_model_tile_result(0, SCP_T_BLOCKS));
+
+  printf("descriptor and budget errors\n");
+  base_params(p, 18);
+  scp_model_make_encode(p, desc);
+  desc[0] = (desc[0] & ~(3 << 4)) | (2 << 4);
+  EXPECT(scp_model_expect(desc, 0) == 1, "TCQ encode not refused");
+  scp_model_make_encode(p, desc);
+  desc[3] = 8 * (SCP_HEADER_BYTES + 4 * 63);
+  EXPECT(scp_model_expect(desc, 0) == 2, "budget error missing, status 0x%llx",
+         scp_model_result(SCP_R_FRAME_STATUS));
+}
+
+/* Corrupted streams end in an error or a correct decode, inside their buffers */
+static void test_corruption(void) {
+  static const int expected_code[10] = {0, 0, 0, 2, 0, 3, 4, 5, 1, 6};
+  int kind;
+  long silent = 0;
+  long errors = 0;
+  long decodes = 0;
+
+  printf("corrupted streams\n");
+  for (kind = 1; kind <= SCP_CORRUPT_WEIGHT; kind++) {
+    int round;
+    for (round = 0; round < 60; round++) {
+      int p[32];
+      int desc[16];
+      int clean[16];
+      scp_frame *frame = calloc(1, sizeof(scp_frame));
+      scp_frame *reference = calloc(1, sizeof(scp_frame));
+      scp_image image;
+      scp_image ref_image;
+      int t;
+      int i;
+
+      random_params(p, 20000 + 100 * kind + round);
+      p[SCP_P_BLOCKS] = 1 + (int)draw(6);
+      p[SCP_P_QP_MODE] = (int)draw(2);
+      p[SCP_P_CORRUPT_SEED] = round + 1;
+
+      /* Clean decode for reference */
+      if (scp_model_make_decode(p, clean)) {
+        EXPECT(0, "make_decode refused seed %d", p[SCP_P_SEED]);
+        continue;
+      }
+      scp_frame_from_desc(reference, clean, 0);
+      scp_image_init(&ref_image);
+      scp_decode_frame(reference, &ref_image);
+      EXPECT(reference->frame_status == (reference->frame_status & 0x2000u),
+             "clean decode status 0x%x", reference->frame_status);
+
+      p[SCP_P_CORRUPT] = kind;
+      scp_model_make_decode(p, desc);
+      scp_frame_from_desc(frame, desc, 0);
+      scp_image_init(&image);
+      scp_decode_frame(frame, &image);
+
+      if (expected_code[kind]) {
+        EXPECT(frame->check_code == expected_code[kind], "corruption %d gave check code %d", kind,
+               frame->check_code);
+      }
+
+      /* Every write stays inside the buffer and its tile */
+      for (i = 0; i < image.count; i++) {
+        const scp_span *span = &image.span[i];
+        if (span->addr == frame->record_base) continue;
+        EXPECT(span->addr >= frame->coef_base &&
+                   span->addr + span->bytes <= frame->coef_base + frame->coef_size,
+               "write outside the coefficient buffer, corruption %d", kind);
+      }
+
+      for (t = 0; t < frame->tiles && frame->check_code == 0; t++) {
+        const scp_tile *a = &frame->tile[t];
+        const scp_tile *b = &reference->tile[t];
+        int same = a->blocks == b->blocks && a->decoded_bytes == b->decoded_bytes;
+        int k;
+        decodes++;
+        for (k = 0; same && k < a->block_count; k++) {
+          int n;
+          for (n = 0; same && n < a->blocks_data[k].stored; n++) {
+            same = a->blocks_data[k].out[n] == b->blocks_data[k].out[n];
+          }
+        }
+        if (a->status & TS_DECODE_ERR) {
+          errors++;
+        } else if (!same) {
+          silent++;
+          EXPECT(kind == SCP_CORRUPT_FLIP, "corruption %d decoded wrongly without an error", kind);
+        }
+        if (kind == SCP_CORRUPT_TRUNCATE && t == 0) {
+          int any = 0;
+          int u;
+          for (u = 0; u < frame->tiles; u++) any |= (frame->tile[u].status & TS_DECODE_ERR) != 0;
+          EXPECT(any, "truncated tile decoded without an error");
+        }
+      }
+
+      scp_image_free(&image);
+      scp_image_free(&ref_image);
+      scp_frame_free(frame);
+      scp_frame_free(reference);
+      free(frame);
+      free(reference);
+    }
+  }
+  printf("  %ld tile decodes, %ld decode errors, %ld flipped tiles decoded wrongly without error\n",
+         decodes, errors, silent);
+}
+
+/* Unit-level calls against the frame-level code and hand-worked values */
+static void test_unit_calls(void) {
+  static int coefs[1024];
+  static int levels[1024];
+  static int residuals[1024];
+  static int out[1024];
+  static int weights[64];
+  int cfg[8];
+  int prob[4000];
+  int bin[4000];
+  uint8_t bytes[4096];
+  scp_decoder dec;
+  int count = 4000;
+  int ok = 1;
+  int i;
+
+  printf("unit-level calls\n");
+
+  /* Run the coder session and decode it back */
+  scp_model_coder_reset();
+  for (i = 0; i < count; i++) {
+    prob[i] = draw(5) ? (int)draw(32768) : -1;
+    bin[i] = (int)draw(2);
+    if (prob[i] >= 0) {
+      scp_model_coder_ctx(prob[i], bin[i]);
+    } else {
+      scp_model_coder_bypass(bin[i]);
+    }
+    if (scp_model_coder_range() < 256 || scp_model_coder_range() > 510) ok = 0;
+  }
+  scp_model_coder_term(1);
+  scp_model_coder_flush();
+  EXPECT(ok && scp_model_coder_bytes() <= (int)sizeof(bytes), "coder session range or size");
+  for (i = 0; i < scp_model_coder_bytes(); i++) bytes[i] = (uint8_t)scp_model_coder_byte(i);
+  scp_dec_start(&dec, bytes, (uint64_t)scp_model_coder_bytes());
+  for (i = 0; i < count && ok; i++) {
+    int got;
+    if (prob[i] >= 0) {
+      scp_context flat;
+      flat.p0 = flat.p1 = (uint16_t)prob[i];
+      flat.s0 = flat.s1 = 0;
+      got = scp_dec_ctx(&dec, &flat);
+    } else {
+      got = scp_dec_bypass(&dec);
+    }
+    ok = got == bin[i];
+  }
+  EXPECT(ok && scp_dec_term(&dec) == 1, "coder session decoded differently at bin %d", i);
+
+  /* Quantize the parity case of the design review */
+  memset(cfg, 0, sizeof(cfg));
+  cfg[SCP_U_LW] = 2;
+  cfg[SCP_U_LH] = 2;
+  cfg[SCP_U_QP] = 22;
+  cfg[SCP_U_BIT_DEPTH] = 10;
+  cfg[SCP_U_QUANT] = QUANT_SDH;
+  coefs[0] = 43;
+  coefs[4] = -64;
+  coefs[12] = 64;
+  EXPECT(scp_model_quantize(cfg, weights, coefs, levels, residuals) == 6, "last scan of the parity case");
+  EXPECT(levels[0] == 1 && levels[4] == -1 && levels[12] == 2 && residuals[0] == -84 &&
+             residuals[4] == 0,
+         "parity case gives %d %d %d, residual %d", levels[0], levels[4], levels[12], residuals[0]);
+  EXPECT(scp_model_wbound(2, 2, levels) == 7 * (32 + 1 + 28) + 40 + 6 * 4 + 14 * 2 + 16,
+         "bound of the parity case is %d", scp_model_wbound(2, 2, levels));
+  memset(levels, 0, sizeof(levels));
+  EXPECT(scp_model_wbound(6, 6, levels) == 264, "bound of an empty block");
+
+  /* Dequantize at the clip */
+  cfg[SCP_U_LW] = 3;
+  cfg[SCP_U_QP] = 63;
+  cfg[SCP_U_BIT_DEPTH] = 16;
+  cfg[SCP_U_QUANT] = QUANT_UNIFORM;
+  cfg[SCP_U_SCALING] = 1;
+  for (i = 0; i < 64; i++) weights[i] = 255;
+  levels[0] = 26;
+  levels[1] = -1;
+  EXPECT(scp_model_dequantize(cfg, weights, levels, out) == 32 && out[0] == 32767 && out[1] == -1275,
+         "dequantized %d %d", out[0], out[1]);
+}
+
+/* The checks pass on the model's own output and catch planted faults */
+static void test_checks(void) {
+  int p[32];
+  int desc[16];
+  scp_image image;
+  scp_frame *frame = calloc(1, sizeof(scp_frame));
+  int i;
+  size_t b;
+  int result;
+
+  printf("encode and decode checks against written memory\n");
+  scp_model_set_option(SCP_OPT_MAX_PRINT, 2);
+  base_params(p, 31);
+  scp_model_make_encode(p, desc);
+  scp_frame_from_desc(frame, desc, 5);
+  scp_image_init(&image);
+  scp_encode_frame(frame, &image, 0);
+  for (i = 0; i < image.count; i++) {
+    for (b = 0; b < image.span[i].bytes; b++) {
+      uint64_t addr = image.span[i].addr + b;
+      scp_mem_write64(addr, (unsigned long long)image.span[i].data[b] << (8 * (addr & 7)),
+                      (unsigned char)(1u << (addr & 7)));
+    }
+  }
+  result = scp_model_check_encode(desc, 5);
+  EXPECT(result == 0, "clean encode check found %d mismatches", result);
+  EXPECT(scp_model_check_encode(desc, 4) > 0, "wrong ring index not caught");
+
+  {
+    uint64_t addr = image.span[2].addr;
+    unsigned lane = (unsigned)(addr & 7);
+    scp_mem_write64(addr, scp_mem_read64(addr) ^ (0x10ull << (8 * lane)), (unsigned char)(1u << lane));
+    EXPECT(scp_model_check_encode(desc, 5) == 1, "flipped substream byte not caught");
+    scp_mem_write64(addr, scp_mem_read64(addr) ^ (0x10ull << (8 * lane)), (unsigned char)(1u << lane));
+  }
+  scp_mem_write64(image.span[2].addr + image.span[2].bytes + 8, 0, 0xFF);
+  EXPECT(scp_model_check_encode(desc, 5) == 8, "stray slot write not caught");
+  scp_image_free(&image);
+  scp_frame_free(frame);
+
+  base_params(p, 32);
+  p[SCP_P_QUANT] = QUANT_TCQ;
+  scp_model_make_decode(p, desc);
+  scp_frame_from_desc(frame, desc, 1);
+  scp_image_init(&image);
+  scp_decode_frame(frame, &image);
+  for (i = 0; i < image.count; i++) {
+    for (b = 0; b < image.span[i].bytes; b++) {
+      uint64_t addr = image.span[i].addr + b;
+      scp_mem_write64(addr, (unsigned long long)image.span[i].data[b] << (8 * (addr & 7)),
+                      (unsigned char)(1u << (addr & 7)));
+    }
+  }
+  result = scp_model_check_decode(desc, 1);
+  EXPECT(result == 0, "clean decode check found %d mismatches", result);
+  scp_image_free(&image);
+  scp_frame_free(frame);
+  free(frame);
+  scp_model_set_option(SCP_OPT_MAX_PRINT, 8);
+}
+
+int main(int argc, char **argv) {
+  uint32_t seed = argc > 1 ? (uint32_t)strtoul(argv[1], NULL, 0) : 1;
+  setvbuf(stdout, NULL, _IOLBF, 0);
+  scp_rng_seed(&test_rng, seed);
+  scp_model_reset_tables();
+  printf("scp_model self-test, seed %u\n", seed);
+
+  test_fixed_values();
+  test_hand_worked();
+  test_coder();
+  test_blocks();
+  test_frames();
+  test_cases();
+  test_corruption();
+  test_unit_calls();
+  test_checks();
+
+  printf("%ld checks, %ld failures\n", checks, failures);
+  printf(failures ? "FAIL\n" : "PASS\n");
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,551 @@
+/* Synthetic frames and corrupted streams */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "scp_internal.h"
+#include "scp_model.h"
+
+#define DEFAULT_COEF_BASE 0x0100000000ull
+#define DEFAULT_STREAM_BASE 0x0200000000ull
+#define DEFAULT_SCALING_BASE 0x0300000000ull
+#define DEFAULT_RECORD_BASE 0x0300001000ull
+#define DENSE_AMPLITUDE 4095
+#define BUDGET_MAX 0xFFFFFFE0u
+
+typedef struct {
+  int p[32];
+  uint64_t coef_base;
+  uint64_t stream_base;
+  uint64_t scaling_base;
+  uint64_t record_base;
+  uint64_t coef_bytes;
+  int tiles;
+} frame_plan;
+
+static uint64_t param_addr(const int *p, int low, uint64_t fallback) {
+  uint64_t addr = (uint64_t)(uint32_t)p[low] | ((uint64_t)(p[low + 1] & 0xFF) << 32);
+  return addr ? addr : fallback;
+}
+
+static void put_addr(int desc[16], int word, uint64_t addr) {
+  desc[word] = (int)(uint32_t)addr;
+  desc[word + 1] = (int)((addr >> 32) & 0xFF);
+}
+
+/* Apply the directed case to the parameters */
+static void plan_case(frame_plan *plan) {
+  int *p = plan->p;
+  switch (p[SCP_P_CASE]) {
+    case SCP_CASE_BUDGET:
+      p[SCP_P_QP] = 4;
+      break;
+    case SCP_CASE_CARRY:
+      /* Levels equal coefficients at 32x32, bit depth 10, QP 4 and flat weights */
+      p[SCP_P_QUANT] = QUANT_UNIFORM;
+      p[SCP_P_BIT_DEPTH] = 10;
+      p[SCP_P_QP] = 4;
+      p[SCP_P_SCALING] = 0;
+      p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+      p[SCP_P_LW] = 5;
+      p[SCP_P_LH] = 5;
+      p[SCP_P_ROW_EVERY] = 0;
+      break;
+    case SCP_CASE_SDH_DIST:
+    case SCP_CASE_SDH_MOVE:
+      p[SCP_P_QUANT] = QUANT_SDH;
+      p[SCP_P_BIT_DEPTH] = 10;
+      p[SCP_P_QP] = 22;
+      p[SCP_P_SCALING] = 0;
+      p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+      p[SCP_P_LW] = 2;
+      p[SCP_P_LH] = 2;
+      break;
+    case SCP_CASE_CLAMP:
+      p[SCP_P_BIT_DEPTH] = 16;
+      p[SCP_P_QP] = 0;
+      p[SCP_P_SCALING] = 1;
+      break;
+    case SCP_CASE_SDH_LIMIT:
+      p[SCP_P_BIT_DEPTH] = 16;
+      p[SCP_P_QP] = 0;
+      p[SCP_P_SCALING] = 1;
+      p[SCP_P_QUANT] = QUANT_SDH;
+      break;
+    case SCP_CASE_DEQ_CLIP:
+      p[SCP_P_BIT_DEPTH] = 16;
+      p[SCP_P_QP] = 63;
+      p[SCP_P_SCALING] = 1;
+      break;
+    case SCP_CASE_BAD_HEADER:
+    case SCP_CASE_DIR_SHORT:
+      if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
+      break;
+    default:
+      break;
+  }
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_DENSE) {
+    p[SCP_P_BIT_DEPTH] = 10;
+    p[SCP_P_QP] = 4;
+    p[SCP_P_CHROMA] = 2;
+    p[SCP_P_QUANT] = QUANT_UNIFORM;
+  }
+}
+
+static int params_valid(const int *p) {
+  if (p[SCP_P_CHROMA] < 0 || p[SCP_P_CHROMA] > 3) return 0;
+  if (p[SCP_P_BIT_DEPTH] < 8 || p[SCP_P_BIT_DEPTH] > 16) return 0;
+  if (p[SCP_P_QUANT] < 0 || p[SCP_P_QUANT] > 2) return 0;
+  if (p[SCP_P_QP] < 0 || p[SCP_P_QP] > 63) return 0;
+  if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
+  if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
+  if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
+  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_FIXED) return 0;
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED &&
+      (p[SCP_P_LW] < 2 || p[SCP_P_LW] > 6 || p[SCP_P_LH] < 2 || p[SCP_P_LH] > 6)) {
+    return 0;
+  }
+  return 1;
+}
+
+static void draw_shape(const int *p, scp_rng *rng, int *lw, int *lh) {
+  /* Dense mix */
+  static const int share_end[9] = {10, 30, 55, 75, 80, 85, 90, 95, 100};
+  static const int share_lw[9] = {2, 3, 4, 5, 6, 3, 2, 4, 3};
+  static const int share_lh[9] = {2, 3, 4, 5, 6, 2, 3, 3, 4};
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_DENSE) {
+    int r = (int)(scp_rng_next(rng) % 100);
+    int i = 0;
+    while (r >= share_end[i]) i++;
+    *lw = share_lw[i];
+    *lh = share_lh[i];
+  } else if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED) {
+    *lw = p[SCP_P_LW];
+    *lh = p[SCP_P_LH];
+  } else {
+    *lw = 2 + (int)(scp_rng_next(rng) % 5);
+    *lh = 2 + (int)(scp_rng_next(rng) % 5);
+  }
+}
+
+/* Fill the stored coefficients of one block */
+static void draw_coefs(const int *p, scp_rng *rng, scp_rng *aux, int k, scp_block *blk) {
+  int amplitude = p[SCP_P_AMPLITUDE] ? p[SCP_P_AMPLITUDE] : DENSE_AMPLITUDE;
+  int ws = 1 << blk->lws;
+  int sparse = 0;
+  int i;
+
+  if (p[SCP_P_SHAPE] != SCP_SHAPE_DENSE && p[SCP_P_CASE] == SCP_CASE_NONE) {
+    uint32_t kind = scp_rng_next(aux) % 16;
+    sparse = kind == 0 ? 1000 : kind < 5 ? 8 : 0;
+  }
+
+  for (i = 0; i < blk->stored; i++) {
+    int x = i & (ws - 1);
+    int y = i >> blk->lws;
+    int shift = (x + y) >> 3;
+    int32_t limit = amplitude >> (shift > 8 ? 8 : shift);
+    int32_t c = (int32_t)(scp_rng_next(rng) % (uint32_t)(limit + 1));
+
+    /* Take the sign from bit 0 of the next draw, 1 for negative */
+    if (scp_rng_next(rng) & 1) c = -c;
+
+    switch (p[SCP_P_CASE]) {
+      case SCP_CASE_BUDGET:
+        c = (int32_t)(scp_rng_next(aux) % 4096) * ((c < 0) ? -1 : 1);
+        break;
+      case SCP_CASE_CARRY:
+        c = (int32_t)(4 + scp_rng_next(aux) % 37) * ((c < 0) ? -1 : 1);
+        break;
+      case SCP_CASE_CLAMP:
+      case SCP_CASE_DEQ_CLIP:
+        c = (scp_rng_next(aux) & 1) ? 32767 - (int32_t)(scp_rng_next(aux) % 64)
+                                    : -32768 + (int32_t)(scp_rng_next(aux) % 64);
+        break;
+      case SCP_CASE_SDH_LIMIT:
+        c = (scp_rng_next(aux) % 3) == 0 ? 0 : (scp_rng_next(aux) & 1) ? 32767 : -32768;
+        break;
+      default:
+        break;
+    }
+    if (sparse && scp_rng_next(aux) % (uint32_t)sparse) c = 0;
+    blk->coef[i] = (int16_t)c;
+  }
+
+  if (p[SCP_P_CASE] == SCP_CASE_SDH_DIST || p[SCP_P_CASE] == SCP_CASE_SDH_MOVE) {
+    int first = (int)(scp_rng_next(aux) % 12);
+    int distance = 3 + (k & 1);
+    int n;
+    memset(blk->coef, 0, sizeof(blk->coef));
+    if (p[SCP_P_CASE] == SCP_CASE_SDH_MOVE && !(k & 1)) {
+      /* +1 at scan 0 with a large negative residual, -1 at scan 1, +1 at scan 6 */
+      blk->coef[0] = 43;
+      blk->coef[4] = -64;
+      blk->coef[12] = 64;
+      return;
+    }
+    for (n = first; n <= first + distance; n++) {
+      scp_pos pos = scp_scan_pos(2, 2, n);
+      int32_t c = (n == first || n == first + distance || (scp_rng_next(aux) & 1))
+                      ? 40 + (int32_t)(scp_rng_next(aux) % 400)
+                      : 0;
+      if (scp_rng_next(aux) & 1) c = -c;
+      blk->coef[4 * pos.y + pos.x] = (int16_t)c;
+    }
+  }
+}
+
+static uint32_t worst_bits(const scp_block *blk) {
+  int rem0 = (7 * blk->stored) >> 2;
+  int groups = blk->stored >> 4;
+  int context_bins = 4 * blk->stored < rem0 ? 4 * blk->stored : rem0;
+  return (uint32_t)(7 * (32 + groups + context_bins) + 40 + 44 * blk->stored);
+}
+
+typedef struct {
+  scp_syntax syn;
+  scp_encoder enc;
+  scp_qparams qparams;
+} steering;
+
+/* Write directory, blocks and scaling matrices, and return a generous cap */
+static uint64_t write_frame(frame_plan *plan) {
+  int *p = plan->p;
+  scp_rng rng;
+  scp_rng aux;
+  uint8_t weights[192];
+  uint64_t data;
+  uint64_t generous = 64;
+  scp_block *blk = malloc(sizeof(scp_block));
+  steering *steer = NULL;
+  int t;
+  int i;
+
+  if (!blk) abort();
+  if (p[SCP_P_CASE] == SCP_CASE_CARRY) {
+    steer = calloc(1, sizeof(steering));
+    if (!steer) abort();
+  }
+  scp_rng_seed(&rng, (uint32_t)p[SCP_P_SEED]);
+  scp_rng_seed(&aux, (uint32_t)p[SCP_P_SEED] ^ 0x9E3779B9u);
+
+  /* Write the scaling matrices */
+  for (i = 0; i < 192; i++) {
+    if (p[SCP_P_CASE] == SCP_CASE_CLAMP || p[SCP_P_CASE] == SCP_CASE_SDH_LIMIT) {
+      weights[i] = 1;
+    } else if (p[SCP_P_CASE] == SCP_CASE_DEQ_CLIP) {
+      weights[i] = 255;
+    } else {
+      weights[i] = (uint8_t)(1 + scp_rng_next(&aux) % 255);
+    }
+  }
+  scp_mem_put(plan->scaling_base, weights, sizeof(weights));
+
+  /* Write every tile */
+  data = 16 * (uint64_t)plan->tiles;
+  for (t = 0; t < plan->tiles; t++) {
+    uint64_t start;
+    uint64_t coefs = 0;
+    uint64_t bits = 64;
+    uint8_t entry[16];
+    int k;
+
+    if (steer) {
+      scp_bitbuf_free(&steer->enc.out);
+      memset(steer, 0, sizeof(*steer));
+      scp_ctx_init(steer->syn.ctx, scp_tables[p[SCP_P_BANK] & 1]);
+      steer->syn.chroma = p[SCP_P_CHROMA];
+      steer->syn.prev_qp = p[SCP_P_QP];
+      steer->syn.steer = 1;
+      steer->enc.steer = 1;
+      steer->qparams.bit_depth = 10;
+      scp_enc_start(&steer->enc);
+    }
+    data += 8 * (scp_rng_next(&aux) % 4);
+    start = data;
+    for (k = 0; k < p[SCP_P_BLOCKS]; k++) {
+      uint8_t header[8];
+      uint8_t values[2 * SCP_MAX_STORED];
+      int lw;
+      int lh;
+
+      memset(blk, 0, sizeof(*blk));
+      draw_shape(p, &rng, &lw, &lh);
+      scp_block_shape(blk, lw, lh);
+      blk->comp = p[SCP_P_CHROMA] == 0 ? 0 : (int[]){0, 0, 1, 2}[k & 3];
+      blk->row_start = k == 0 || (p[SCP_P_ROW_EVERY] > 0 && k % p[SCP_P_ROW_EVERY] == 0);
+      draw_coefs(p, &rng, &aux, k, blk);
+      if (steer) {
+        /* Let the coder pick signs and pass-3 levels, then store them as coefficients */
+        blk->qp = p[SCP_P_QP];
+        scp_quantize(&steer->qparams, blk);
+        scp_encode_block(&steer->syn, &steer->enc, blk);
+        for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)blk->level[i];
+      }
+
+      memset(header, 0, sizeof(header));
+      header[0] = (uint8_t)lw;
+      header[1] = (uint8_t)lh;
+      header[2] = (uint8_t)blk->comp;
+      header[3] = (uint8_t)blk->row_start;
+      scp_put_le(header + 4, (uint64_t)blk->stored, 2);
+      if (p[SCP_P_CASE] == SCP_CASE_BAD_HEADER && t == 0 && k == p[SCP_P_BLOCKS] / 2) header[0] = 7;
+      scp_mem_put(plan->coef_base + data, header, 8);
+      for (i = 0; i < blk->stored; i++) scp_put_le(values + 2 * i, (uint16_t)blk->coef[i], 2);
+      scp_mem_put(plan->coef_base + data + 8, values, 2 * (size_t)blk->stored);
+      data += 8 + 2 * (uint64_t)blk->stored;
+      coefs += (uint64_t)blk->stored;
+      bits += worst_bits(blk);
+    }
+
+    scp_put_le(entry + 0, start, 4);
+    scp_put_le(entry + 4, data - start - (p[SCP_P_CASE] == SCP_CASE_DIR_SHORT && t == 0 ? 8 : 0), 4);
+    scp_put_le(entry + 8, (uint64_t)p[SCP_P_BLOCKS], 4);
+    scp_put_le(entry + 12, coefs, 4);
+    scp_mem_put(plan->coef_base + 16 * (uint64_t)t, entry, 16);
+    if ((bits + 7) / 8 + 8 > generous) generous = (bits + 7) / 8 + 8;
+  }
+  plan->coef_bytes = data;
+  if (steer) scp_bitbuf_free(&steer->enc.out);
+  free(steer);
+  free(blk);
+  return (generous + 31) & ~31ull;
+}
+
+static void fill_desc(const frame_plan *plan, uint32_t budget, int desc[16]) {
+  const int *p = plan->p;
+  int width = p[SCP_P_WIDTH] ? p[SCP_P_WIDTH] : 64 * p[SCP_P_TILE_COLS];
+  int height = p[SCP_P_HEIGHT] ? p[SCP_P_HEIGHT] : 64 * p[SCP_P_TILE_ROWS];
+
+  memset(desc, 0, 16 * sizeof(int));
+  desc[0] = (p[SCP_P_BANK] & 1) << 1 | (p[SCP_P_CHROMA] & 3) << 2 | (p[SCP_P_QUANT] & 3) << 4 |
+            (p[SCP_P_SCALING] ? 1 : 0) << 6 | (p[SCP_P_BIT_DEPTH] & 31) << 8 |
+            (p[SCP_P_QP] & 63) << 16;
+  desc[1] = (width & 0xFFFF) | (height & 0xFFFF) << 16;
+  desc[2] = (p[SCP_P_TILE_COLS] & 0xFF) | (p[SCP_P_TILE_ROWS] & 0xFF) << 8;
+  desc[3] = (int)budget;
+  put_addr(desc, 4, plan->coef_base);
+  put_addr(desc, 6, plan->stream_base);
+  put_addr(desc, 8, plan->scaling_base);
+  put_addr(desc, 10, plan->record_base);
+}
+
+static uint32_t budget_for_cap(uint64_t cap, int tiles) {
+  uint64_t budget = 8 * (SCP_HEADER_BYTES + (uint64_t)tiles * cap);
+  return budget > BUDGET_MAX ? BUDGET_MAX : (uint32_t)budget;
+}
+
+/* Largest substream of a frame coded with a generous budget */
+static uint64_t largest_tile(const frame_plan *plan, uint64_t generous, int allow_tcq) {
+  int desc[16];
+  scp_image image;
+  scp_frame *frame = calloc(1, sizeof(scp_frame));
+  uint64_t largest = 0;
+  int t;
+
+  if (!frame) abort();
+  fill_desc(plan, budget_for_cap(generous, plan->tiles), desc);
+  scp_frame_from_desc(frame, desc, 0);
+  scp_image_init(&image);
+  scp_encode_frame(frame, &image, allow_tcq);
+  for (t = 0; t < frame->tiles; t++) {
+    if (frame->tile[t].bytes > largest) largest = frame->tile[t].bytes;
+  }
+  scp_image_free(&image);
+  scp_frame_free(frame);
+  free(frame);
+  return largest;
+}
+
+/* Build the input frame and return its budget */
+static int build_input(const int params[32], frame_plan *plan, uint32_t *budget) {
+  uint64_t generous;
+
+  scp_tables_ensure();
+  memset(plan, 0, sizeof(*plan));
+  memcpy(plan->p, params, sizeof(plan->p));
+  if (!plan->p[SCP_P_SEED]) plan->p[SCP_P_SEED] = 1;
+  plan_case(plan);
+  if (!params_valid(plan->p)) return -1;
+  plan->tiles = plan->p[SCP_P_TILE_COLS] * plan->p[SCP_P_TILE_ROWS];
+  plan->coef_base = param_addr(plan->p, SCP_P_COEF_LO, DEFAULT_COEF_BASE);
+  plan->stream_base = param_addr(plan->p, SCP_P_STREAM_LO, DEFAULT_STREAM_BASE);
+  plan->scaling_base = param_addr(plan->p, SCP_P_SCALING_LO, DEFAULT_SCALING_BASE);
+  plan->record_base = param_addr(plan->p, SCP_P_RECORD_LO, DEFAULT_RECORD_BASE);
+
+  generous = write_frame(plan);
+  if (plan->p[SCP_P_BUDGET]) {
+    *budget = (uint32_t)plan->p[SCP_P_BUDGET];
+  } else if (plan->p[SCP_P_CASE] == SCP_CASE_ESCAPE) {
+    uint64_t largest = largest_tile(plan, generous, plan->p[SCP_P_QUANT] == QUANT_TCQ);
+    uint64_t floor = (uint64_t)plan->p[SCP_P_BLOCKS] + 8;
+    uint64_t cap = largest / 2;
+    if (cap < floor) cap = floor;
+    if (cap < 64) cap = 64;
+    *budget = budget_for_cap((cap + 31) & ~31ull, plan->tiles);
+  } else {
+    *budget = budget_for_cap(generous, plan->tiles);
+  }
+  return 0;
+}
+
+static void clear_frame_marks(const frame_plan *plan, uint64_t stream_bytes) {
+  scp_mem_clear_marks(plan->coef_base, plan->coef_bytes + 4096);
+  scp_mem_clear_marks(plan->stream_base, stream_bytes);
+  scp_mem_clear_marks(plan->record_base, SCP_RECORD_BYTES);
+}
+
+int scp_model_make_encode(const int params[32], int desc[16]) {
+  frame_plan plan;
+  uint32_t budget;
+
+  if (build_input(params, &plan, &budget)) return -1;
+  fill_desc(&plan, budget, desc);
+  clear_frame_marks(&plan, SCP_HEADER_BYTES + (uint64_t)plan.tiles * (budget / 8 / plan.tiles));
+  return 0;
+}
+
+/* Corruption of an encoded stream */
+
+static int pick_tile(const scp_frame *frame, scp_rng *rng) {
+  int t = (int)(scp_rng_next(rng) % (uint32_t)frame->tiles);
+  int i;
+  for (i = 0; i < frame->tiles; i++) {
+    int candidate = (t + i) % frame->tiles;
+    if (frame->tile[candidate].bytes) return candidate;
+  }
+  return t;
+}
+
+static void corrupt(const frame_plan *plan, const scp_frame *frame, int desc[16]) {
+  scp_rng rng;
+  uint64_t stream = plan->stream_base;
+  int kind = plan->p[SCP_P_CORRUPT];
+  int t;
+  int i;
+
+  scp_rng_seed(&rng, (uint32_t)plan->p[SCP_P_CORRUPT_SEED]);
+  t = pick_tile(frame, &rng);
+
+  switch (kind) {
+    case SCP_CORRUPT_FLIP: {
+      uint64_t data = stream + frame->tile[t].slot_offset + 4;
+      int flips = 1 + (int)(scp_rng_next(&rng) % 4);
+      if (!frame->tile[t].bytes) break;
+      for (i = 0; i < flips; i++) {
+        uint64_t addr = data + scp_rng_next(&rng) % frame->tile[t].bytes;
+        scp_mem_put8(addr, scp_mem_get8(addr) ^ (uint8_t)(1 + scp_rng_next(&rng) % 255));
+      }
+      break;
+    }
+    case SCP_CORRUPT_TRUNCATE: {
+      uint32_t bytes = frame->tile[t].bytes;
+      uint32_t cut = 1 + scp_rng_next(&rng) % (bytes < 8 ? (bytes ? bytes : 1) : 8);
+      uint8_t value[4];
+      scp_put_le(value, bytes > cut ? bytes - cut : 0, 4);
+      scp_mem_put(stream + 256 + 32 * (uint64_t)t + 4, value, 4);
+      break;
+    }
+    case SCP_CORRUPT_HEADER: {
+      static const int field[7] = {12, 13, 13, 14, 16, 19, 256 + 16};
+      static const uint8_t value[7] = {4, 7, 17, 3, 64, 65, 64};
+      int which = (int)(scp_rng_next(&rng) % 7);
+      scp_mem_put8(stream + (uint64_t)field[which], value[which]);
+      break;
+    }
+    case SCP_CORRUPT_INDEX: {
+      uint64_t entry = stream + 256 + 32 * (uint64_t)t;
+      uint8_t value[4];
+      if (scp_rng_next(&rng) & 1) {
+        uint32_t blocks = scp_mem_get32(entry + 8);
+        scp_put_le(value, (scp_rng_next(&rng) & 1) || !blocks ? blocks + 1 : blocks - 1, 4);
+        scp_mem_put(entry + 8, value, 4);
+      } else {
+        uint32_t bytes = scp_mem_get32(entry + 12);
+        scp_put_le(value, (scp_rng_next(&rng) & 1) || bytes < 8 ? bytes + 8 : bytes - 8, 4);
+        scp_mem_put(entry + 12, value, 4);
+      }
+      break;
+    }
+    case SCP_CORRUPT_TABLE_ID:
+      scp_mem_put8(stream + 20, scp_mem_get8(stream + 20) ^ 1);
+      break;
+    case SCP_CORRUPT_SLOT: {
+      uint8_t value[4];
+      scp_put_le(value, (scp_rng_next(&rng) & 1) ? 16 : (uint32_t)desc[12], 4);
+      scp_mem_put(stream + 256 + 32 * (uint64_t)t, value, 4);
+      break;
+    }
+    case SCP_CORRUPT_COEF_SIZE:
+      desc[13] -= 1;
+      break;
+    case SCP_CORRUPT_MAGIC: {
+      static const int field[3] = {0, 4, 6};
+      scp_mem_put8(stream + (uint64_t)field[scp_rng_next(&rng) % 3], 0x5A);
+      break;
+    }
+    case SCP_CORRUPT_WEIGHT:
+      scp_mem_put8(stream + 15, 1);
+      scp_mem_put8(stream + 64 + scp_rng_next(&rng) % 192, 0);
+      break;
+    default:
+      break;
+  }
+}
+
+int scp_model_make_decode(const int params[32], int desc[16]) {
+  frame_plan plan;
+  scp_frame *frame;
+  scp_image image;
+  uint32_t budget;
+  uint64_t coef_size;
+  uint8_t *zero;
+  int t;
+
+  if (build_input(params, &plan, &budget)) return -1;
+  frame = calloc(1, sizeof(scp_frame));
+  if (!frame) abort();
+
+  /* Encode with the model and store the stream */
+  fill_desc(&plan, budget, desc);
+  scp_frame_from_desc(frame, desc, 0);
+  if (plan.p[SCP_P_QP_MODE] == 1) frame->qp_seed = (uint32_t)plan.p[SCP_P_SEED] | 1u;
+  scp_image_init(&image);
+  scp_encode_frame(frame, &image, 1);
+  if (!image.count || (frame->frame_status & 0xFF)) {
+    scp_image_free(&image);
+    scp_frame_free(frame);
+    free(frame);
+    return -1;
+  }
+  image.count--;
+  scp_image_store(&image);
+  image.count++;
+
+  /* Clear the input so the decoder's output lands on zeros */
+  zero = calloc(1, (size_t)plan.coef_bytes + 64);
+  if (!zero) abort();
+  scp_mem_put(plan.coef_base, zero, (size_t)plan.coef_bytes + 64);
+  free(zero);
+
+  /* Build the decode descriptor */
+  coef_size = 16 * (uint64_t)plan.tiles;
+  for (t = 0; t < plan.tiles; t++) coef_size += frame->tile[t].decoded_bytes;
+  memset(desc, 0, 16 * sizeof(int));
+  desc[0] = 1 | (plan.p[SCP_P_BANK] & 1) << 1;
+  put_addr(desc, 4, plan.coef_base);
+  put_addr(desc, 6, plan.stream_base);
+  put_addr(desc, 10, plan.record_base);
+  desc[12] = (int)(SCP_HEADER_BYTES + (uint64_t)plan.tiles * frame->cap);
+  desc[13] = plan.p[SCP_P_COEF_SIZE] ? plan.p[SCP_P_COEF_SIZE] : (int)coef_size;
+
+  corrupt(&plan, frame, desc);
+  clear_frame_marks(&plan, (uint32_t)desc[12]);
+  scp_mem_clear_marks(plan.coef_base, (uint32_t)desc[13] + 4096ull);
+
+  scp_image_free(&image);
+  scp_frame_free(frame);
+  free(frame);
+  return 0;
+}

@@ -1,0 +1,136 @@
+/* Unit-level model calls */
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "scp_internal.h"
+#include "scp_model.h"
+
+static scp_encoder coder;
+
+/* Arithmetic encoder */
+
+void scp_model_coder_reset(void) {
+  scp_bitbuf_free(&coder.out);
+  memset(&coder, 0, sizeof(coder));
+  scp_enc_start(&coder);
+}
+
+void scp_model_coder_ctx(int prob, int bin) {
+  scp_enc_prob(&coder, (unsigned)prob & 0x7FFF, bin & 1);
+}
+
+void scp_model_coder_bypass(int bin) {
+  scp_enc_bypass(&coder, bin & 1);
+}
+
+void scp_model_coder_term(int bin) {
+  scp_enc_term(&coder, bin & 1);
+}
+
+void scp_model_coder_flush(void) {
+  scp_enc_flush(&coder);
+}
+
+long long scp_model_coder_bitpos(void) {
+  return (long long)coder.bitpos;
+}
+
+int scp_model_coder_range(void) {
+  return (int)coder.range;
+}
+
+int scp_model_coder_bytes(void) {
+  return (int)coder.out.bytes;
+}
+
+int scp_model_coder_byte(int index) {
+  if (index < 0 || (size_t)index >= coder.out.bytes) return -1;
+  return coder.out.data[index];
+}
+
+/* Quantizer and dequantizer of one block */
+
+static void unit_block(const int cfg[8], const int weights[64], scp_qparams *qparams,
+                       scp_block *blk) {
+  int i;
+  memset(qparams, 0, sizeof(*qparams));
+  qparams->bit_depth = cfg[SCP_U_BIT_DEPTH];
+  qparams->quant = cfg[SCP_U_QUANT];
+  qparams->scaling = cfg[SCP_U_SCALING];
+  for (i = 0; i < 64; i++) qparams->weight[0][i] = (uint8_t)weights[i];
+  scp_block_shape(blk, cfg[SCP_U_LW], cfg[SCP_U_LH]);
+  blk->qp = cfg[SCP_U_QP];
+}
+
+static int unit_cfg_valid(const int cfg[8], const int weights[64]) {
+  int i;
+  if (cfg[SCP_U_LW] < 2 || cfg[SCP_U_LW] > 6 || cfg[SCP_U_LH] < 2 || cfg[SCP_U_LH] > 6) return 0;
+  if (cfg[SCP_U_QP] < 0 || cfg[SCP_U_QP] > 63) return 0;
+  if (cfg[SCP_U_BIT_DEPTH] < 8 || cfg[SCP_U_BIT_DEPTH] > 16) return 0;
+  if (cfg[SCP_U_QUANT] < 0 || cfg[SCP_U_QUANT] > 2) return 0;
+  for (i = 0; cfg[SCP_U_SCALING] && i < 64; i++) {
+    if (weights[i] < 1 || weights[i] > 255) return 0;
+  }
+  return 1;
+}
+
+int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[1024],
+                       int levels[1024], int residuals[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int last;
+  int i;
+
+  if (!unit_cfg_valid(cfg, weights)) return -2;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  unit_block(cfg, weights, &qparams, blk);
+  for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)coefs[i];
+
+  /* Quantize twice, since the residuals come from the levels before sign hiding */
+  scp_quantize_residuals(&qparams, blk, residuals);
+  scp_quantize(&qparams, blk);
+
+  for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
+  last = blk->last_scan;
+  free(blk);
+  return last;
+}
+
+int scp_model_wbound(int lw, int lh, const int levels[1024]) {
+  scp_block *blk;
+  int bound;
+  int i;
+
+  if (lw < 2 || lw > 6 || lh < 2 || lh > 6) return -1;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  scp_block_shape(blk, lw, lh);
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  blk->cbf = blk->last_scan >= 0;
+  bound = (int)scp_wbound(blk);
+  free(blk);
+  return bound;
+}
+
+int scp_model_dequantize(const int cfg[8], const int weights[64], const int levels[1024],
+                         int coefs[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int stored;
+  int i;
+
+  if (!unit_cfg_valid(cfg, weights)) return -1;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  unit_block(cfg, weights, &qparams, blk);
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  scp_dequantize(&qparams, blk);
+  for (i = 0; i < blk->stored; i++) coefs[i] = blk->out[i];
+  stored = blk->stored;
+  free(blk);
+  return stored;
+}
