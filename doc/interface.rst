@@ -69,13 +69,14 @@ are aligned to the bus width. ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS``
 are driven to zero, except ``AxCACHE`` which is ``4'b0011``.
 
 Reads use IDs 0 to 15, one per read slot, and at most 16 reads are outstanding.
-``RREADY`` is high in every cycle out of reset. Read data may return out of order
+``RREADY`` is high in every cycle from the second cycle after the internal reset
+releases, before which nothing can be outstanding. Read data may return out of order
 across IDs and interleaved between bursts.
 
 Writes use ID 0. Write data of one burst is never interleaved with another, and
 ``WVALID`` for a burst is raised only after its address has been issued. ``WSTRB``
-marks the bytes written in a partial first or last beat. ``BREADY`` is high in
-every cycle out of reset. An ``RRESP`` or ``BRESP`` other than OKAY is an error
+marks the bytes written in a partial first or last beat. ``BREADY`` is high from
+the second cycle after the internal reset releases. An ``RRESP`` or ``BRESP`` other than OKAY is an error
 for the tile or frame that owns the transfer (see Errors).
 
 Reset

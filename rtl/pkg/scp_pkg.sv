@@ -470,10 +470,10 @@ package scp_pkg;
 
   // Shape helpers
   function automatic logic [10:0] stored_count(input logic [2:0] log2w, input logic [2:0] log2h);
-    logic [2:0] sw;
-    logic [2:0] sh;
-    sw = (log2w > 3'd5) ? 3'd5 : log2w;
-    sh = (log2h > 3'd5) ? 3'd5 : log2h;
+    logic [3:0] sw;
+    logic [3:0] sh;
+    sw = (log2w > 3'd5) ? 4'd5 : {1'b0, log2w};
+    sh = (log2h > 3'd5) ? 4'd5 : {1'b0, log2h};
     return 11'(1) << (sw + sh);
   endfunction
 
