@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Build and run the scp_bin unit test under Verilator
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD_DIR:-$root/build}/unit_bin
+seed=${SEED:-1}
+
+mkdir -p "$build"
+echo "building scp_bin testbench in $build"
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+  -I"$root/rtl/common" -I"$root/dv/unit/bace" \
+  "$root/rtl/pkg/scp_pkg.sv" \
+  "$root/rtl/common/scp_fifo.sv" \
+  "$root/rtl/common/scp_ram_1r1w.sv" \
+  "$root/rtl/enc/scp_bin_emit.sv" \
+  "$root/rtl/enc/scp_bin_prep.sv" \
+  "$root/rtl/enc/scp_bin_report.sv" \
+  "$root/rtl/enc/scp_bin.sv" \
+  "$root/rtl/enc/scp_ctx.sv" \
+  "$root/rtl/enc/scp_bace.sv" \
+  "$root/dv/unit/bin/tb_scp_bin.sv" \
+  --top-module tb_scp_bin --Mdir "$build" -o tb_scp_bin > "$build/build.log" 2>&1 || {
+  cat "$build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+echo "running with seed $seed"
+"$build/tb_scp_bin" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$build/run.log"
+grep -q " 0 failed" "$build/run.log"

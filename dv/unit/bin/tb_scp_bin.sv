@@ -1,0 +1,1079 @@
+// Residual sequencer unit testbench
+
+module tb_scp_bin;
+  import scp_pkg::*;
+
+  localparam int unsigned ClockPeriod = 10;
+
+  typedef enum int {
+    BinCtx,
+    BinBypass,
+    BinTerm,
+    BlockEnd
+  } bin_kind_e;
+
+  typedef struct {
+    bin_kind_e kind;
+    int        ctx;
+    bit        value;
+    bit        flush;
+  } bin_t;
+
+  typedef struct {
+    int lw;
+    int lh;
+    int comp;
+    bit row_start;
+    int qp;
+    int level[32][32];
+  } block_t;
+
+  `include "scp_ref_coder.svh"
+
+  // Context and coder reference, fed with the expected bins
+  ref_coder coder;
+  ctx_entry_t model_ctx[512];
+  logic [31:0] table_words[512];
+  byte unsigned expect_bytes[$];
+  int expect_lengths[$];
+
+  // Reference binarizer, written from the substream syntax
+  bin_t expect_q[$];
+  int ref_prev_qp;
+  int ref_quant;
+  int seen_mid_group;
+  int seen_pass3;
+  int seen_hidden;
+  int seen_escape;
+  int seen_high_state;
+
+  const
+  int
+  GroupIdx[32] = '{
+      0,
+      1,
+      2,
+      3,
+      4,
+      4,
+      5,
+      5,
+      6,
+      6,
+      6,
+      6,
+      7,
+      7,
+      7,
+      7,
+      8,
+      8,
+      8,
+      8,
+      8,
+      8,
+      8,
+      8,
+      9,
+      9,
+      9,
+      9,
+      9,
+      9,
+      9,
+      9
+  };
+  const int MinInGroup[10] = '{0, 1, 2, 3, 4, 6, 8, 12, 16, 24};
+  const int Trans[4][2] = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}};
+
+  function automatic void put(bin_kind_e kind, int ctx, bit value, bit flush = 1'b0);
+    bin_t b;
+    b.kind  = kind;
+    b.ctx   = ctx;
+    b.value = value;
+    b.flush = flush;
+    expect_q.push_back(b);
+  endfunction
+
+  function automatic void put_bits(int value, int length);
+    for (int i = length - 1; i >= 0; i--) put(BinBypass, 0, bit'((value >> i) & 1));
+  endfunction
+
+  function automatic void put_eg(int u, int k);
+    while (u >= (1 << k)) begin
+      put(BinBypass, 0, 1'b1);
+      u -= 1 << k;
+      k++;
+    end
+    put(BinBypass, 0, 1'b0);
+    put_bits(u, k);
+  endfunction
+
+  function automatic void put_rice(int v, int m);
+    if ((v >> m) < 6) begin
+      for (int i = 0; i < (v >> m); i++) put(BinBypass, 0, 1'b1);
+      put(BinBypass, 0, 1'b0);
+      put_bits(v & ((1 << m) - 1), m);
+    end else begin
+      seen_escape++;
+      for (int i = 0; i < 6; i++) put(BinBypass, 0, 1'b1);
+      put_eg(v - (6 << m), m + 1);
+    end
+  endfunction
+
+  function automatic int rice_param(int v);
+    if (v < 7) return 0;
+    if (v < 14) return 1;
+    if (v < 28) return 2;
+    return 3;
+  endfunction
+
+  function automatic int abs_of(int v);
+    return v < 0 ? -v : v;
+  endfunction
+
+  function automatic void ref_last_prefix(int base, int v, int dim, int log2_full, bit chroma);
+    int prefix;
+    int cmax;
+    int off;
+    int sh;
+    prefix = GroupIdx[v];
+    cmax   = GroupIdx[dim-1];
+    if (chroma) begin
+      off = 20;
+      sh  = (log2_full - 2 < 2) ? log2_full - 2 : 2;
+    end else begin
+      off = (log2_full == 2) ? 0 : (log2_full == 3) ? 3 : (log2_full == 4) ? 6 :
+          (log2_full == 5) ? 10 : 15;
+      sh = (log2_full == 2) ? 0 : 1;
+    end
+    for (int i = 0; i < prefix; i++) put(BinCtx, base + off + (i >> sh), 1'b1);
+    if (prefix < cmax) put(BinCtx, base + off + (prefix >> sh), 1'b0);
+  endfunction
+
+  function automatic void ref_block(const ref block_t blk);
+    int ws;
+    int hs;
+    int gw;
+    int gh;
+    int group_x[64];
+    int group_y[64];
+    int pos_x[16];
+    int pos_y[16];
+    int groups;
+    int count;
+    int last_s;
+    int last_group;
+    int last_n;
+    int last_x;
+    int last_y;
+    int delta;
+    bit chroma;
+    bit cbf;
+    int rem;
+    int state;
+    bit pass3;
+    int part[32][32];
+    bit coded_group[8][8];
+
+    chroma = (blk.comp != 0);
+    ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
+    hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
+    gw = ws / 4;
+    gh = hs / 4;
+
+    // Diagonal scans of the group array and of a group
+    groups = 0;
+    for (int d = 0; d < gw + gh - 1; d++) begin
+      for (int x = 0; x < gw; x++) begin
+        if (d - x >= 0 && d - x < gh) begin
+          group_x[groups] = x;
+          group_y[groups] = d - x;
+          groups++;
+        end
+      end
+    end
+    count = 0;
+    for (int d = 0; d < 7; d++) begin
+      for (int x = 0; x < 4; x++) begin
+        if (d - x >= 0 && d - x < 4) begin
+          pos_x[count] = x;
+          pos_y[count] = d - x;
+          count++;
+        end
+      end
+    end
+
+    last_s = -1;
+    for (int s = 0; s < 16 * groups; s++) begin
+      int x;
+      int y;
+      x = 4 * group_x[s/16] + pos_x[s%16];
+      y = 4 * group_y[s/16] + pos_y[s%16];
+      if (blk.level[y][x] != 0) last_s = s;
+    end
+    cbf = (last_s >= 0);
+
+    put(BinTerm, 0, 1'b0);
+    put(BinCtx, CTX_ROW_START, blk.row_start);
+    put_bits(blk.lw - 2, 3);
+    put_bits(blk.lh - 2, 3);
+    put_bits(blk.comp, 2);
+    delta = blk.qp - ref_prev_qp;
+    ref_prev_qp = blk.qp;
+    put(BinCtx, CTX_QP_DELTA, delta != 0);
+    if (delta != 0) begin
+      put(BinBypass, 0, delta < 0);
+      put_eg(abs_of(delta) - 1, 0);
+    end
+    put(BinCtx, CTX_CBF + int'(chroma), cbf);
+    if (!cbf) begin
+      put(BlockEnd, 0, 1'b0);
+      return;
+    end
+
+    last_group = last_s / 16;
+    last_n = last_s % 16;
+    last_x = 4 * group_x[last_group] + pos_x[last_n];
+    last_y = 4 * group_y[last_group] + pos_y[last_n];
+    ref_last_prefix(CTX_LAST_X, last_x, ws, blk.lw, chroma);
+    ref_last_prefix(CTX_LAST_Y, last_y, hs, blk.lh, chroma);
+    if (GroupIdx[last_x] > 3) begin
+      put_bits(last_x - MinInGroup[GroupIdx[last_x]], (GroupIdx[last_x] >> 1) - 1);
+    end
+    if (GroupIdx[last_y] > 3) begin
+      put_bits(last_y - MinInGroup[GroupIdx[last_y]], (GroupIdx[last_y] >> 1) - 1);
+    end
+
+    rem   = (7 * ws * hs) >> 2;
+    state = 0;
+    pass3 = 1'b0;
+    foreach (part[i, j]) part[i][j] = 0;
+    foreach (coded_group[i, j]) coded_group[i][j] = 0;
+
+    for (int g = last_group; g >= 0; g--) begin
+      int gx;
+      int gy;
+      bit flag;
+      int start;
+      int pass1_list[$];
+      int pass3_list[$];
+      bit any_sig;
+      int first_nz;
+      int last_nz;
+      gx   = group_x[g];
+      gy   = group_y[g];
+      flag = 1'b0;
+      for (int n = 0; n < 16; n++) begin
+        if (blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]] != 0) flag = 1'b1;
+      end
+      if (g > 0 && g < last_group) begin
+        int inc;
+        inc = 0;
+        if (gx + 1 < gw && coded_group[gx+1][gy]) inc = 1;
+        if (gy + 1 < gh && coded_group[gx][gy+1]) inc = 1;
+        put(BinCtx, CTX_CGF + 2 * int'(chroma) + inc, flag);
+      end else begin
+        flag = 1'b1;
+      end
+      coded_group[gx][gy] = flag;
+      if (!flag) begin
+        if (ref_quant == QUANT_TCQ) begin
+          for (int n = 0; n < 16; n++) state = Trans[state][0];
+        end
+        continue;
+      end
+
+      // Pass 1
+      start   = (g == last_group) ? last_n : 15;
+      any_sig = 1'b0;
+      for (int n = start; n >= 0; n--) begin
+        int x;
+        int y;
+        int a;
+        int p;
+        int z;
+        int d;
+        int o;
+        bit sig;
+        bit gt1;
+        bit par;
+        bit gt3;
+        bit inferred;
+        x = 4 * gx + pos_x[n];
+        y = 4 * gy + pos_y[n];
+        if (pass3 || rem < 4) begin
+          if (!pass3 && n != start) seen_mid_group++;
+          seen_pass3++;
+          pass3 = 1'b1;
+          pass3_list.push_back(n);
+          continue;
+        end
+        a = abs_of(blk.level[y][x]);
+        p = 0;
+        z = 0;
+        if (x + 1 < ws) begin
+          p += part[y][x+1];
+          z += int'(part[y][x+1] > 0);
+        end
+        if (x + 2 < ws) begin
+          p += part[y][x+2];
+          z += int'(part[y][x+2] > 0);
+        end
+        if (y + 1 < hs) begin
+          p += part[y+1][x];
+          z += int'(part[y+1][x] > 0);
+        end
+        if (y + 2 < hs) begin
+          p += part[y+2][x];
+          z += int'(part[y+2][x] > 0);
+        end
+        if (x + 1 < ws && y + 1 < hs) begin
+          p += part[y+1][x+1];
+          z += int'(part[y+1][x+1] > 0);
+        end
+        d = x + y;
+        inferred = (g == last_group && n == last_n) ||
+            (g > 0 && g < last_group && n == 0 && !any_sig);
+        sig = (a != 0);
+        if (!inferred) begin
+          int t;
+          int fs;
+          int ctx;
+          t = (state > 0) ? state - 1 : 0;
+          if (state > 1) seen_high_state++;
+          fs = ((1 + p) >> 1 > 3) ? 3 : (1 + p) >> 1;
+          if (!chroma) ctx = CTX_SIG_LUMA + 12 * t + fs + ((d < 2) ? 8 : (d < 5) ? 4 : 0);
+          else ctx = CTX_SIG_CHROMA + 8 * t + fs + ((d < 2) ? 4 : 0);
+          put(BinCtx, ctx, sig);
+          rem--;
+        end
+        any_sig |= sig;
+        gt1 = (a > 1);
+        par = 1'b0;
+        gt3 = 1'b0;
+        if (sig) begin
+          if (g == last_group && n == last_n) begin
+            o = 0;
+          end else begin
+            int fg;
+            fg = (p - z > 4) ? 4 : p - z;
+            if (!chroma) o = fg + ((d == 0) ? 16 : (d < 3) ? 11 : (d < 10) ? 6 : 1);
+            else o = fg + ((d == 0) ? 6 : 1);
+          end
+          if (chroma) o += CTX_GTX_CHROMA;
+          put(BinCtx, CTX_GT1 + o, gt1);
+          rem--;
+          if (gt1) begin
+            par = bit'((a - 2) & 1);
+            gt3 = (a > 3);
+            put(BinCtx, CTX_PAR + o, par);
+            put(BinCtx, CTX_GT3 + o, gt3);
+            rem -= 2;
+          end
+        end
+        part[y][x] = int'(sig) + int'(gt1) + int'(par) + 2 * int'(gt3);
+        if (ref_quant == QUANT_TCQ) state = Trans[state][part[y][x]&1];
+        if (gt3) pass1_list.push_back(n);
+      end
+
+      // Pass 2 and pass 3 use the full template sums
+      foreach (pass1_list[i]) begin
+        int n;
+        int x;
+        int y;
+        int a_sum;
+        n = pass1_list[i];
+        x = 4 * gx + pos_x[n];
+        y = 4 * gy + pos_y[n];
+        a_sum = 0;
+        if (x + 1 < ws) a_sum += abs_of(blk.level[y][x+1]);
+        if (x + 2 < ws) a_sum += abs_of(blk.level[y][x+2]);
+        if (y + 1 < hs) a_sum += abs_of(blk.level[y+1][x]);
+        if (y + 2 < hs) a_sum += abs_of(blk.level[y+2][x]);
+        if (x + 1 < ws && y + 1 < hs) a_sum += abs_of(blk.level[y+1][x+1]);
+        put_rice((abs_of(blk.level[y][x]) - 4) >> 1, rice_param(a_sum - 20));
+      end
+      foreach (pass3_list[i]) begin
+        int n;
+        int x;
+        int y;
+        int a_sum;
+        int a;
+        int m;
+        int pos0;
+        n = pass3_list[i];
+        x = 4 * gx + pos_x[n];
+        y = 4 * gy + pos_y[n];
+        a_sum = 0;
+        if (x + 1 < ws) a_sum += abs_of(blk.level[y][x+1]);
+        if (x + 2 < ws) a_sum += abs_of(blk.level[y][x+2]);
+        if (y + 1 < hs) a_sum += abs_of(blk.level[y+1][x]);
+        if (y + 2 < hs) a_sum += abs_of(blk.level[y+2][x]);
+        if (x + 1 < ws && y + 1 < hs) a_sum += abs_of(blk.level[y+1][x+1]);
+        a = abs_of(blk.level[y][x]);
+        m = rice_param(a_sum);
+        pos0 = ((state < 2) ? 1 : 2) << m;
+        put_rice((a == 0) ? pos0 : (a <= pos0) ? a - 1 : a, m);
+        if (ref_quant == QUANT_TCQ) state = Trans[state][a&1];
+      end
+
+      // Pass 4
+      first_nz = -1;
+      last_nz  = -1;
+      for (int n = 0; n < 16; n++) begin
+        if (blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]] != 0) begin
+          if (first_nz < 0) first_nz = n;
+          last_nz = n;
+        end
+      end
+      for (int n = 15; n >= 0; n--) begin
+        int v;
+        v = blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]];
+        if (v == 0) continue;
+        if (ref_quant == QUANT_SDH && last_nz - first_nz > 3 && n == first_nz) begin
+          seen_hidden++;
+          continue;
+        end
+        put(BinBypass, 0, v < 0);
+      end
+    end
+    put(BlockEnd, 0, 1'b0);
+  endfunction
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  frame_cfg_t cfg;
+  logic tile_start;
+  tile_job_t tile_job;
+  logic ctx_ready;
+  logic pool_wr_valid;
+  pool_wr_t pool_wr;
+  logic pool_release_valid;
+  logic [POOL_ADDR_W:0] pool_release_words;
+  logic meta_valid;
+  logic meta_ready;
+  block_meta_t meta;
+  logic pkt_valid;
+  logic pkt_ready;
+  bin_pkt_t pkt;
+  logic retire_valid;
+  logic sub_done;
+  logic [31:0] sub_len;
+  logic sub_overflow;
+  logic rpt_valid;
+  logic rpt_ready;
+  tile_report_t rpt;
+  logic tile_done;
+
+  scp_bin u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .tile_start_i        (tile_start),
+      .tile_job_i          (tile_job),
+      .ctx_ready_i         (ctx_ready),
+      .pool_wr_valid_i     (pool_wr_valid),
+      .pool_wr_i           (pool_wr),
+      .pool_release_valid_o(pool_release_valid),
+      .pool_release_words_o(pool_release_words),
+      .meta_valid_i        (meta_valid),
+      .meta_ready_o        (meta_ready),
+      .meta_i              (meta),
+      .pkt_valid_o         (pkt_valid),
+      .pkt_ready_i         (pkt_ready),
+      .pkt_o               (pkt),
+      .retire_valid_i      (retire_valid),
+      .sub_done_i          (sub_done),
+      .sub_len_i           (sub_len),
+      .sub_overflow_i      (sub_overflow),
+      .rpt_valid_o         (rpt_valid),
+      .rpt_ready_i         (rpt_ready),
+      .rpt_o               (rpt),
+      .tile_done_o         (tile_done)
+  );
+
+  logic tbl_req;
+  logic tbl_gnt;
+  logic tbl_beat_valid;
+  table_beat_t tbl_beat;
+  logic cpkt_valid;
+  logic cpkt_ready;
+  coder_pkt_t cpkt;
+  logic sub_valid;
+  logic sub_ready;
+  sub_bytes_t sub;
+  retire_t retire;
+  logic [2:0] perf_bins;
+  logic perf_eligible;
+  ctx_entry_t [1:0] dec_entry;
+
+  scp_ctx #(
+      .DECODER(1'b0)
+  ) u_ctx (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .init_start_i    (tile_start),
+      .init_done_o     (ctx_ready),
+      .tbl_req_o       (tbl_req),
+      .tbl_gnt_i       (tbl_gnt),
+      .tbl_beat_valid_i(tbl_beat_valid),
+      .tbl_beat_i      (tbl_beat),
+      .pkt_valid_i     (pkt_valid),
+      .pkt_ready_o     (pkt_ready),
+      .pkt_i           (pkt),
+      .cpkt_valid_o    (cpkt_valid),
+      .cpkt_ready_i    (cpkt_ready),
+      .cpkt_o          (cpkt),
+      .dec_rd_en_i     ('0),
+      .dec_rd_idx_i    ('0),
+      .dec_rd_entry_o  (dec_entry),
+      .dec_wr_en_i     (1'b0),
+      .dec_wr_idx_i    ('0),
+      .dec_wr_entry_i  ('0)
+  );
+
+  scp_bace u_bace (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .pkt_valid_i    (cpkt_valid),
+      .pkt_ready_o    (cpkt_ready),
+      .pkt_i          (cpkt),
+      .sub_valid_o    (sub_valid),
+      .sub_ready_i    (sub_ready),
+      .sub_o          (sub),
+      .retire_valid_o (retire_valid),
+      .retire_o       (retire),
+      .perf_bins_o    (perf_bins),
+      .perf_eligible_o(perf_eligible)
+  );
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // Table copy, as the register block sends it
+  initial begin
+    tbl_gnt = 1'b0;
+    tbl_beat_valid = 1'b0;
+    tbl_beat = '0;
+    forever begin
+      @(negedge clk);
+      if (tbl_req && !tbl_gnt && rst_n) begin
+        tbl_gnt = 1'b1;
+        for (int r = 0; r < 128; r++) begin
+          tbl_beat.row = 7'(r);
+          for (int j = 0; j < 4; j++) tbl_beat.entries[32*j+:32] = table_words[4*r+j];
+          tbl_beat_valid = 1'b1;
+          @(negedge clk);
+        end
+        tbl_beat_valid = 1'b0;
+        tbl_gnt = 1'b0;
+      end
+    end
+  end
+
+  int unsigned seed;
+  int ready_percent;
+  int errors;
+  int passed;
+  int failed;
+  int pool_free;
+  int pool_written;
+  int pool_released;
+  longint unsigned ctx_bins;
+  longint unsigned all_bins;
+  longint unsigned packets;
+  longint unsigned busy_cycles;
+  bit flush_seen;
+  bit tile_active;
+  int ref_prev_qp_tb;
+
+  function automatic int unsigned next_random();
+    seed ^= seed << 13;
+    seed ^= seed >> 17;
+    seed ^= seed << 5;
+    return seed;
+  endfunction
+
+  // Random level with mostly small values and rare extremes
+  function automatic int random_level();
+    int r;
+    int a;
+    r = int'(next_random() % 1000);
+    if (r < 550) a = 1;
+    else if (r < 800) a = 2 + int'(next_random() % 2);
+    else if (r < 950) a = 4 + int'(next_random() % 17);
+    else if (r < 995) a = 21 + int'(next_random() % 500);
+    else a = 32767 - int'(next_random() % 3);
+    if (next_random() % 2 == 0) begin
+      if (a == 32767 && next_random() % 2 == 0) a = 32768;
+      return -a;
+    end
+    return a;
+  endfunction
+
+  // Shapes, components and level densities
+  function automatic void random_block(output block_t blk, input int density, input int style);
+    int ws;
+    int hs;
+    blk.lw = 2 + int'(next_random() % 5);
+    blk.lh = 2 + int'(next_random() % 5);
+    blk.comp = int'(next_random() % 3);
+    blk.row_start = 1'(next_random());
+    if (next_random() % 4 == 0) blk.qp = int'(next_random() % 64);
+    else blk.qp = ref_prev_qp_tb + int'(next_random() % 5) - 2;
+    if (blk.qp < 0) blk.qp = 0;
+    if (blk.qp > 63) blk.qp = 63;
+    ref_prev_qp_tb = blk.qp;
+    ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
+    hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
+    foreach (blk.level[i, j]) blk.level[i][j] = 0;
+    for (int y = 0; y < hs; y++) begin
+      for (int x = 0; x < ws; x++) begin
+        bit zero_group;
+        zero_group = (style == 1) && (((x / 4 + y / 4) % 3) == 1);
+        if (!zero_group && int'(next_random() % 100) < density) begin
+          blk.level[y][x] = random_level();
+        end
+      end
+    end
+  endfunction
+
+  // Stimulus changes on the falling edge, so a ready seen there holds at the
+  // next rising edge
+  task automatic offer_meta(block_meta_t m);
+    @(negedge clk);
+    meta_valid = 1'b1;
+    meta = m;
+    while (!meta_ready) @(negedge clk);
+    @(negedge clk);
+    meta_valid = 1'b0;
+  endtask
+
+  // Pool writes and metadata for one block, as the quantizer side sends them
+  task automatic send_block(const ref block_t blk, input bit tile_last, input int base);
+    int ws;
+    int hs;
+    int gw;
+    int gh;
+    int group_x[64];
+    int group_y[64];
+    int pos_x[16];
+    int pos_y[16];
+    int groups;
+    int count;
+    int last_s;
+    block_meta_t m;
+    ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
+    hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
+    gw = ws / 4;
+    gh = hs / 4;
+    groups = 0;
+    for (int d = 0; d < gw + gh - 1; d++) begin
+      for (int x = 0; x < gw; x++) begin
+        if (d - x >= 0 && d - x < gh) begin
+          group_x[groups] = x;
+          group_y[groups] = d - x;
+          groups++;
+        end
+      end
+    end
+    count = 0;
+    for (int d = 0; d < 7; d++) begin
+      for (int x = 0; x < 4; x++) begin
+        if (d - x >= 0 && d - x < 4) begin
+          pos_x[count] = x;
+          pos_y[count] = d - x;
+          count++;
+        end
+      end
+    end
+    last_s = -1;
+    for (int s = 0; s < 16 * groups; s++) begin
+      if (blk.level[4*group_y[s/16]+pos_y[s%16]][4*group_x[s/16]+pos_x[s%16]] != 0) last_s = s;
+    end
+
+    m = '0;
+    m.hdr.log2w = 3'(blk.lw);
+    m.hdr.log2h = 3'(blk.lh);
+    m.hdr.comp = comp_e'(blk.comp);
+    m.hdr.row_start = blk.row_start;
+    m.hdr.stored = 11'(ws * hs);
+    m.qp = QP_W'(blk.qp);
+    m.cbf = (last_s >= 0);
+    m.tile_last = tile_last;
+    m.status = (next_random() % 16 == 0) ? tile_status_t'(1 << TS_READ_ERR) : '0;
+    if (m.cbf) begin
+      int g_last;
+      g_last = last_s / 16;
+      m.last_group = GROUP_IDX_W'(g_last);
+      m.last_n = 4'(last_s % 16);
+      m.last_x = POS_W'(4 * group_x[g_last] + pos_x[last_s%16]);
+      m.last_y = POS_W'(4 * group_y[g_last] + pos_y[last_s%16]);
+      m.base = POOL_ADDR_W'(base);
+
+      // Wait for room, then write the groups in coding order
+      while (pool_free < g_last + 1) @(posedge clk);
+      for (int g = g_last; g >= 0; g--) begin
+        pool_wr_t w;
+        bit nonzero;
+        w.addr  = POOL_ADDR_W'(base + g_last - g);
+        nonzero = 1'b0;
+        for (int r = 0; r < 16; r++) begin
+          int v;
+          v = blk.level[4*group_y[g]+r/4][4*group_x[g]+r%4];
+          w.levels[16*r+:16] = 16'(v);
+          if (v != 0) nonzero = 1'b1;
+        end
+        m.cg_flags[g] = nonzero;
+        @(negedge clk);
+        pool_wr_valid = 1'b1;
+        pool_wr = w;
+        pool_free--;
+        pool_written++;
+      end
+      @(negedge clk);
+      pool_wr_valid = 1'b0;
+    end
+    offer_meta(m);
+  endtask
+
+  task automatic send_empty_tile_meta();
+    block_meta_t m;
+    m = '0;
+    m.no_block = 1'b1;
+    m.tile_last = 1'b1;
+    offer_meta(m);
+  endtask
+
+  // Run one tile and check its bins and report
+  int write_base;
+
+  task automatic run_tile(input string name, input int blocks, input int density, input int style,
+                          input int quant, input int start_qp);
+    block_t blk;
+    tile_report_t expected;
+    int decoded;
+    int coefs;
+    int final_qp;
+    tile_status_t status;
+    int length;
+    int cycles;
+    int errors_before;
+    errors_before = errors;
+    cfg.quant = quant_e'(quant);
+    ref_quant = quant;
+    ref_prev_qp = start_qp;
+    ref_prev_qp_tb = start_qp;
+    for (int i = 0; i < 512; i++) model_ctx[i] = ctx_from_table(table_words[i]);
+    expect_q.delete();
+    flush_seen = 1'b0;
+    tile_bytes_done = 1'b0;
+    tile_active = 1'b0;
+    decoded = 0;
+    coefs = 0;
+    final_qp = start_qp;
+    status = '0;
+
+    tile_job = '0;
+    tile_job.tile = TILE_IDX_W'(next_random());
+    tile_job.qp = QP_W'(start_qp);
+    @(negedge clk);
+    tile_start = 1'b1;
+    @(negedge clk);
+    tile_start = 1'b0;
+    repeat (3) @(negedge clk);
+
+    if (blocks == 0) begin
+      send_empty_tile_meta();
+    end
+    for (int k = 0; k < blocks; k++) begin
+      int ws;
+      int hs;
+      random_block(blk, density, style);
+      ref_block(blk);
+      ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
+      hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
+      decoded += 8 + 2 * ws * hs;
+      coefs += ws * hs;
+      final_qp = blk.qp;
+      send_block(blk, k == blocks - 1, write_base);
+      status |= meta.status;
+      if (meta.cbf) write_base = (write_base + int'(meta.last_group) + 1) % 128;
+    end
+    put(BinTerm, 0, 1'b1, 1'b1);
+
+    // Wait for the last byte, then answer as the packer would
+    cycles = 0;
+    while (!tile_bytes_done && cycles < 200000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    length = last_tile_length;
+    repeat (5) @(negedge clk);
+    sub_len = 32'(length);
+    sub_overflow = (next_random() % 8 == 0);
+    sub_done = 1'b1;
+    @(negedge clk);
+    sub_done = 1'b0;
+    if (sub_overflow) status |= tile_status_t'(1 << TS_CAP_OVERFLOW);
+
+    expected = '0;
+    expected.tile = tile_job.tile;
+    expected.status = status;
+    expected.bytes = 32'(length);
+    expected.blocks = 32'(blocks);
+    expected.decoded_bytes = 32'(decoded);
+    expected.coef_count = 32'(coefs);
+    expected.first_qp = QP_W'(start_qp);
+    expected.final_qp = QP_W'(final_qp);
+    cycles = 0;
+    while (!(rpt_valid && rpt_ready) && cycles < 1000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (rpt !== expected) begin
+      $display("ERROR: %s report differs (got, expected)", name);
+      $display("  tile %0d %0d, status %h %h, bytes %0d %0d, blocks %0d %0d", rpt.tile,
+               expected.tile, rpt.status, expected.status, rpt.bytes, expected.bytes, rpt.blocks,
+               expected.blocks);
+      $display("  decoded %0d %0d, coefs %0d %0d, qp %0d/%0d %0d/%0d", rpt.decoded_bytes,
+               expected.decoded_bytes, rpt.coef_count, expected.coef_count, rpt.first_qp,
+               rpt.final_qp, expected.first_qp, expected.final_qp);
+      errors++;
+    end
+    @(posedge clk);
+    if (expect_q.size() != 0) begin
+      $display("ERROR: %s: %0d expected bins never came", name, expect_q.size());
+      errors++;
+    end
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  function automatic void code_bin(bin_t e);
+    if (e.kind == BinCtx) begin
+      coder.context_bin(ctx_prob(model_ctx[e.ctx].prob0, model_ctx[e.ctx].prob1), e.value);
+      model_ctx[e.ctx] = ctx_update(model_ctx[e.ctx], e.value);
+    end else if (e.kind == BinBypass) begin
+      coder.bypass_bin(e.value);
+    end else if (e.kind == BinTerm) begin
+      coder.terminate_bin(e.value);
+      if (e.flush) begin
+        coder.flush();
+        foreach (coder.bytes[i]) expect_bytes.push_back(coder.bytes[i]);
+        expect_lengths.push_back(coder.bytes.size());
+        coder.start();
+      end
+    end
+  endfunction
+
+  // Compare packets with the reference bins
+  function automatic void check_bin(bin_kind_e kind, int ctx, bit value, bit flush);
+    bin_t e;
+    if (expect_q.size() == 0) begin
+      if (errors < 10) $display("ERROR: bin %0d with nothing expected", kind);
+      errors++;
+      return;
+    end
+    e = expect_q.pop_front();
+    code_bin(e);
+    if (e.kind != kind || e.value != value || (kind == BinCtx && e.ctx != ctx) ||
+        (kind == BinTerm && e.flush != flush)) begin
+      if (errors < 10) begin
+        $display("ERROR: bin kind %0d ctx %0d value %0d, expected kind %0d ctx %0d value %0d",
+                 kind, ctx, value, e.kind, e.ctx, e.value);
+      end
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && pkt_valid && pkt_ready) begin
+      packets++;
+      if (pkt.term_valid && (pkt.ctx_valid || pkt.byp_count != 0)) begin
+        $display("ERROR: terminate bin shares a packet");
+        errors++;
+      end
+      if (pkt.ctx_valid) begin
+        check_bin(BinCtx, int'(pkt.ctx_idx), pkt.ctx_bin, 1'b0);
+        ctx_bins++;
+        all_bins++;
+      end
+      for (int i = int'(pkt.byp_count) - 1; i >= 0; i--) begin
+        check_bin(BinBypass, 0, pkt.byp_bins[i], 1'b0);
+        all_bins++;
+      end
+      if (pkt.term_valid) begin
+        check_bin(BinTerm, 0, pkt.term_bin, pkt.flush);
+        all_bins++;
+      end
+      if (pkt.flush) flush_seen <= 1'b1;
+      if (expect_q.size() != 0 && expect_q[0].kind == BlockEnd) begin
+        void'(expect_q.pop_front());
+        if (!pkt.block_end) begin
+          $display("ERROR: block end missing");
+          errors++;
+        end
+      end else if (pkt.block_end) begin
+        $display("ERROR: block end on a packet inside a block");
+        errors++;
+      end
+    end
+    sub_ready <= (next_random() % 100) < ready_percent;
+    rpt_ready <= (next_random() % 4) != 0;
+    if (rst_n && pkt_valid) tile_active <= 1'b1;
+    if (rst_n && (pkt_valid || tile_active) && !flush_seen) busy_cycles++;
+  end
+
+  // Compare the coded bytes with the reference coder
+  byte unsigned got_bytes[$];
+  int tiles_coded;
+  int last_tile_length;
+  bit tile_bytes_done;
+
+  always @(posedge clk) begin
+    if (rst_n && sub_valid && sub_ready) begin
+      for (int j = 0; j < int'(sub.count); j++) got_bytes.push_back(sub.data[8*j+:8]);
+      if (sub.tile_end) begin
+        int length;
+        int first_diff;
+        length = (expect_lengths.size() != 0) ? expect_lengths.pop_front() : -1;
+        first_diff = -1;
+        for (int k = 0; k < length; k++) begin
+          if (first_diff < 0 && (k >= got_bytes.size() || got_bytes[k] != expect_bytes[0])) begin
+            first_diff = k;
+          end
+          void'(expect_bytes.pop_front());
+        end
+        if (first_diff >= 0 || got_bytes.size() != length) begin
+          $display("ERROR: tile bytes: got %0d, expected %0d, first difference at %0d",
+                   got_bytes.size(), length, first_diff);
+          errors++;
+        end
+        tiles_coded++;
+        last_tile_length <= got_bytes.size();
+        tile_bytes_done  <= 1'b1;
+        got_bytes.delete();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pool_release_valid) begin
+      pool_free += int'(pool_release_words);
+      pool_released += int'(pool_release_words);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'h2468_ace1;
+    if (seed == 0) seed = 1;
+    coder = new();
+    tiles_coded = 0;
+    for (int i = 0; i < 512; i++) begin
+      table_words[i] = next_random();
+      table_words[i][14:0] = 15'(next_random() % 32768);
+    end
+    cfg = '0;
+    tile_start = 1'b0;
+    tile_job = '0;
+    pool_wr_valid = 1'b0;
+    pool_wr = '0;
+    meta_valid = 1'b0;
+    meta = '0;
+    sub_done = 1'b0;
+    sub_len = '0;
+    sub_overflow = 1'b0;
+    ready_percent = 100;
+    seen_mid_group = 0;
+    seen_pass3 = 0;
+    seen_hidden = 0;
+    seen_escape = 0;
+    seen_high_state = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    pool_free = POOL_WORDS;
+    pool_written = 0;
+    pool_released = 0;
+    write_base = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    run_tile("empty_tile", 0, 0, 0, QUANT_UNIFORM, 30);
+    run_tile("zero_blocks", 6, 0, 0, QUANT_UNIFORM, 12);
+    run_tile("sparse_uniform", 20, 10, 0, QUANT_UNIFORM, 24);
+    run_tile("uncoded_groups", 20, 40, 1, QUANT_UNIFORM, 40);
+    ready_percent = 50;
+    run_tile("sign_hiding", 20, 30, 1, QUANT_SDH, 24);
+    run_tile("tcq_states", 20, 50, 0, QUANT_TCQ, 5);
+    run_tile("budget_mid_group", 12, 100, 0, QUANT_UNIFORM, 4);
+    run_tile("budget_tcq", 12, 95, 0, QUANT_TCQ, 4);
+    ready_percent = 100;
+    busy_cycles = 0;
+    all_bins = 0;
+    ctx_bins = 0;
+    packets = 0;
+    run_tile("dense_throughput", 16, 70, 0, QUANT_UNIFORM, 4);
+    $display("%0d bins in %0d packets over %0d cycles, %0d.%02d bins a cycle", all_bins, packets,
+             busy_cycles, all_bins / busy_cycles, (all_bins * 100 / busy_cycles) % 100);
+
+    $display("covered: %0d budget ends inside a group, %0d pass-3 levels, %0d hidden signs",
+             seen_mid_group, seen_pass3, seen_hidden);
+    $display("covered: %0d escape codes, %0d sig bins in TCQ states 2 and 3", seen_escape,
+             seen_high_state);
+    if (seen_mid_group == 0 || seen_hidden == 0 || seen_escape == 0 || seen_high_state == 0) begin
+      $display("ERROR: a corner case was not reached");
+      failed++;
+    end
+
+    // Reset in the middle of a tile, then a tile that starts on the first
+    // cycle after reset
+    fork
+      run_tile("interrupted", 30, 60, 0, QUANT_UNIFORM, 20);
+    join_none
+    repeat (700) @(posedge clk);
+    disable fork;
+    @(negedge clk);
+    rst_n = 1'b0;
+    tile_start = 1'b0;
+    pool_wr_valid = 1'b0;
+    meta_valid = 1'b0;
+    sub_done = 1'b0;
+    expect_q.delete();
+    expect_bytes.delete();
+    expect_lengths.delete();
+    got_bytes.delete();
+    coder.start();
+    pool_free = POOL_WORDS;
+    pool_written = 0;
+    pool_released = 0;
+    write_base = 0;
+    repeat (3) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    ready_percent = 70;
+    run_tile("after_reset", 10, 40, 1, QUANT_SDH, 33);
+
+    repeat (20) @(posedge clk);
+    if (pool_written != pool_released) begin
+      $display("ERROR: %0d pool words written, %0d released", pool_written, pool_released);
+      failed++;
+    end
+    $display("%0d tiles coded to bytes", tiles_coded);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "scp_bin unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,774 @@
+// Residual syntax sequencer
+
+module scp_bin
+  import scp_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  frame_cfg_t                   cfg_i,
+    input  logic                         tile_start_i,
+    input  tile_job_t                    tile_job_i,
+    input  logic                         ctx_ready_i,
+    input  logic                         pool_wr_valid_i,
+    input  pool_wr_t                     pool_wr_i,
+    output logic                         pool_release_valid_o,
+    output logic         [POOL_ADDR_W:0] pool_release_words_o,
+    input  logic                         meta_valid_i,
+    output logic                         meta_ready_o,
+    input  block_meta_t                  meta_i,
+    output logic                         pkt_valid_o,
+    input  logic                         pkt_ready_i,
+    output bin_pkt_t                     pkt_o,
+    input  logic                         retire_valid_i,
+    input  logic                         sub_done_i,
+    input  logic         [         31:0] sub_len_i,
+    input  logic                         sub_overflow_i,
+    output logic                         rpt_valid_o,
+    input  logic                         rpt_ready_i,
+    output tile_report_t                 rpt_o,
+    output logic                         tile_done_o
+);
+
+  `include "scp_assert.svh"
+
+  localparam int unsigned BudgetW = 11;
+  localparam int unsigned MetaDepth = 4;
+  localparam logic [BudgetW-1:0] PassOneMin = BudgetW'(4);
+
+  typedef enum logic [4:0] {
+    StIdle,
+    StMeta,
+    StTail,
+    StShape,
+    StQp,
+    StCbf,
+    StLastX,
+    StLastY,
+    StGroup,
+    StPass1,
+    StPass2,
+    StPass3,
+    StSigns,
+    StBlockEnd,
+    StTileEnd
+  } state_e;
+
+  localparam logic [3:0] GroupIdx[32] = '{
+      4'd0,
+      4'd1,
+      4'd2,
+      4'd3,
+      4'd4,
+      4'd4,
+      4'd5,
+      4'd5,
+      4'd6,
+      4'd6,
+      4'd6,
+      4'd6,
+      4'd7,
+      4'd7,
+      4'd7,
+      4'd7,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd8,
+      4'd9,
+      4'd9,
+      4'd9,
+      4'd9,
+      4'd9,
+      4'd9,
+      4'd9,
+      4'd9
+  };
+  localparam logic [4:0] MinInGroup[10] = '{
+      5'd0,
+      5'd1,
+      5'd2,
+      5'd3,
+      5'd4,
+      5'd6,
+      5'd8,
+      5'd12,
+      5'd16,
+      5'd24
+  };
+  localparam logic [4:0] LastLumaOff[5] = '{5'd0, 5'd3, 5'd6, 5'd10, 5'd15};
+
+  function automatic logic [2:0] min_stored(input logic [2:0] log2_dim);
+    return (log2_dim > 3'd5) ? 3'd5 : log2_dim;
+  endfunction
+
+  function automatic logic [1:0] tcq_next(input logic [1:0] state, input logic parity);
+    case (state)
+      2'd0: return parity ? 2'd2 : 2'd0;
+      2'd1: return parity ? 2'd0 : 2'd2;
+      2'd2: return parity ? 2'd3 : 2'd1;
+      default: return parity ? 2'd1 : 2'd3;
+    endcase
+  endfunction
+
+  // Context of prefix bin i of one last-position coordinate
+  function automatic logic [CTX_IDX_W-1:0] last_ctx(input logic [CTX_IDX_W-1:0] base,
+                                                    input logic chroma, input logic [2:0] log2_dim,
+                                                    input logic [3:0] bin);
+    logic [4:0] off;
+    logic [1:0] shift;
+    if (chroma) begin
+      off   = 5'(CTX_LAST_CHROMA);
+      shift = (log2_dim >= 3'd4) ? 2'd2 : 2'(log2_dim - 3'd2);
+    end else begin
+      off   = LastLumaOff[log2_dim-3'd2];
+      shift = (log2_dim == 3'd2) ? 2'd0 : 2'd1;
+    end
+    return base + CTX_IDX_W'(off) + CTX_IDX_W'(bin >> shift);
+  endfunction
+
+  // Raw item towards the binarizer
+  logic item_valid_q;
+  logic item_ready;
+  logic item_free;
+  logic emit;
+  logic item_ctx_valid_d;
+  logic [CTX_IDX_W-1:0] item_ctx_idx_d;
+  logic item_ctx_bin_d;
+  logic item_term_valid_d;
+  logic item_term_bin_d;
+  logic item_flush_d;
+  logic item_end_block_d;
+  logic item_rice_d;
+  logic [15:0] item_value_d;
+  logic [4:0] item_length_d;
+  logic [1:0] item_rice_m_d;
+  logic item_ctx_valid_q;
+  logic [CTX_IDX_W-1:0] item_ctx_idx_q;
+  logic item_ctx_bin_q;
+  logic item_term_valid_q;
+  logic item_term_bin_q;
+  logic item_flush_q;
+  logic item_end_block_q;
+  logic item_rice_q;
+  logic [15:0] item_value_q;
+  logic [4:0] item_length_q;
+  logic [1:0] item_rice_m_q;
+
+  assign item_free = !item_valid_q || item_ready;
+
+  // Block metadata queue
+  block_meta_t meta;
+  logic meta_valid;
+  logic meta_pop;
+  logic [$clog2(MetaDepth+1)-1:0] unused_meta_count;
+
+  scp_fifo #(
+      .DEPTH(MetaDepth),
+      .WIDTH($bits(block_meta_t))
+  ) u_meta_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (meta_valid_i),
+      .in_ready_o (meta_ready_o),
+      .in_data_i  (meta_i),
+      .out_valid_o(meta_valid),
+      .out_ready_i(meta_pop),
+      .out_data_o (meta),
+      .count_o    (unused_meta_count)
+  );
+
+  // Tile and block registers
+  state_e state_q;
+  state_e state_d;
+  block_meta_t block_q;
+  logic [QP_W-1:0] prev_qp_q;
+  logic prep_start_q;
+
+  logic [2:0] width_log2;
+  logic [2:0] height_log2;
+  logic [2:0] stored_w_log2;
+  logic [2:0] stored_h_log2;
+  logic chroma;
+  logic [BudgetW-1:0] budget;
+
+  assign width_log2 = block_q.hdr.log2w;
+  assign height_log2 = block_q.hdr.log2h;
+  assign stored_w_log2 = min_stored(width_log2);
+  assign stored_h_log2 = min_stored(height_log2);
+  assign chroma = (block_q.hdr.comp != COMP_Y);
+  assign budget = BudgetW'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
+
+  // Header fields
+  logic signed [QP_W:0] qp_delta;
+  logic [QP_W-1:0] qp_mag_m1;
+  logic [2:0] eg_ones;
+  logic [QP_W-1:0] eg_rest;
+  logic [3:0] prefix_x;
+  logic [3:0] prefix_y;
+  logic [3:0] bins_x;
+  logic [3:0] bins_y;
+  logic [2:0] suffix_len_x;
+  logic [2:0] suffix_len_y;
+  logic [4:0] suffix_x;
+  logic [4:0] suffix_y;
+
+  always_comb begin
+    logic [3:0] cmax_x;
+    logic [3:0] cmax_y;
+    logic [QP_W:0] qp_plus;
+    qp_delta  = signed'({1'b0, block_q.qp}) - signed'({1'b0, prev_qp_q});
+    qp_mag_m1 = QP_W'((qp_delta < 0) ? -qp_delta : qp_delta) - 1'b1;
+    qp_plus   = (QP_W + 1)'(qp_mag_m1) + 1'b1;
+    eg_ones   = '0;
+    for (int b = 1; b <= QP_W; b++) begin
+      if (qp_plus[b]) begin
+        eg_ones = 3'(b);
+      end
+    end
+    eg_rest = qp_mag_m1 - ((QP_W'(1) << eg_ones) - 1'b1);
+
+    prefix_x = GroupIdx[block_q.last_x];
+    prefix_y = GroupIdx[block_q.last_y];
+    cmax_x = GroupIdx[(5'd1<<stored_w_log2)-5'd1];
+    cmax_y = GroupIdx[(5'd1<<stored_h_log2)-5'd1];
+    bins_x = prefix_x + 4'(prefix_x < cmax_x);
+    bins_y = prefix_y + 4'(prefix_y < cmax_y);
+    suffix_len_x = (prefix_x > 4'd3) ? 3'((prefix_x >> 1) - 4'd1) : 3'd0;
+    suffix_len_y = (prefix_y > 4'd3) ? 3'((prefix_y >> 1) - 4'd1) : 3'd0;
+    suffix_x = block_q.last_x - MinInGroup[prefix_x];
+    suffix_y = block_q.last_y - MinInGroup[prefix_y];
+  end
+
+  // Group records
+  logic record_valid;
+  logic record_pop;
+  logic [GROUP_IDX_W-1:0] record_group;
+  logic record_flag;
+  logic record_cgf_inc;
+  logic record_last_group;
+  logic [3:0] record_start_n;
+  logic record_zero_above;
+  logic [15:0] record_nonzero;
+  logic [15:0][LEVEL_W-1:0] record_abs;
+  logic [15:0][1:0] record_rice_pass2;
+  logic [15:0][1:0] record_rice_pass3;
+  logic [15:0][3:0] record_sig_off;
+  logic [15:0][4:0] record_gtx_off;
+  logic [15:0] record_sign_code;
+  logic [4:0] record_sign_len;
+
+  scp_bin_prep u_prep (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pool_wr_valid_i     (pool_wr_valid_i),
+      .pool_wr_i           (pool_wr_i),
+      .pool_release_valid_o(pool_release_valid_o),
+      .pool_release_words_o(pool_release_words_o),
+      .start_i             (prep_start_q),
+      .base_i              (block_q.base),
+      .last_group_i        (block_q.last_group),
+      .last_n_i            (block_q.last_n),
+      .last_x_i            (block_q.last_x),
+      .last_y_i            (block_q.last_y),
+      .groups_w_log2_i     (2'(stored_w_log2 - 3'd2)),
+      .groups_h_log2_i     (2'(stored_h_log2 - 3'd2)),
+      .cg_flags_i          (block_q.cg_flags),
+      .chroma_i            (chroma),
+      .hide_signs_i        (cfg_i.quant == QUANT_SDH),
+      .record_valid_o      (record_valid),
+      .record_ready_i      (record_pop),
+      .record_group_o      (record_group),
+      .record_flag_o       (record_flag),
+      .record_cgf_inc_o    (record_cgf_inc),
+      .record_last_group_o (record_last_group),
+      .record_start_n_o    (record_start_n),
+      .record_zero_above_o (record_zero_above),
+      .record_nonzero_o    (record_nonzero),
+      .record_abs_o        (record_abs),
+      .record_rice_pass2_o (record_rice_pass2),
+      .record_rice_pass3_o (record_rice_pass3),
+      .record_sig_off_o    (record_sig_off),
+      .record_gtx_off_o    (record_gtx_off),
+      .record_sign_code_o  (record_sign_code),
+      .record_sign_len_o   (record_sign_len)
+  );
+
+  // Residual state
+  logic [BudgetW-1:0] rem_q;
+  logic [BudgetW-1:0] rem_d;
+  logic [1:0] tcq_q;
+  logic [1:0] tcq_d;
+  logic pass3_q;
+  logic pass3_d;
+  logic [3:0] pos_q;
+  logic [3:0] pos_d;
+  logic [1:0] step_q;
+  logic [1:0] step_d;
+  logic [3:0] pass3_pos_q;
+  logic [3:0] pass3_pos_d;
+  logic pass3_here_q;
+  logic pass3_here_d;
+  logic [15:0] pass2_mask_q;
+  logic [15:0] pass2_mask_d;
+  logic [3:0] prefix_bin_q;
+  logic [3:0] prefix_bin_d;
+
+  logic tcq_on;
+  logic middle_group;
+  logic [LEVEL_W-1:0] level;
+  logic [1:0] tcq_band;
+  logic [3:0] pass2_pos;
+  logic [15:0] pass2_rest;
+  logic [LEVEL_W-1:0] pass3_level;
+  logic [LEVEL_W:0] pos0;
+  logic [LEVEL_W-1:0] pass3_value;
+
+  assign tcq_on = (cfg_i.quant == QUANT_TCQ);
+  assign middle_group = (record_group != '0) && !record_last_group;
+  assign level = record_abs[pos_q];
+  assign tcq_band = (tcq_q == 2'd0) ? 2'd0 : tcq_q - 2'd1;
+
+  always_comb begin
+    pass2_pos = '0;
+    for (int n = 0; n < 16; n++) begin
+      if (pass2_mask_q[n]) begin
+        pass2_pos = 4'(n);
+      end
+    end
+    pass2_rest = pass2_mask_q & ~(16'd1 << pass2_pos);
+
+    pass3_level = record_abs[pass3_pos_q];
+    pos0 = ((tcq_q < 2'd2) ? (LEVEL_W + 1)'(1) : (LEVEL_W + 1)'(2)) << record_rice_pass3[pass3_pos_q];
+    if (pass3_level == '0) begin
+      pass3_value = LEVEL_W'(pos0);
+    end else if ((LEVEL_W + 1)'(pass3_level) <= pos0) begin
+      pass3_value = pass3_level - 1'b1;
+    end else begin
+      pass3_value = pass3_level;
+    end
+  end
+
+  // Sequencer
+  logic block_start;
+
+  always_comb begin
+    state_d = state_q;
+    emit = 1'b0;
+    item_ctx_valid_d = 1'b0;
+    item_ctx_idx_d = '0;
+    item_ctx_bin_d = 1'b0;
+    item_term_valid_d = 1'b0;
+    item_term_bin_d = 1'b0;
+    item_flush_d = 1'b0;
+    item_end_block_d = 1'b0;
+    item_rice_d = 1'b0;
+    item_value_d = '0;
+    item_length_d = '0;
+    item_rice_m_d = '0;
+    meta_pop = 1'b0;
+    record_pop = 1'b0;
+    block_start = 1'b0;
+    rem_d = rem_q;
+    tcq_d = tcq_q;
+    pass3_d = pass3_q;
+    pos_d = pos_q;
+    step_d = step_q;
+    pass3_pos_d = pass3_pos_q;
+    pass3_here_d = pass3_here_q;
+    pass2_mask_d = pass2_mask_q;
+    prefix_bin_d = prefix_bin_q;
+
+    unique case (state_q)
+      StIdle: begin
+        if (tile_start_i) begin
+          state_d = StMeta;
+        end
+      end
+
+      StMeta: begin
+        if (meta_valid && ctx_ready_i && item_free) begin
+          meta_pop = 1'b1;
+          if (meta.no_block) begin
+            if (meta.tile_last) begin
+              state_d = StTileEnd;
+            end
+          end else begin
+            block_start = 1'b1;
+            state_d = StTail;
+          end
+        end
+      end
+
+      // Block header
+      StTail: begin
+        emit = item_free;
+        item_term_valid_d = 1'b1;
+        if (emit) begin
+          state_d = StShape;
+        end
+      end
+
+      StShape: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = CTX_IDX_W'(CTX_ROW_START);
+        item_ctx_bin_d = block_q.hdr.row_start;
+        item_value_d = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block_q.hdr.comp});
+        item_length_d = 5'd8;
+        if (emit) begin
+          state_d = StQp;
+        end
+      end
+
+      StQp: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = CTX_IDX_W'(CTX_QP_DELTA);
+        item_ctx_bin_d = (qp_delta != 0);
+        if (qp_delta != 0) begin
+          item_value_d = (16'(qp_delta < 0) << (2 * eg_ones + 1)) |
+              (((16'd1 << eg_ones) - 16'd1) << (eg_ones + 1)) | 16'(eg_rest);
+          item_length_d = 5'(2 * eg_ones) + 5'd2;
+        end
+        if (emit) begin
+          state_d = StCbf;
+        end
+      end
+
+      StCbf: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = CTX_IDX_W'(CTX_CBF) + CTX_IDX_W'(chroma);
+        item_ctx_bin_d = block_q.cbf;
+        prefix_bin_d = '0;
+        if (emit) begin
+          state_d = block_q.cbf ? StLastX : StBlockEnd;
+        end
+      end
+
+      // Last position
+      StLastX: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = last_ctx(CTX_IDX_W'(CTX_LAST_X), chroma, width_log2, prefix_bin_q);
+        item_ctx_bin_d = (prefix_bin_q < prefix_x);
+        if (emit) begin
+          prefix_bin_d = prefix_bin_q + 1'b1;
+          if (prefix_bin_q + 1'b1 == bins_x) begin
+            prefix_bin_d = '0;
+            state_d = StLastY;
+          end
+        end
+      end
+
+      StLastY: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = last_ctx(CTX_IDX_W'(CTX_LAST_Y), chroma, height_log2, prefix_bin_q);
+        item_ctx_bin_d = (prefix_bin_q < prefix_y);
+        if (prefix_bin_q + 1'b1 == bins_y) begin
+          item_value_d  = (16'(suffix_x) << suffix_len_y) | 16'(suffix_y);
+          item_length_d = 5'(suffix_len_x) + 5'(suffix_len_y);
+        end
+        if (emit) begin
+          prefix_bin_d = prefix_bin_q + 1'b1;
+          if (prefix_bin_q + 1'b1 == bins_y) begin
+            state_d = StGroup;
+          end
+        end
+      end
+
+      // Group start: coded-group flag and the choice of pass
+      StGroup: begin
+        if (record_valid && item_free) begin
+          if (middle_group) begin
+            emit = 1'b1;
+            item_ctx_valid_d = 1'b1;
+            item_ctx_idx_d = CTX_IDX_W'(CTX_CGF) + CTX_IDX_W'({chroma, record_cgf_inc});
+            item_ctx_bin_d = record_flag;
+          end
+          pass2_mask_d = '0;
+          pass3_here_d = 1'b0;
+          if (!record_flag) begin
+            record_pop = 1'b1;
+          end else if (pass3_q || rem_q < PassOneMin) begin
+            pass3_d = 1'b1;
+            pass3_here_d = 1'b1;
+            pass3_pos_d = record_start_n;
+            state_d = StPass3;
+          end else begin
+            pos_d   = record_start_n;
+            step_d  = record_last_group ? 2'd1 : 2'd0;
+            state_d = StPass1;
+          end
+        end
+      end
+
+      // Pass 1: sig, gt1, par and gt3 of one position, one bin a cycle
+      StPass1: begin
+        emit = item_free;
+        item_ctx_valid_d = 1'b1;
+        unique case (step_q)
+          2'd0: begin
+            item_ctx_idx_d = chroma ?
+                CTX_IDX_W'(CTX_SIG_CHROMA) + CTX_IDX_W'(tcq_band) * CTX_IDX_W'(8) + CTX_IDX_W'(record_sig_off[pos_q]) :
+                CTX_IDX_W'(CTX_SIG_LUMA) + CTX_IDX_W'(tcq_band) * CTX_IDX_W'(12) + CTX_IDX_W'(record_sig_off[pos_q]);
+            item_ctx_bin_d = (level != '0);
+          end
+          2'd1: begin
+            item_ctx_idx_d = CTX_IDX_W'(CTX_GT1) + CTX_IDX_W'(record_gtx_off[pos_q]) +
+                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
+            item_ctx_bin_d = (level > LEVEL_W'(1));
+          end
+          2'd2: begin
+            item_ctx_idx_d = CTX_IDX_W'(CTX_PAR) + CTX_IDX_W'(record_gtx_off[pos_q]) +
+                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
+            item_ctx_bin_d = level[0];
+          end
+          default: begin
+            item_ctx_idx_d = CTX_IDX_W'(CTX_GT3) + CTX_IDX_W'(record_gtx_off[pos_q]) +
+                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
+            item_ctx_bin_d = (level > LEVEL_W'(3));
+          end
+        endcase
+        if (emit) begin
+          rem_d  = rem_q - 1'b1;
+          step_d = step_q + 1'b1;
+          if (step_q != 2'd3 && (item_ctx_bin_d || step_q == 2'd2)) begin
+            rem_d = rem_q - 1'b1;
+          end else begin
+            if (tcq_on) begin
+              tcq_d = tcq_next(tcq_q, level[0]);
+            end
+            if (level > LEVEL_W'(3)) begin
+              pass2_mask_d = pass2_mask_q | (16'd1 << pos_q);
+            end
+            if (pos_q == '0) begin
+              state_d = (pass2_mask_d != '0) ? StPass2 : (record_sign_len != '0) ? StSigns : StGroup;
+            end else if (rem_d < PassOneMin) begin
+              pass3_d = 1'b1;
+              pass3_here_d = 1'b1;
+              pass3_pos_d = pos_q - 1'b1;
+              state_d = (pass2_mask_d != '0) ? StPass2 : StPass3;
+            end else begin
+              pos_d  = pos_q - 1'b1;
+              step_d = (middle_group && pos_q == 4'd1 && record_zero_above) ? 2'd1 : 2'd0;
+            end
+            record_pop = (state_d == StGroup);
+          end
+        end
+      end
+
+      // Pass 2: remainders of the pass-1 positions above 3
+      StPass2: begin
+        emit = item_free;
+        item_rice_d = 1'b1;
+        item_value_d = 16'((record_abs[pass2_pos] - LEVEL_W'(4)) >> 1);
+        item_rice_m_d = record_rice_pass2[pass2_pos];
+        if (emit) begin
+          pass2_mask_d = pass2_rest;
+          if (pass2_rest == '0) begin
+            state_d = pass3_here_q ? StPass3 : (record_sign_len != '0) ? StSigns : StGroup;
+            record_pop = (state_d == StGroup);
+          end
+        end
+      end
+
+      // Pass 3: whole levels once the budget is spent
+      StPass3: begin
+        emit = item_free;
+        item_rice_d = 1'b1;
+        item_value_d = 16'(pass3_value);
+        item_rice_m_d = record_rice_pass3[pass3_pos_q];
+        if (emit) begin
+          if (tcq_on) begin
+            tcq_d = tcq_next(tcq_q, pass3_level[0]);
+          end
+          pass3_pos_d = pass3_pos_q - 1'b1;
+          if (pass3_pos_q == '0) begin
+            state_d = (record_sign_len != '0) ? StSigns : StGroup;
+            record_pop = (state_d == StGroup);
+          end
+        end
+      end
+
+      // Pass 4: signs
+      StSigns: begin
+        emit = item_free;
+        item_value_d = record_sign_code;
+        item_length_d = record_sign_len;
+        if (emit) begin
+          state_d = StGroup;
+          record_pop = 1'b1;
+        end
+      end
+
+      StBlockEnd: begin
+        emit = item_free;
+        item_end_block_d = 1'b1;
+        if (emit) begin
+          state_d = block_q.tile_last ? StTileEnd : StMeta;
+        end
+      end
+
+      StTileEnd: begin
+        emit = item_free;
+        item_term_valid_d = 1'b1;
+        item_term_bin_d = 1'b1;
+        item_flush_d = 1'b1;
+        if (emit) begin
+          state_d = StIdle;
+        end
+      end
+
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+
+    // The last group of a block closes it
+    if (record_pop && record_group == '0) begin
+      state_d = StBlockEnd;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      rem_q <= '0;
+      tcq_q <= '0;
+      pass3_q <= 1'b0;
+      pos_q <= '0;
+      step_q <= '0;
+      pass3_pos_q <= '0;
+      pass3_here_q <= 1'b0;
+      pass2_mask_q <= '0;
+      prefix_bin_q <= '0;
+      prep_start_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      rem_q <= rem_d;
+      tcq_q <= tcq_d;
+      pass3_q <= pass3_d;
+      pos_q <= pos_d;
+      step_q <= step_d;
+      pass3_pos_q <= pass3_pos_d;
+      pass3_here_q <= pass3_here_d;
+      pass2_mask_q <= pass2_mask_d;
+      prefix_bin_q <= prefix_bin_d;
+      prep_start_q <= block_start && meta.cbf;
+      if (prep_start_q) begin
+        rem_q   <= budget;
+        tcq_q   <= '0;
+        pass3_q <= 1'b0;
+      end
+    end
+  end
+
+  // Block registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q   <= '0;
+      prev_qp_q <= '0;
+    end else begin
+      if (state_q == StIdle && tile_start_i) begin
+        prev_qp_q <= tile_job_i.qp;
+      end
+      if (block_start) begin
+        block_q <= meta;
+      end
+      if (state_q == StQp && emit) begin
+        prev_qp_q <= block_q.qp;
+      end
+    end
+  end
+
+  // Tile report
+  scp_bin_report u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_start_i  (tile_start_i),
+      .tile_job_i    (tile_job_i),
+      .meta_pop_i    (meta_pop),
+      .meta_i        (meta),
+      .tile_end_i    (state_q == StTileEnd && emit),
+      .retire_valid_i(retire_valid_i),
+      .sub_done_i    (sub_done_i),
+      .sub_len_i     (sub_len_i),
+      .sub_overflow_i(sub_overflow_i),
+      .rpt_valid_o   (rpt_valid_o),
+      .rpt_ready_i   (rpt_ready_i),
+      .rpt_o         (rpt_o),
+      .tile_done_o   (tile_done_o)
+  );
+
+  // Item register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+      item_ctx_valid_q <= 1'b0;
+      item_ctx_idx_q <= '0;
+      item_ctx_bin_q <= 1'b0;
+      item_term_valid_q <= 1'b0;
+      item_term_bin_q <= 1'b0;
+      item_flush_q <= 1'b0;
+      item_end_block_q <= 1'b0;
+      item_rice_q <= 1'b0;
+      item_value_q <= '0;
+      item_length_q <= '0;
+      item_rice_m_q <= '0;
+    end else if (item_free) begin
+      item_valid_q <= emit;
+      item_ctx_valid_q <= item_ctx_valid_d;
+      item_ctx_idx_q <= item_ctx_idx_d;
+      item_ctx_bin_q <= item_ctx_bin_d;
+      item_term_valid_q <= item_term_valid_d;
+      item_term_bin_q <= item_term_bin_d;
+      item_flush_q <= item_flush_d;
+      item_end_block_q <= item_end_block_d;
+      item_rice_q <= item_rice_d;
+      item_value_q <= item_value_d;
+      item_length_q <= item_length_d;
+      item_rice_m_q <= item_rice_m_d;
+    end
+  end
+
+  scp_bin_emit u_emit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .item_valid_i     (item_valid_q),
+      .item_ready_o     (item_ready),
+      .item_ctx_valid_i (item_ctx_valid_q),
+      .item_ctx_idx_i   (item_ctx_idx_q),
+      .item_ctx_bin_i   (item_ctx_bin_q),
+      .item_term_valid_i(item_term_valid_q),
+      .item_term_bin_i  (item_term_bin_q),
+      .item_flush_i     (item_flush_q),
+      .item_end_block_i (item_end_block_q),
+      .item_rice_i      (item_rice_q),
+      .item_value_i     (item_value_q),
+      .item_length_i    (item_length_q),
+      .item_rice_m_i    (item_rice_m_q),
+      .pkt_valid_o      (pkt_valid_o),
+      .pkt_ready_i      (pkt_ready_i),
+      .pkt_o            (pkt_o)
+  );
+
+  // Only the quantizer mode is read here, and the bit bound serves the cap check
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, record_nonzero, block_q.wbound, block_q.no_block, block_q.status,
+                           block_q.hdr.stored, tile_job_i};
+
+  `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
+  `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
+  `SCP_ASSERT(record_in_group_states, record_pop |-> record_valid)
+  `SCP_ASSERT_KNOWN(state_known, state_q)
+  `SCP_COVER(budget_mid_group, state_q == StPass1 && emit && state_d == StPass2 && pass3_here_d)
+  `SCP_COVER(pass3_entered, state_q == StPass3 && emit)
+
+endmodule
