@@ -1,0 +1,92 @@
+# Scorpius-CABAC build and regression
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+COVERAGE ?= 0
+PYTHON ?= python3
+
+RTL_LIST := rtl/scp.f
+RTL_INCLUDES := -Irtl/common
+RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+TB_INCLUDES := -Idv/tb -Idv/model
+TB_SOURCES := dv/tb/scp_tb_if.sv dv/tb/scp_tb_pkg.sv dv/tb/scp_tb_axi_mem.sv dv/tb/scp_tb_axi_monitor.sv dv/tb/tb.sv
+TB_HEADERS := $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh) $(wildcard dv/model/*.h)
+MODEL_SOURCES := $(filter-out %selftest.c,$(wildcard dv/model/scp_*.c))
+MODEL_DIR = $(abspath $(BUILD_DIR))/model
+MODEL_LIB = $(MODEL_DIR)/libscp_model.a
+
+BUILDS := large small
+large_PARAMS := -GNUM_LANES=8 -GAXI_DATA_W=256
+small_PARAMS := -GNUM_LANES=2 -GAXI_DATA_W=128
+
+REGRESSION := dv/tests/cases/regression.txt
+KNOWN_FAILING := dv/tests/known_failing.txt
+
+# SYNCASYNCNET is waived because assertions use the reset in disable iff
+LINT_WAIVERS := -Wno-SYNCASYNCNET
+
+# Style warnings are the job of the lint target, so they do not stop a simulation build
+SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique --top-module tb \
+	--output-split 10000 --output-split-cfuncs 1000 -CFLAGS -O1 --build-jobs $(JOBS)
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user
+endif
+
+# Registers start at zero here. Without X, a reset net that starts low has no falling edge,
+# so flops behind it would keep random values until the first clock edge. The random start
+# state is run on the second simulator instead.
+SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
+	+verilator+rand+reset+0 +verilator+coverage+file+{log}.dat
+
+.PHONY: all lint test sim elab model-test coverage clean $(addprefix lint-,$(BUILDS))
+
+all: lint test
+
+# Lint
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "== lint $* build: verilator"
+	verilator --lint-only -Wall $(LINT_WAIVERS) $(RTL_INCLUDES) -f $(RTL_LIST) \
+		--top-module scp_top $($*_PARAMS)
+	@echo "== lint $* build: slang"
+	slang --quiet $(RTL_INCLUDES) -f $(RTL_LIST) --top scp_top $($*_PARAMS)
+
+# Simulation
+
+sim: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
+
+# The model is C, which Verilator would compile as C++, so it is linked as a library
+$(MODEL_LIB): $(MODEL_SOURCES) $(wildcard dv/model/*.h)
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) $(MODEL_LIB)
+
+$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	@echo "== build $* testbench"
+	@mkdir -p $(BUILD_DIR)/$*
+	verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
+		-o Vtb -f $(RTL_LIST) $(TB_SOURCES) $(MODEL_LIB) \
+		> $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
+
+include tools/tools.mk
+
+test: sim
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
+		--known $(KNOWN_FAILING) \
+		--suite large $(REGRESSION) "$(call SIM_RUN,large)" \
+		--suite small $(REGRESSION) "$(call SIM_RUN,small)" \
+		$(ALT_SIM_SUITES)
+
+coverage:
+	$(MAKE) test COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage
+	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info \
+		$(BUILD_DIR)/coverage/logs/*.dat
+
+# Reference model's own tests
+model-test:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) test
+
+clean:
+	rm -rf $(BUILD_DIR)

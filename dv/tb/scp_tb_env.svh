@@ -1,0 +1,933 @@
+// Firmware driver and top-level tests
+
+class scp_tb_env;
+
+  virtual scp_tb_if vif;
+  string test_name;
+  int unsigned seed;
+  int unsigned num_lanes;
+  int unsigned beat_bytes;
+  int unsigned errors;
+  scp_tb_rng rng;
+  int unsigned region_next;
+  int unsigned fw_prod;
+  int unsigned fw_complete;
+  logic [2:0] fw_irq_seen;
+
+  function new(virtual scp_tb_if vif, string test_name, int unsigned seed, int unsigned num_lanes,
+               int unsigned beat_bytes);
+    this.vif = vif;
+    this.test_name = test_name;
+    this.seed = seed;
+    this.num_lanes = num_lanes;
+    this.beat_bytes = beat_bytes;
+    this.errors = 0;
+    this.rng = new(seed);
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $display("ERROR [%0d] %s", vif.cycles, message);
+  endfunction
+
+  function void expect_equal(string what, longint unsigned seen, longint unsigned expected);
+    if (seen != expected) begin
+      fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+    end
+  endfunction
+
+  // Reset
+
+  task bus_idle();
+    vif.apb_psel = 1'b0;
+    vif.apb_penable = 1'b0;
+    vif.apb_pwrite = 1'b0;
+    vif.apb_paddr = '0;
+    vif.apb_pwdata = '0;
+    vif.apb_pstrb = '0;
+    vif.apb_pprot = '0;
+  endtask
+
+  task reset_assert();
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    vif.apb_psel <= 1'b0;
+    vif.apb_penable <= 1'b0;
+  endtask
+
+  task reset_block(int unsigned hold);
+    reset_assert();
+    repeat (hold) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+    repeat (3) @(posedge vif.clk);
+    fw_prod = 0;
+    fw_complete = 0;
+    fw_irq_seen = '0;
+  endtask
+
+  // APB transfers
+
+  task apb_access(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
+                  input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int unsigned waited;
+    @(posedge vif.clk);
+    vif.apb_psel <= 1'b1;
+    vif.apb_penable <= 1'b0;
+    vif.apb_pwrite <= write;
+    vif.apb_paddr <= addr;
+    vif.apb_pwdata <= write ? wdata : rng.next();
+    vif.apb_pstrb <= write ? strb : 4'h0;
+    vif.apb_pprot <= 3'(rng.next());
+    @(posedge vif.clk);
+    vif.apb_penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(negedge vif.clk);
+      if (vif.apb_pready) break;
+      waited++;
+      if (waited > APB_TIMEOUT) begin
+        $fatal(1, "TEST FAILED %s seed %0d: APB access to 0x%0h never completed", test_name, seed,
+               addr);
+      end
+    end
+    rdata  = vif.apb_prdata;
+    slverr = vif.apb_pslverr;
+    @(posedge vif.clk);
+    vif.apb_psel <= 1'b0;
+    vif.apb_penable <= 1'b0;
+  endtask
+
+  task apb_write_status(input logic [12:0] addr, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, data, 4'hF, unused, slverr);
+  endtask
+
+  task apb_write_expect(input logic [12:0] addr, input logic [31:0] data, input bit expect_error);
+    bit slverr;
+    apb_write_status(addr, data, slverr);
+    if (slverr != expect_error) begin
+      fail($sformatf("APB write 0x%0h: PSLVERR %0d, expected %0d", addr, slverr, expect_error));
+    end
+  endtask
+
+  task apb_write(input logic [12:0] addr, input logic [31:0] data);
+    apb_write_expect(addr, data, 1'b0);
+  endtask
+
+  task apb_read(input logic [12:0] addr, output logic [31:0] data);
+    bit slverr;
+    apb_access(1'b0, addr, '0, 4'h0, data, slverr);
+    if (slverr) fail($sformatf("APB read 0x%0h: unexpected PSLVERR", addr));
+  endtask
+
+  task apb_read_check(input logic [12:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    apb_read(addr, data);
+    expect_equal($sformatf("register 0x%0h", addr), data, expected);
+  endtask
+
+  // Firmware
+
+  task fw_start();
+    apb_read_check(REG_ID, ID_VALUE);
+    apb_read_check(REG_CONFIG, {16'h0, 8'(beat_bytes), 8'(num_lanes)});
+    apb_write(REG_IRQ_ENABLE, 32'h7);
+    fw_prod = 0;
+    fw_complete = 0;
+    fw_irq_seen = '0;
+  endtask
+
+  function int unsigned random_table_word();
+    int unsigned prob;
+    int unsigned shift0;
+    int unsigned shift1;
+    prob   = rng.between(1, 32767);
+    shift0 = rng.between(0, 7);
+    shift1 = rng.between(4, 9);
+    return (shift1 << 20) | (shift0 << 16) | prob;
+  endfunction
+
+  // Load one bank over APB and mirror it in the model
+  task table_load(int bank, int unsigned id, bit randomize_words);
+    logic [12:0] base;
+    int unsigned word;
+    base = (bank == 0) ? REG_TABLE0 : REG_TABLE1;
+    $display("[tb] loading table bank %0d, identifier 0x%08h", bank, id);
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      word = randomize_words ? random_table_word() : scp_model_table_word(bank, i);
+      apb_write(base + 13'(4 * i), word);
+      scp_model_set_table_word(bank, i, word);
+    end
+    apb_write((bank == 0) ? REG_TABLE_ID0 : REG_TABLE_ID1, id);
+    scp_model_set_table_id(bank, id);
+  endtask
+
+  task tables_default();
+    table_load(0, scp_model_table_id(0), 1'b0);
+    table_load(1, scp_model_table_id(1), 1'b0);
+  endtask
+
+  // Submit a descriptor at the producer index
+  task fw_submit(input desc_t desc, output int ring_index);
+    logic [31:0] prod;
+    int unsigned slot;
+    apb_read(REG_RING_PROD, prod);
+    expect_equal("RING_PROD", prod, fw_prod);
+    slot = prod % RING_DEPTH;
+    for (int w = 0; w < DESC_WORDS; w++) begin
+      apb_write(REG_RING + 13'(RING_SLOT_BYTES * slot + 4 * w), desc[w]);
+    end
+    apb_write(REG_DOORBELL, 32'h1);
+    ring_index = int'(prod);
+    fw_prod = (prod + 1) % 8;
+  endtask
+
+  // Service interrupts until COMPLETE reaches the target
+  task fw_wait_complete(int unsigned target);
+    logic [31:0] status;
+    logic [31:0] count;
+    longint unsigned start;
+    start = vif.cycles;
+    forever begin
+      while (!vif.irq) begin
+        @(negedge vif.clk);
+        if (vif.cycles - start > FRAME_TIMEOUT) begin
+          $fatal(1, "TEST FAILED %s seed %0d: no interrupt for frame %0d after %0d cycles",
+                 test_name, seed, target, FRAME_TIMEOUT);
+        end
+      end
+      apb_read(REG_IRQ_STATUS, status);
+      fw_irq_seen |= status[2:0];
+      apb_write(REG_IRQ_STATUS, status);
+      apb_read(REG_COMPLETE, count);
+      if (count >= target) break;
+    end
+    expect_equal("COMPLETE", count, target);
+    fw_complete = count;
+    @(negedge vif.clk);
+    if (vif.irq) begin
+      apb_read(REG_IRQ_STATUS, status);
+      fail($sformatf("irq_o still high after clearing, IRQ_STATUS 0x%0h", status));
+    end
+  endtask
+
+  // Buffers of one frame, in a 16 MB region above 4 GB
+  function void place_buffers(ref params_t params, input int unsigned region);
+    longint unsigned base;
+    base = REGION_BASE + REGION_BYTES * (region % 16);
+    params[P_COEF_LO] = int'(base[31:0]);
+    params[P_COEF_LO+1] = int'(base[39:32]);
+    params[P_STREAM_LO] = int'(base[31:0] + 32'h0040_0000);
+    params[P_STREAM_LO+1] = int'(base[39:32]);
+    params[P_SCALING_LO] = int'(base[31:0] + 32'h0080_0000);
+    params[P_SCALING_LO+1] = int'(base[39:32]);
+    params[P_RECORD_LO] = int'(base[31:0] + 32'h0090_0000);
+    params[P_RECORD_LO+1] = int'(base[39:32]);
+  endfunction
+
+  // Compare the registers of the last frame with the model's results
+  task check_last_registers(bit decode);
+    logic [31:0] value;
+    apb_read(REG_LAST_STATUS, value);
+    expect_equal("LAST_STATUS", value[15:0], 16'(scp_model_result(R_FRAME_STATUS)));
+    apb_read(REG_LAST_BYTES, value);
+    expect_equal("LAST_BYTES", value, 32'(scp_model_result(R_BYTES)));
+    if (decode) begin
+      apb_read(REG_STATUS, value);
+      expect_equal("STATUS check code", value[5:2], 4'(scp_model_result(R_CHECK_CODE)));
+    end
+  endtask
+
+  function void print_frame(string what, desc_t desc, int ring_index);
+    $display("[tb] %s frame at ring %0d: ctrl 0x%08h size %0dx%0d tiles %0dx%0d budget %0d", what,
+             ring_index, desc[D_CTRL], desc[D_SIZE][15:0], desc[D_SIZE][31:16], desc[D_TILES][7:0],
+             desc[D_TILES][15:8], desc[D_BUDGET]);
+  endfunction
+
+  // Run a batch of frames back to back and check each against the model
+  task run_batch(input desc_t descs[$], input bit decodes[$]);
+    int ring_index[$];
+    int index;
+    int mismatches;
+    logic [2:0] irq_expected;
+    irq_expected = '0;
+    fw_irq_seen  = '0;
+    foreach (descs[i]) begin
+      fw_submit(descs[i], index);
+      ring_index.push_back(index);
+      print_frame(decodes[i] ? "decode" : "encode", descs[i], index);
+    end
+    fw_wait_complete(fw_complete + descs.size());
+    foreach (descs[i]) begin
+      mismatches = decodes[i] ? scp_model_check_decode(descs[i], ring_index[i]) :
+          scp_model_check_encode(descs[i], ring_index[i]);
+      irq_expected |= 3'(scp_model_result(R_IRQ));
+      if (mismatches != 0) begin
+        fail($sformatf(
+             "frame at ring %0d: %0d mismatches against the model", ring_index[i], mismatches));
+      end else begin
+        $display("[tb] frame at ring %0d matches the model, status 0x%04h, %0d bytes",
+                 ring_index[i], 16'(scp_model_result(R_FRAME_STATUS)), scp_model_result(R_BYTES));
+      end
+    end
+    check_last_registers(decodes[decodes.size()-1]);
+    expect_equal("IRQ_STATUS bits raised", fw_irq_seen, irq_expected);
+  endtask
+
+  task run_frame(input desc_t desc, input bit decode);
+    desc_t descs[$];
+    bit decodes[$];
+    descs.push_back(desc);
+    decodes.push_back(decode);
+    run_batch(descs, decodes);
+  endtask
+
+  function void add_error_range(longint unsigned low, longint unsigned high, bit on_read,
+                                bit on_write);
+    vif.error_low[vif.error_ranges] = low;
+    vif.error_high[vif.error_ranges] = high;
+    vif.error_on_read[vif.error_ranges] = on_read;
+    vif.error_on_write[vif.error_ranges] = on_write;
+    vif.error_ranges++;
+  endfunction
+
+  // Frame parameters
+
+  function void base_params(ref params_t params);
+    foreach (params[i]) params[i] = 0;
+    params[P_SEED] = int'(rng.next() | 1);
+    params[P_CHROMA] = 2;
+    params[P_BIT_DEPTH] = 10;
+    params[P_QUANT] = 0;
+    params[P_QP] = 30;
+    params[P_TILE_COLS] = 1;
+    params[P_TILE_ROWS] = 1;
+    params[P_BLOCKS] = 4;
+    params[P_SHAPE] = SHAPE_RANDOM;
+    place_buffers(params, region_next);
+    region_next++;
+  endfunction
+
+  function void pick_tiles(ref params_t params, input int unsigned max_blocks);
+    int unsigned tiles;
+    int unsigned choice;
+    choice = rng.below(4);
+    case (choice)
+      0: begin
+        params[P_TILE_COLS] = 1;
+        params[P_TILE_ROWS] = 1;
+      end
+      1, 2: begin
+        params[P_TILE_COLS] = rng.between(1, 4);
+        params[P_TILE_ROWS] = rng.between(1, 3);
+      end
+      default: begin
+        params[P_TILE_COLS] = rng.between(4, 8);
+        params[P_TILE_ROWS] = rng.between(4, 8);
+      end
+    endcase
+    tiles = params[P_TILE_COLS] * params[P_TILE_ROWS];
+    params[P_BLOCKS] = rng.between(1, (max_blocks / tiles < 2) ? 2 : max_blocks / tiles);
+  endfunction
+
+  function void pick_shape(ref params_t params);
+    int unsigned choice;
+    choice = rng.below(5);
+    case (choice)
+      0: begin
+        params[P_SHAPE] = SHAPE_FIXED;
+        params[P_LW] = rng.between(2, 6);
+        params[P_LH] = rng.between(2, 6);
+      end
+      1: begin
+        params[P_SHAPE] = SHAPE_FIXED;
+        params[P_LW] = rng.chance(50) ? 2 : 6;
+        params[P_LH] = (params[P_LW] == 2) ? 6 : 2;
+      end
+      2: params[P_SHAPE] = SHAPE_DENSE;
+      default: params[P_SHAPE] = SHAPE_RANDOM;
+    endcase
+  endfunction
+
+  function void random_params(ref params_t params, input bit decode);
+    base_params(params);
+    params[P_CHROMA] = rng.below(4);
+    params[P_BIT_DEPTH] = rng.between(8, 16);
+    params[P_QUANT] = decode ? rng.below(3) : rng.below(2);
+    params[P_SCALING] = rng.chance(50);
+    params[P_QP] = rng.below(64);
+    params[P_BANK] = rng.below(2);
+    params[P_ROW_EVERY] = rng.below(4);
+    params[P_AMPLITUDE] = rng.chance(30) ? 0 : rng.between(1, 600);
+    params[P_QP_MODE] = decode ? rng.below(2) : 0;
+    pick_tiles(params, 48);
+    pick_shape(params);
+  endfunction
+
+  task make_frame(input params_t params, input bit decode, output desc_t desc);
+    int status;
+    status = decode ? scp_model_make_decode(params, desc) : scp_model_make_encode(params, desc);
+    if (status != 0) begin
+      $fatal(1, "TEST FAILED %s seed %0d: the model refused frame parameters", test_name, seed);
+    end
+  endtask
+
+  task start_tests();
+    fw_start();
+    tables_default();
+  endtask
+
+  // Decode descriptor for a stream already in memory, sized to hold every slot
+  function void decode_of(input desc_t encoded, output desc_t desc);
+    longint unsigned base;
+    base = REGION_BASE + REGION_BYTES * (region_next % 16);
+    region_next++;
+    foreach (desc[i]) desc[i] = 0;
+    desc[D_CTRL] = 32'h1 | (encoded[D_CTRL] & 32'h2);
+    desc_set_addr(desc, D_STREAM_LO, desc_addr(encoded, D_STREAM_LO));
+    desc_set_addr(desc, D_COEF_LO, base);
+    desc_set_addr(desc, D_RECORD_LO, base + 64'h0090_0000);
+    desc[D_STREAM_SIZE] = encoded[D_BUDGET] / 8;
+    desc[D_COEF_SIZE]   = 32'h0040_0000;
+    scp_mem_clear_marks(base, 64'h0040_0000);
+    scp_mem_clear_marks(base + 64'h0090_0000, RECORD_BYTES);
+  endfunction
+
+  // Tests
+
+  task test_smoke();
+    params_t params;
+    desc_t   desc;
+    start_tests();
+    base_params(params);
+    make_frame(params, 1'b0, desc);
+    run_frame(desc, 1'b0);
+    base_params(params);
+    params[P_TILE_COLS] = 2;
+    make_frame(params, 1'b1, desc);
+    run_frame(desc, 1'b1);
+  endtask
+
+  task test_frames(bit decode, int unsigned batches);
+    params_t params;
+    desc_t desc;
+    desc_t descs[$];
+    bit decodes[$];
+    start_tests();
+    for (int b = 0; b < batches; b++) begin
+      descs.delete();
+      decodes.delete();
+      for (int f = 0; f < RING_DEPTH; f++) begin
+        random_params(params, decode);
+        make_frame(params, decode, desc);
+        descs.push_back(desc);
+        decodes.push_back(decode);
+      end
+      $display("[tb] batch %0d of %0d", b + 1, batches);
+      run_batch(descs, decodes);
+    end
+  endtask
+
+  task test_enc_cases();
+    params_t params;
+    desc_t   desc;
+    start_tests();
+    for (int c = CASE_CARRY; c < NUM_CASES; c++) begin
+      random_params(params, 1'b0);
+      params[P_CASE] = c;
+      if (c == CASE_CLAMP) begin
+        params[P_BIT_DEPTH] = 16;
+        params[P_QP] = 0;
+      end
+      $display("[tb] encode corner case %0d", c);
+      make_frame(params, 1'b0, desc);
+      run_frame(desc, 1'b0);
+    end
+  endtask
+
+  task test_enc_dec();
+    params_t params;
+    desc_t encoded;
+    desc_t decoded;
+    logic [31:0] bytes;
+    int encode_index;
+    int decode_index;
+    int unsigned errors_before;
+    start_tests();
+    for (int f = 0; f < 3; f++) begin
+      random_params(params, 1'b0);
+      make_frame(params, 1'b0, encoded);
+      errors_before = errors;
+      encode_index  = int'(fw_prod);
+      run_frame(encoded, 1'b0);
+      apb_read(REG_LAST_BYTES, bytes);
+      decode_of(encoded, decoded);
+      $display("[tb] decoding the stream just encoded, %0d bytes", bytes);
+      decode_index = int'(fw_prod);
+      run_frame(decoded, 1'b1);
+      if (errors != errors_before) begin
+        report_block_divergence(encoded, encode_index, decoded, decode_index);
+      end
+    end
+  endtask
+
+  // Compare the model's block QPs with those decoded from the stream the design wrote
+  function void report_block_divergence(desc_t encoded, int encode_index, desc_t decoded,
+                                        int decode_index);
+    int info[8];
+    int expected[int];
+    int reported;
+    int tiles;
+    tiles = int'(desc_tiles(encoded));
+    void'(scp_model_expect(encoded, encode_index));
+    for (int t = 0; t < tiles; t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) expected[t*65536+b] = info[B_QP];
+    end
+
+    void'(scp_model_expect(decoded, decode_index));
+    reported = 0;
+    for (int t = 0; t < tiles && reported < 4; t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+        if (expected.exists(t * 65536 + b) && info[B_QP] != expected[t*65536+b]) begin
+          $display("[tb] tile %0d block %0d: QP %0d in the stream, %0d in the model, row start %0d",
+                   t, b, info[B_QP], expected[t*65536+b], info[B_ROW_START]);
+          reported++;
+          break;
+        end
+      end
+    end
+    if (reported == 0) $display("[tb] every block QP of the stream matches the model");
+  endfunction
+
+  task test_dec_setup();
+    params_t params;
+    desc_t desc;
+    logic [31:0] status;
+    int unsigned codes[$] = '{
+        CORRUPT_MAGIC,
+        CORRUPT_HEADER,
+        CORRUPT_TABLE_ID,
+        CORRUPT_SLOT,
+        CORRUPT_COEF_SIZE,
+        CORRUPT_WEIGHT
+    };
+    start_tests();
+    foreach (codes[i]) begin
+      random_params(params, 1'b1);
+      params[P_CORRUPT] = codes[i];
+      params[P_CORRUPT_SEED] = int'(rng.next());
+      if (codes[i] == CORRUPT_WEIGHT) params[P_SCALING] = 1;
+      make_frame(params, 1'b1, desc);
+      $display("[tb] decode setup refusal, expecting check code %0d", i + 1);
+      run_frame(desc, 1'b1);
+      apb_read(REG_STATUS, status);
+      expect_equal("STATUS check code", status[5:2], i + 1);
+    end
+  endtask
+
+  task test_dec_corrupt();
+    params_t params;
+    desc_t desc;
+    int unsigned kinds[$] = '{CORRUPT_FLIP, CORRUPT_TRUNCATE, CORRUPT_INDEX};
+    start_tests();
+    for (int f = 0; f < 6; f++) begin
+      random_params(params, 1'b1);
+      params[P_CORRUPT] = kinds[f%3];
+      params[P_CORRUPT_SEED] = int'(rng.next());
+      make_frame(params, 1'b1, desc);
+      $display("[tb] malformed decode stream, corruption %0d", params[P_CORRUPT]);
+      run_frame(desc, 1'b1);
+    end
+  endtask
+
+  // Descriptors that validation must refuse
+  task test_desc_errors();
+    params_t params;
+    desc_t   good;
+    desc_t   good_decode;
+    desc_t   desc;
+    start_tests();
+    random_params(params, 1'b0);
+    make_frame(params, 1'b0, good);
+    random_params(params, 1'b1);
+    make_frame(params, 1'b1, good_decode);
+    for (int k = 0; k < 12; k++) begin
+      desc = (k < 10) ? good : good_decode;
+      case (k)
+        0: desc[D_CTRL][12:8] = 5'd7;
+        1: desc[D_CTRL][12:8] = 5'd17;
+        2: desc[D_CTRL][5:4] = 2'd3;
+        3: desc[D_CTRL][5:4] = 2'd2;
+        4: desc[D_SIZE][31:16] = 16'd0;
+        5: desc[D_TILES] = 32'h0;
+        6: desc[D_TILES] = 32'h0909;
+        7: desc[D_COEF_LO] = desc[D_COEF_LO] + 8;
+        8: desc[D_BUDGET] = 32'd8 * (STREAM_HDR_BYTES + 40);
+        9: desc[D_RECORD_LO] = desc[D_RECORD_LO] + 16;
+        10: desc[D_STREAM_SIZE] = STREAM_HDR_BYTES - 1;
+        default: desc[D_STREAM_LO] = desc[D_STREAM_LO] + 4;
+      endcase
+      $display("[tb] descriptor case %0d", k);
+      run_frame(desc, k >= 10);
+    end
+    run_frame(good, 1'b0);
+  endtask
+
+  // Ring wrap, full ring and writes to pending slots
+  task test_ring();
+    params_t params;
+    desc_t desc;
+    desc_t descs[$];
+    bit decodes[$];
+    int ring_index[$];
+    int index;
+    logic [31:0] value;
+    logic [31:0] previous;
+    int mismatches;
+    start_tests();
+    vif.min_latency = 100;
+
+    // Keep the engine busy with a long first frame
+    base_params(params);
+    params[P_TILE_COLS] = 2;
+    params[P_TILE_ROWS] = 2;
+    params[P_BLOCKS] = 6;
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 5;
+    params[P_LH] = 5;
+    make_frame(params, 1'b0, desc);
+    descs.push_back(desc);
+    for (int f = 0; f < RING_DEPTH; f++) begin
+      base_params(params);
+      params[P_BLOCKS] = 2;
+      make_frame(params, 1'b0, desc);
+      descs.push_back(desc);
+    end
+    foreach (descs[i]) begin
+      fw_submit(descs[i], index);
+      ring_index.push_back(index);
+      if (i == 0) begin
+        apb_read(REG_STATUS, value);
+        if (!value[0]) fail("engine not busy after the first doorbell");
+      end
+    end
+
+    // Full ring
+    apb_read(REG_STATUS, value);
+    expect_equal("ring fill", value[8:6], 3'd4);
+    apb_read(REG_RING_PROD, previous);
+    $display("[tb] ring full, doorbell must be refused");
+    apb_write_expect(REG_DOORBELL, 32'h1, 1'b1);
+    apb_read_check(REG_RING_PROD, previous);
+
+    // Pending slot
+    apb_read(REG_RING_CONS, value);
+    index = int'((value + 1) % RING_DEPTH);
+    apb_read(REG_RING + 13'(RING_SLOT_BYTES * index + 4 * D_BUDGET), previous);
+    $display("[tb] write to pending slot %0d must be refused", index);
+    apb_write_expect(REG_RING + 13'(RING_SLOT_BYTES * index + 4 * D_BUDGET), ~previous, 1'b1);
+    apb_read_check(REG_RING + 13'(RING_SLOT_BYTES * index + 4 * D_BUDGET), previous);
+
+    fw_wait_complete(descs.size());
+    foreach (descs[i]) begin
+      mismatches = scp_model_check_encode(descs[i], ring_index[i]);
+      if (mismatches != 0) fail($sformatf("frame %0d: %0d mismatches", i, mismatches));
+    end
+    check_last_registers(1'b0);
+
+    // Wrap the indexes past 8
+    vif.min_latency = 1;
+    for (int b = 0; b < 2; b++) begin
+      descs.delete();
+      decodes.delete();
+      for (int f = 0; f < 3; f++) begin
+        base_params(params);
+        params[P_BLOCKS] = 2;
+        make_frame(params, 1'b0, desc);
+        descs.push_back(desc);
+        decodes.push_back(1'b0);
+      end
+      run_batch(descs, decodes);
+    end
+    apb_read(REG_RING_PROD, value);
+    expect_equal("RING_PROD after wrap", value, fw_prod);
+    apb_read_check(REG_RING_CONS, fw_prod);
+  endtask
+
+  // Busy table banks and a reload of the other bank while tiles drain
+  task test_busy_bank();
+    params_t params;
+    desc_t first;
+    desc_t second;
+    int first_index;
+    int second_index;
+    logic [31:0] value;
+    logic [31:0] previous;
+    int mismatches;
+    start_tests();
+    vif.min_latency = 100;
+
+    base_params(params);
+    params[P_BANK] = 0;
+    params[P_TILE_COLS] = 4;
+    params[P_TILE_ROWS] = 2;
+    params[P_BLOCKS] = 8;
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 5;
+    params[P_LH] = 5;
+    make_frame(params, 1'b0, first);
+    fw_submit(first, first_index);
+    print_frame("encode", first, first_index);
+
+    // Bank 0 belongs to the running frame
+    apb_read(REG_TABLE0 + 13'(4 * 17), previous);
+    apb_write_expect(REG_TABLE0 + 13'(4 * 17), ~previous, 1'b1);
+    apb_read_check(REG_TABLE0 + 13'(4 * 17), previous);
+    apb_read(REG_TABLE_ID0, previous);
+    apb_write_expect(REG_TABLE_ID0, ~previous, 1'b1);
+    apb_read_check(REG_TABLE_ID0, previous);
+
+    // Reload bank 1 while the frame runs
+    table_load(1, 32'h7AB1_1000 ^ seed, 1'b1);
+    apb_read(REG_STATUS, value);
+    if (!value[0]) $display("[tb] note: the first frame ended before the reload finished");
+
+    // A pending descriptor makes bank 1 busy as well
+    base_params(params);
+    params[P_BANK] = 1;
+    params[P_TILE_COLS] = 2;
+    make_frame(params, 1'b0, second);
+    fw_submit(second, second_index);
+    print_frame("encode", second, second_index);
+    apb_read(REG_STATUS, value);
+    if (value[0]) begin
+      apb_read(REG_TABLE1 + 13'(4 * 300), previous);
+      apb_write_expect(REG_TABLE1 + 13'(4 * 300), ~previous, 1'b1);
+      apb_read_check(REG_TABLE1 + 13'(4 * 300), previous);
+    end
+
+    fw_wait_complete(2);
+    mismatches = scp_model_check_encode(first, first_index);
+    if (mismatches != 0) fail($sformatf("first frame: %0d mismatches", mismatches));
+    mismatches = scp_model_check_encode(second, second_index);
+    if (mismatches != 0) fail($sformatf("second frame: %0d mismatches", mismatches));
+    check_last_registers(1'b0);
+
+    // Both banks free again
+    table_load(0, 32'h7AB1_2000 ^ seed, 1'b1);
+    vif.min_latency = 1;
+    base_params(params);
+    params[P_BANK] = 0;
+    make_frame(params, 1'b0, first);
+    run_frame(first, 1'b0);
+  endtask
+
+  // Reset with bursts outstanding, then a clean frame
+  task test_reset_mid();
+    params_t params;
+    desc_t desc;
+    int index;
+    int unsigned wait_cycles;
+    start_tests();
+    for (int r = 0; r < 3; r++) begin
+      random_params(params, r[0]);
+      params[P_TILE_COLS] = num_lanes;
+      params[P_BLOCKS] = 4;
+      make_frame(params, r[0], desc);
+
+      // Slow memory so that several bursts are in flight when reset hits
+      vif.min_latency = 100;
+      fw_submit(desc, index);
+      print_frame(r[0] ? "decode" : "encode", desc, index);
+      wait_cycles = rng.between(50, 1500);
+      repeat (wait_cycles) @(posedge vif.clk);
+      for (int c = 0; c < 20000 && vif.outstanding < 3 && !vif.irq; c++) @(posedge vif.clk);
+      if (vif.outstanding == 0) $display("[tb] note: no AXI transaction outstanding at reset");
+      $display("[tb] reset with %0d AXI transactions outstanding", vif.outstanding);
+      reset_block(rng.between(1, 6));
+      vif.min_latency = 1;
+      apb_read_check(REG_COMPLETE, 32'h0);
+      apb_read_check(REG_RING_PROD, 32'h0);
+      apb_read_check(REG_IRQ_ENABLE, 32'h0);
+      fw_start();
+
+      random_params(params, 1'b0);
+      make_frame(params, 1'b0, desc);
+      run_frame(desc, 1'b0);
+    end
+  endtask
+
+  // APB accesses around the end of reset
+  task test_apb_reset();
+    logic [31:0] data;
+    bit slverr;
+    for (int delay = 0; delay < 5; delay++) begin
+      reset_assert();
+      repeat (4) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      repeat (delay) @(posedge vif.clk);
+      $display("[tb] APB read %0d cycles after reset release", delay);
+      apb_access(1'b0, REG_ID, '0, 4'h0, data, slverr);
+      expect_equal("ID after reset", data, ID_VALUE);
+      expect_equal("PSLVERR after reset", slverr, 0);
+      apb_write(REG_IRQ_ENABLE, 32'h5);
+      apb_read_check(REG_IRQ_ENABLE, 32'h5);
+    end
+    fw_prod = 0;
+    fw_complete = 0;
+
+    // Unmapped and read-only addresses
+    apb_write_expect(REG_UNMAPPED, 32'h1, 1'b1);
+    apb_access(1'b0, REG_UNMAPPED, '0, 4'h0, data, slverr);
+    expect_equal("PSLVERR on unmapped read", slverr, 1);
+    apb_write_expect(REG_ID, 32'h0, 1'b0);
+    apb_read_check(REG_ID, ID_VALUE);
+
+    // Bytewise strobes
+    apb_access(1'b1, REG_TABLE_ID0, 32'hA5A5_A5A5, 4'hF, data, slverr);
+    apb_access(1'b1, REG_TABLE_ID0, 32'h1122_3344, 4'h5, data, slverr);
+    apb_read_check(REG_TABLE_ID0, 32'hA522_A544);
+
+    start_tests();
+    test_smoke_frame();
+  endtask
+
+  task test_smoke_frame();
+    params_t params;
+    desc_t   desc;
+    base_params(params);
+    make_frame(params, 1'b0, desc);
+    run_frame(desc, 1'b0);
+  endtask
+
+  // Error responses from memory
+  task test_axi_errors();
+    params_t params;
+    desc_t desc;
+    int index;
+    logic [31:0] status;
+    longint unsigned coef;
+    longint unsigned stream;
+    start_tests();
+
+    // Read error inside tile data
+    base_params(params);
+    params[P_TILE_COLS] = 2;
+    params[P_BLOCKS] = 6;
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 4;
+    params[P_LH] = 4;
+    make_frame(params, 1'b0, desc);
+    coef = desc_addr(desc, D_COEF_LO);
+    add_error_range(coef + 64'h400, coef + 64'h43F, 1'b1, 1'b0);
+    $display("[tb] read error inside tile data");
+    fw_submit(desc, index);
+    fw_wait_complete(fw_complete + 1);
+    apb_read(REG_LAST_STATUS, status);
+    if (!status[8] || !status[5]) fail($sformatf("read error not reported, status 0x%0h", status));
+    vif.error_ranges = 0;
+
+    // Read error on the tile directory
+    base_params(params);
+    make_frame(params, 1'b0, desc);
+    coef = desc_addr(desc, D_COEF_LO);
+    add_error_range(coef, coef + 15, 1'b1, 1'b0);
+    $display("[tb] read error on the directory");
+    fw_submit(desc, index);
+    fw_wait_complete(fw_complete + 1);
+    apb_read(REG_LAST_STATUS, status);
+    if (!status[2]) fail($sformatf("setup read error not reported, status 0x%0h", status));
+    vif.error_ranges = 0;
+
+    // Write error on the stream
+    base_params(params);
+    params[P_TILE_COLS] = 2;
+    make_frame(params, 1'b0, desc);
+    stream = desc_addr(desc, D_STREAM_LO);
+    add_error_range(stream, stream + 64'h0010_0000, 1'b0, 1'b1);
+    $display("[tb] write error on the stream");
+    fw_submit(desc, index);
+    fw_wait_complete(fw_complete + 1);
+    apb_read(REG_LAST_STATUS, status);
+    if (!status[4]) fail($sformatf("write error not reported, status 0x%0h", status));
+    vif.error_ranges = 0;
+
+    // A clean frame afterwards
+    test_smoke_frame();
+  endtask
+
+  // Dense QP-4 10-bit frame, rates per lane
+  task test_throughput();
+    params_t params;
+    desc_t encoded;
+    desc_t decoded;
+    bit missed;
+    start_tests();
+    vif.max_latency   = 150;
+    vif.ready_percent = 100;
+    vif.gap_percent   = 0;
+    vif.min_latency   = 150;
+    base_params(params);
+    params[P_SHAPE] = SHAPE_DENSE;
+    params[P_QP] = 4;
+    params[P_BIT_DEPTH] = 10;
+    params[P_CHROMA] = 2;
+    params[P_QUANT] = 0;
+    params[P_AMPLITUDE] = 0;
+    params[P_TILE_COLS] = num_lanes;
+    params[P_TILE_ROWS] = 1;
+    params[P_BLOCKS] = 12;
+    make_frame(params, 1'b0, encoded);
+    clear_perf();
+    run_frame(encoded, 1'b0);
+    decode_of(encoded, decoded);
+    run_frame(decoded, 1'b1);
+
+    missed = 1'b0;
+    $display("[tb] lane  coefs/cycle  enc bins/cycle  dec bins/cycle");
+    for (int i = 0; i < num_lanes; i++) begin
+      $display("[tb] %4d  %11.3f  %14.3f  %14.3f", i, ratio(vif.q_coefs[i], vif.q_cycles[i]),
+               ratio(vif.c_bins[i], vif.c_cycles[i]), ratio(vif.d_bins[i], vif.d_cycles[i]));
+      if (vif.q_cycles[i] != 0 && ratio(vif.q_coefs[i], vif.q_cycles[i]) < 1.8) missed = 1'b1;
+      if (vif.c_cycles[i] != 0 && ratio(vif.c_bins[i], vif.c_cycles[i]) < 1.5) missed = 1'b1;
+      if (vif.d_cycles[i] != 0 && ratio(vif.d_bins[i], vif.d_cycles[i]) < 1.2) missed = 1'b1;
+    end
+    if (missed) fail("a lane is below its throughput target");
+  endtask
+
+  function real ratio(longint unsigned count, longint unsigned span);
+    return (span == 0) ? 0.0 : real'(count) / real'(span);
+  endfunction
+
+  function void clear_perf();
+    for (int i = 0; i < num_lanes; i++) begin
+      vif.q_coefs[i]  = 0;
+      vif.q_cycles[i] = 0;
+      vif.c_bins[i]   = 0;
+      vif.c_cycles[i] = 0;
+      vif.d_bins[i]   = 0;
+      vif.d_cycles[i] = 0;
+    end
+  endfunction
+
+  task run_test(string name);
+    case (name)
+      "smoke": test_smoke();
+      "enc_frames": test_frames(1'b0, 2);
+      "enc_cases": test_enc_cases();
+      "dec_frames": test_frames(1'b1, 2);
+      "enc_dec": test_enc_dec();
+      "dec_setup": test_dec_setup();
+      "dec_corrupt": test_dec_corrupt();
+      "desc_errors": test_desc_errors();
+      "ring": test_ring();
+      "busy_bank": test_busy_bank();
+      "reset_mid": test_reset_mid();
+      "apb_reset": test_apb_reset();
+      "axi_errors": test_axi_errors();
+      "throughput": test_throughput();
+      default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
+    endcase
+  endtask
+
+endclass

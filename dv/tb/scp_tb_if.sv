@@ -1,0 +1,45 @@
+// Testbench bus and knobs
+
+interface scp_tb_if;
+
+  localparam int unsigned MaxLanes = 8;
+  localparam int unsigned MaxErrorRanges = 4;
+
+  logic clk;
+  logic rst_n;
+
+  // APB and interrupt
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [12:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  // Memory behaviour
+  int unsigned min_latency = 1;
+  int unsigned max_latency = 150;
+  int unsigned ready_percent = 70;
+  int unsigned gap_percent = 20;
+  int unsigned error_ranges = 0;
+  longint unsigned error_low[MaxErrorRanges];
+  longint unsigned error_high[MaxErrorRanges];
+  bit error_on_read[MaxErrorRanges];
+  bit error_on_write[MaxErrorRanges];
+
+  // Observations
+  int unsigned outstanding;
+  longint unsigned cycles;
+  longint unsigned q_coefs[MaxLanes];
+  longint unsigned q_cycles[MaxLanes];
+  longint unsigned c_bins[MaxLanes];
+  longint unsigned c_cycles[MaxLanes];
+  longint unsigned d_bins[MaxLanes];
+  longint unsigned d_cycles[MaxLanes];
+
+endinterface

@@ -1,0 +1,210 @@
+// Testbench shared definitions
+
+package scp_tb_pkg;
+
+  import scp_pkg::*;
+
+  // Reference model
+  `include "scp_model_dpi.svh"
+
+  // Register offsets
+  localparam logic [12:0] REG_ID = 13'h000;
+  localparam logic [12:0] REG_CONFIG = 13'h004;
+  localparam logic [12:0] REG_STATUS = 13'h008;
+  localparam logic [12:0] REG_RING_PROD = 13'h010;
+  localparam logic [12:0] REG_RING_CONS = 13'h014;
+  localparam logic [12:0] REG_DOORBELL = 13'h018;
+  localparam logic [12:0] REG_COMPLETE = 13'h01C;
+  localparam logic [12:0] REG_IRQ_STATUS = 13'h020;
+  localparam logic [12:0] REG_IRQ_ENABLE = 13'h024;
+  localparam logic [12:0] REG_LAST_STATUS = 13'h028;
+  localparam logic [12:0] REG_LAST_BYTES = 13'h02C;
+  localparam logic [12:0] REG_TABLE_ID0 = 13'h030;
+  localparam logic [12:0] REG_TABLE_ID1 = 13'h034;
+  localparam logic [12:0] REG_RING = 13'h100;
+  localparam logic [12:0] REG_TABLE0 = 13'h1000;
+  localparam logic [12:0] REG_TABLE1 = 13'h1800;
+  localparam logic [12:0] REG_UNMAPPED = 13'h0F0;
+
+  localparam int unsigned RING_SLOT_BYTES = 64;
+  localparam int unsigned APB_TIMEOUT = 4000;
+  localparam longint unsigned FRAME_TIMEOUT = 2_000_000;
+  localparam longint unsigned REGION_BYTES = 64'h0100_0000;
+  localparam longint unsigned REGION_BASE = 64'h01_0000_0000;
+
+  localparam logic [31:0] ID_VALUE = 32'h5343_0100;
+
+  // Descriptor words
+  localparam int unsigned D_CTRL = 0;
+  localparam int unsigned D_SIZE = 1;
+  localparam int unsigned D_TILES = 2;
+  localparam int unsigned D_BUDGET = 3;
+  localparam int unsigned D_COEF_LO = 4;
+  localparam int unsigned D_COEF_HI = 5;
+  localparam int unsigned D_STREAM_LO = 6;
+  localparam int unsigned D_STREAM_HI = 7;
+  localparam int unsigned D_SCALING_LO = 8;
+  localparam int unsigned D_SCALING_HI = 9;
+  localparam int unsigned D_RECORD_LO = 10;
+  localparam int unsigned D_RECORD_HI = 11;
+  localparam int unsigned D_STREAM_SIZE = 12;
+  localparam int unsigned D_COEF_SIZE = 13;
+
+  // Interrupt and status bits
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned IRQ_DESC = 2;
+  localparam logic [15:0] FS_TAIL_ESCAPE = 16'h2000;
+
+  // Model parameter slots
+  localparam int unsigned P_SEED = 0;
+  localparam int unsigned P_CHROMA = 1;
+  localparam int unsigned P_BIT_DEPTH = 2;
+  localparam int unsigned P_QUANT = 3;
+  localparam int unsigned P_SCALING = 4;
+  localparam int unsigned P_QP = 5;
+  localparam int unsigned P_TILE_COLS = 6;
+  localparam int unsigned P_TILE_ROWS = 7;
+  localparam int unsigned P_BLOCKS = 8;
+  localparam int unsigned P_SHAPE = 9;
+  localparam int unsigned P_LW = 10;
+  localparam int unsigned P_LH = 11;
+  localparam int unsigned P_BUDGET = 12;
+  localparam int unsigned P_CASE = 13;
+  localparam int unsigned P_BANK = 14;
+  localparam int unsigned P_ROW_EVERY = 15;
+  localparam int unsigned P_COEF_LO = 16;
+  localparam int unsigned P_STREAM_LO = 18;
+  localparam int unsigned P_SCALING_LO = 20;
+  localparam int unsigned P_RECORD_LO = 22;
+  localparam int unsigned P_CORRUPT = 24;
+  localparam int unsigned P_CORRUPT_SEED = 25;
+  localparam int unsigned P_WIDTH = 26;
+  localparam int unsigned P_HEIGHT = 27;
+  localparam int unsigned P_AMPLITUDE = 28;
+  localparam int unsigned P_QP_MODE = 29;
+  localparam int unsigned P_COEF_SIZE = 30;
+
+  localparam int SHAPE_RANDOM = 0;
+  localparam int SHAPE_DENSE = 1;
+  localparam int SHAPE_FIXED = 2;
+
+  localparam int CASE_NONE = 0;
+  localparam int CASE_CARRY = 1;
+  localparam int CASE_BUDGET = 2;
+  localparam int CASE_SDH_DIST = 3;
+  localparam int CASE_SDH_MOVE = 4;
+  localparam int CASE_CLAMP = 5;
+  localparam int CASE_SDH_LIMIT = 6;
+  localparam int CASE_ESCAPE = 7;
+  localparam int CASE_BAD_HEADER = 8;
+  localparam int CASE_DIR_SHORT = 9;
+  localparam int NUM_CASES = 10;
+
+  localparam int CORRUPT_NONE = 0;
+  localparam int CORRUPT_FLIP = 1;
+  localparam int CORRUPT_TRUNCATE = 2;
+  localparam int CORRUPT_HEADER = 3;
+  localparam int CORRUPT_INDEX = 4;
+  localparam int CORRUPT_TABLE_ID = 5;
+  localparam int CORRUPT_SLOT = 6;
+  localparam int CORRUPT_COEF_SIZE = 7;
+  localparam int CORRUPT_MAGIC = 8;
+  localparam int CORRUPT_WEIGHT = 9;
+
+  // Model result slots
+  localparam int R_FRAME_STATUS = 0;
+  localparam int R_BYTES = 1;
+  localparam int R_CHECK_CODE = 2;
+  localparam int R_IRQ = 3;
+  localparam int R_RECORD = 4;
+  localparam int R_TILES = 5;
+  localparam int R_ESCAPED = 6;
+  localparam int R_CAP = 7;
+  localparam int R_BINS = 8;
+  localparam int R_CTX_BINS = 9;
+
+  localparam int OPT_MAX_PRINT = 2;
+
+  // Model block information slots
+  localparam int B_ROW_START = 3;
+  localparam int B_QP = 4;
+
+  typedef int params_t[32];
+  typedef int desc_t[16];
+
+  // Seeded generator, the xorshift of the synthetic test frames
+  class scp_tb_rng;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return (limit == 0) ? 0 : next() % limit;
+    endfunction
+
+    function int unsigned between(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // Descriptor field helpers
+  function automatic longint unsigned desc_addr(desc_t desc, int unsigned word);
+    return {24'h0, desc[word+1][7:0], desc[word]};
+  endfunction
+
+  function automatic void desc_set_addr(ref desc_t desc, input int unsigned word,
+                                        input longint unsigned addr);
+    desc[word]   = int'(addr[31:0]);
+    desc[word+1] = int'({24'h0, addr[39:32]});
+  endfunction
+
+  function automatic int unsigned desc_tiles(desc_t desc);
+    return desc[D_TILES][7:0] * desc[D_TILES][15:8];
+  endfunction
+
+  // Memory access through the model, in little-endian bytes
+  function automatic int unsigned mem_read32(longint unsigned addr);
+    longint unsigned word;
+    word = scp_mem_read64(addr & ~64'h7);
+    return addr[2] ? word[63:32] : word[31:0];
+  endfunction
+
+  function automatic void mem_write32(longint unsigned addr, int unsigned data);
+    longint unsigned word;
+    byte unsigned strb;
+    word = addr[2] ? {data, 32'h0} : {32'h0, data};
+    strb = addr[2] ? 8'hF0 : 8'h0F;
+    scp_mem_write64(addr & ~64'h7, word, strb);
+  endfunction
+
+  function automatic byte unsigned mem_read8(longint unsigned addr);
+    longint unsigned word;
+    word = scp_mem_read64(addr & ~64'h7);
+    return byte'(word >> (8 * addr[2:0]));
+  endfunction
+
+  function automatic void mem_write8(longint unsigned addr, byte unsigned data);
+    longint unsigned word;
+    byte unsigned strb;
+    word = longint'(data) << (8 * addr[2:0]);
+    strb = 8'h1 << addr[2:0];
+    scp_mem_write64(addr & ~64'h7, word, strb);
+  endfunction
+
+  `include "scp_tb_env.svh"
+
+endpackage

@@ -1,0 +1,271 @@
+// Scorpius-CABAC top-level testbench
+
+module tb;
+
+  import scp_pkg::*;
+  import scp_tb_pkg::*;
+
+  parameter int unsigned NUM_LANES = 8;
+  parameter int unsigned AXI_DATA_W = 256;
+
+  localparam int unsigned BeatBytes = AXI_DATA_W / 8;
+
+  scp_tb_if bus ();
+
+  // AXI
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [3:0] axi_awid;
+  logic [39:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awlock;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic [3:0] axi_awqos;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AXI_DATA_W-1:0] axi_wdata;
+  logic [AXI_DATA_W/8-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [3:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [3:0] axi_arid;
+  logic [39:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arlock;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic [3:0] axi_arqos;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [3:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+
+  // Clock
+  initial bus.clk = 1'b0;
+  always #1 bus.clk = ~bus.clk;
+
+  scp_top #(
+      .NUM_LANES (NUM_LANES),
+      .AXI_DATA_W(AXI_DATA_W)
+  ) dut (
+      .clk_i        (bus.clk),
+      .rst_ni       (bus.rst_n),
+      .apb_psel_i   (bus.apb_psel),
+      .apb_penable_i(bus.apb_penable),
+      .apb_pwrite_i (bus.apb_pwrite),
+      .apb_paddr_i  (bus.apb_paddr),
+      .apb_pwdata_i (bus.apb_pwdata),
+      .apb_pstrb_i  (bus.apb_pstrb),
+      .apb_pprot_i  (bus.apb_pprot),
+      .apb_prdata_o (bus.apb_prdata),
+      .apb_pready_o (bus.apb_pready),
+      .apb_pslverr_o(bus.apb_pslverr),
+      .irq_o        (bus.irq),
+      .axi_awvalid_o(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .axi_awid_o   (axi_awid),
+      .axi_awaddr_o (axi_awaddr),
+      .axi_awlen_o  (axi_awlen),
+      .axi_awsize_o (axi_awsize),
+      .axi_awburst_o(axi_awburst),
+      .axi_awlock_o (axi_awlock),
+      .axi_awcache_o(axi_awcache),
+      .axi_awprot_o (axi_awprot),
+      .axi_awqos_o  (axi_awqos),
+      .axi_wvalid_o (axi_wvalid),
+      .axi_wready_i (axi_wready),
+      .axi_wdata_o  (axi_wdata),
+      .axi_wstrb_o  (axi_wstrb),
+      .axi_wlast_o  (axi_wlast),
+      .axi_bvalid_i (axi_bvalid),
+      .axi_bready_o (axi_bready),
+      .axi_bid_i    (axi_bid),
+      .axi_bresp_i  (axi_bresp),
+      .axi_arvalid_o(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_arid_o   (axi_arid),
+      .axi_araddr_o (axi_araddr),
+      .axi_arlen_o  (axi_arlen),
+      .axi_arsize_o (axi_arsize),
+      .axi_arburst_o(axi_arburst),
+      .axi_arlock_o (axi_arlock),
+      .axi_arcache_o(axi_arcache),
+      .axi_arprot_o (axi_arprot),
+      .axi_arqos_o  (axi_arqos),
+      .axi_rvalid_i (axi_rvalid),
+      .axi_rready_o (axi_rready),
+      .axi_rid_i    (axi_rid),
+      .axi_rdata_i  (axi_rdata),
+      .axi_rresp_i  (axi_rresp),
+      .axi_rlast_i  (axi_rlast)
+  );
+
+  scp_tb_axi_mem #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_mem (
+      .bus          (bus),
+      .clk_i        (bus.clk),
+      .rst_ni       (bus.rst_n),
+      .axi_awvalid_i(axi_awvalid),
+      .axi_awready_o(axi_awready),
+      .axi_awid_i   (axi_awid),
+      .axi_awaddr_i (axi_awaddr),
+      .axi_awlen_i  (axi_awlen),
+      .axi_wvalid_i (axi_wvalid),
+      .axi_wready_o (axi_wready),
+      .axi_wdata_i  (axi_wdata),
+      .axi_wstrb_i  (axi_wstrb),
+      .axi_wlast_i  (axi_wlast),
+      .axi_bvalid_o (axi_bvalid),
+      .axi_bready_i (axi_bready),
+      .axi_bid_o    (axi_bid),
+      .axi_bresp_o  (axi_bresp),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_o(axi_arready),
+      .axi_arid_i   (axi_arid),
+      .axi_araddr_i (axi_araddr),
+      .axi_arlen_i  (axi_arlen),
+      .axi_rvalid_o (axi_rvalid),
+      .axi_rready_i (axi_rready),
+      .axi_rid_o    (axi_rid),
+      .axi_rdata_o  (axi_rdata),
+      .axi_rresp_o  (axi_rresp),
+      .axi_rlast_o  (axi_rlast)
+  );
+
+  scp_tb_axi_monitor #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_monitor (
+      .clk_i        (bus.clk),
+      .rst_ni       (bus.rst_n),
+      .axi_awvalid_i(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .axi_awid_i   (axi_awid),
+      .axi_awaddr_i (axi_awaddr),
+      .axi_awlen_i  (axi_awlen),
+      .axi_awsize_i (axi_awsize),
+      .axi_awburst_i(axi_awburst),
+      .axi_awlock_i (axi_awlock),
+      .axi_awcache_i(axi_awcache),
+      .axi_awprot_i (axi_awprot),
+      .axi_awqos_i  (axi_awqos),
+      .axi_wvalid_i (axi_wvalid),
+      .axi_wready_i (axi_wready),
+      .axi_wdata_i  (axi_wdata),
+      .axi_wstrb_i  (axi_wstrb),
+      .axi_wlast_i  (axi_wlast),
+      .axi_bvalid_i (axi_bvalid),
+      .axi_bready_i (axi_bready),
+      .axi_bid_i    (axi_bid),
+      .axi_bresp_i  (axi_bresp),
+      .axi_arvalid_i(axi_arvalid),
+      .axi_arready_i(axi_arready),
+      .axi_arid_i   (axi_arid),
+      .axi_araddr_i (axi_araddr),
+      .axi_arlen_i  (axi_arlen),
+      .axi_arsize_i (axi_arsize),
+      .axi_arburst_i(axi_arburst),
+      .axi_arlock_i (axi_arlock),
+      .axi_arcache_i(axi_arcache),
+      .axi_arprot_i (axi_arprot),
+      .axi_arqos_i  (axi_arqos),
+      .axi_rvalid_i (axi_rvalid),
+      .axi_rready_i (axi_rready),
+      .axi_rid_i    (axi_rid),
+      .axi_rdata_i  (axi_rdata),
+      .axi_rresp_i  (axi_rresp),
+      .axi_rlast_i  (axi_rlast),
+      .outstanding_o(bus.outstanding)
+  );
+
+  // Lane performance ports
+  logic [NUM_LANES-1:0][1:0] perf_q_coefs;
+  logic [NUM_LANES-1:0] perf_q_eligible;
+  logic [NUM_LANES-1:0][2:0] perf_c_bins;
+  logic [NUM_LANES-1:0] perf_c_eligible;
+  logic [NUM_LANES-1:0][2:0] perf_d_bins;
+  logic [NUM_LANES-1:0] perf_d_eligible;
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_perf
+    assign perf_q_coefs[i] = dut.gen_enc_lane[i].u_enc_lane.perf_q_coefs_o;
+    assign perf_q_eligible[i] = dut.gen_enc_lane[i].u_enc_lane.perf_q_eligible_o;
+    assign perf_c_bins[i] = dut.gen_enc_lane[i].u_enc_lane.perf_c_bins_o;
+    assign perf_c_eligible[i] = dut.gen_enc_lane[i].u_enc_lane.perf_c_eligible_o;
+    assign perf_d_bins[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_bins_o;
+    assign perf_d_eligible[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_eligible_o;
+  end
+
+  // Sum lane counters
+  always @(posedge bus.clk) begin
+    bus.cycles++;
+    if (bus.rst_n) begin
+      for (int i = 0; i < NUM_LANES; i++) begin
+        bus.q_coefs[i] += longint'(perf_q_coefs[i]);
+        bus.q_cycles[i] += longint'(perf_q_eligible[i]);
+        bus.c_bins[i] += longint'(perf_c_bins[i]);
+        bus.c_cycles[i] += longint'(perf_c_eligible[i]);
+        bus.d_bins[i] += longint'(perf_d_bins[i]);
+        bus.d_cycles[i] += longint'(perf_d_eligible[i]);
+      end
+    end
+  end
+
+  // Port quiet in reset, from the second edge because the first one applies it
+  logic rst_n_previous = 1'b1;
+  always @(posedge bus.clk) begin
+    if (!bus.rst_n && !rst_n_previous && bus.apb_pready) begin
+      $error("tb: PREADY high while reset is asserted");
+    end
+    rst_n_previous <= bus.rst_n;
+  end
+
+  // Test
+  scp_tb_env env;
+  string test_name;
+  int unsigned seed;
+  longint unsigned timeout_cycles;
+
+  // Watchdog
+  always @(posedge bus.clk) begin
+    if (bus.cycles > timeout_cycles) begin
+      $fatal(1, "TEST FAILED %s seed %0d: watchdog after %0d cycles", test_name, seed, bus.cycles);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 3_000_000;
+    $display("[tb] %s seed %0d, %0d lanes, %0d-bit AXI", test_name, seed, NUM_LANES, AXI_DATA_W);
+    env = new(bus, test_name, seed, NUM_LANES, BeatBytes);
+    scp_model_set_option(OPT_MAX_PRINT, 8);
+    scp_mem_reset();
+    scp_model_reset_tables();
+    env.bus_idle();
+
+    // Give the asynchronous reset a falling edge before the first clock edge
+    bus.rst_n = 1'b1;
+    #0.5 bus.rst_n = 1'b0;
+    env.reset_block(8);
+
+    env.run_test(test_name);
+
+    if (env.errors != 0) begin
+      $fatal(1, "TEST FAILED %s seed %0d: %0d errors", test_name, seed, env.errors);
+    end
+    $display("TEST PASSED %s seed %0d in %0d cycles", test_name, seed, bus.cycles);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+# Regression runner
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_cases(path):
+    cases = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                seed = int(words[1]) if len(words) > 1 else 1
+                cases.append((words[0], seed, set(words[2:])))
+    return cases
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    pattern, _, reason = line.partition(" ")
+                    known[pattern] = reason.strip()
+    return known
+
+
+def known_reason(known, suite, test, seed):
+    for key in (f"{suite}/{test}/{seed}", f"{suite}/{test}", f"{test}/{seed}", test):
+        if key in known:
+            return known[key]
+    return None
+
+
+def last_error(log_path):
+    try:
+        with open(log_path, errors="replace") as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        return "no log"
+    for line in lines:
+        if "ERROR" in line or "%Error" in line or "FAILED" in line or "Assertion" in line:
+            return line.strip()[:200]
+    return lines[-1].strip()[:200] if lines else "empty log"
+
+
+def run_one(job, logs, timeout):
+    suite, test, seed, template = job
+    log_base = os.path.join(logs, f"{suite}.{test}.{seed}")
+    command = template.format(test=test, seed=seed, log=log_base)
+    start = time.time()
+    with open(log_base + ".log", "w") as log:
+        log.write(command + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    with open(log_base + ".log", errors="replace") as log:
+        passed = code == 0 and "TEST PASSED" in log.read()
+    return job, passed, time.time() - start, log_base + ".log"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite", nargs=3, action="append", default=[],
+                        metavar=("NAME", "CASES", "COMMAND"),
+                        help="command template with {test}, {seed} and {log}")
+    parser.add_argument("--known", help="known-failing list")
+    parser.add_argument("--logs", default="build/logs")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--only", help="run only this test")
+    args = parser.parse_args()
+
+    os.makedirs(args.logs, exist_ok=True)
+    known = read_known(args.known)
+    jobs = []
+    for name, cases, template in args.suite:
+        for test, seed, suites in read_cases(cases):
+            if suites and name not in suites:
+                continue
+            if args.only is None or args.only == test:
+                jobs.append((name, test, seed, template))
+    print(f"running {len(jobs)} tests on {args.jobs} jobs", flush=True)
+
+    passed = failed = expected = 0
+    unexpected_passes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, job, args.logs, args.timeout) for job in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            (suite, test, seed, _), ok, seconds, log = future.result()
+            reason = known_reason(known, suite, test, seed)
+            label = f"{suite}/{test} seed {seed} ({seconds:.0f} s)"
+            if ok:
+                passed += 1
+                print(f"PASS  {label}", flush=True)
+                if reason is not None:
+                    unexpected_passes.append(f"{suite}/{test}/{seed}")
+            elif reason is not None:
+                expected += 1
+                print(f"KNOWN {label}: {reason}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {label}: {last_error(log)}", flush=True)
+                print(f"      log {log}", flush=True)
+
+    if expected:
+        print(f"{expected} known failing, listed in {args.known}")
+    for name in unexpected_passes:
+        print(f"{name} passed but is listed as known failing")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
