@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Build and run the scp_tcq and scp_sdh unit test under Verilator
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD_DIR:-$root/build}/unit_tcq
+seed=${SEED:-1}
+
+mkdir -p "$build"
+echo "building scp_tcq testbench in $build"
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+  -I"$root/rtl/common" \
+  "$root/rtl/pkg/scp_pkg.sv" \
+  "$root/rtl/common/scp_fifo.sv" \
+  "$root/rtl/common/scp_ram_1r1w.sv" \
+  "$root"/rtl/enc/scp_tcq*.sv \
+  "$root/rtl/enc/scp_sdh.sv" \
+  "$root/dv/unit/tcq/tb_scp_tcq.sv" \
+  --top-module tb_scp_tcq --Mdir "$build" -o tb_scp_tcq > "$build/build.log" 2>&1 || {
+  cat "$build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+echo "running with seed $seed"
+"$build/tb_scp_tcq" +seed="$seed" +verilator+error+limit+20 +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$build/run.log"
+grep -q " 0 failed" "$build/run.log"

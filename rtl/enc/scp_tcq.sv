@@ -1,0 +1,333 @@
+// Encoder quantizer front end
+
+module scp_tcq
+  import scp_pkg::*;
+(
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  frame_cfg_t       cfg_i,
+    input  logic             scale_wr_valid_i,
+    input  scale_wr_t        scale_wr_i,
+    input  logic             job_valid_i,
+    output logic             job_ready_o,
+    input  tile_job_t        job_i,
+    output logic             rd_req_valid_o,
+    input  logic             rd_req_ready_i,
+    output rd_req_t          rd_req_o,
+    input  logic             rd_item_valid_i,
+    output logic             rd_item_ready_o,
+    input  rd_item_t         rd_item_i,
+    output logic             rd_abort_o,
+    output logic             tile_start_o,
+    output tile_job_t        tile_job_o,
+    input  logic             retire_valid_i,
+    input  logic             tile_done_i,
+    output logic             item_valid_o,
+    input  logic             item_ready_i,
+    output tq_item_t         item_o,
+    output logic       [1:0] perf_coefs_o,
+    output logic             perf_eligible_o
+);
+
+  `include "scp_assert.svh"
+
+  typedef enum logic [1:0] {
+    TILE_IDLE  = 2'd0,
+    TILE_RUN   = 2'd1,
+    TILE_DRAIN = 2'd2
+  } tile_state_e;
+
+  tile_state_e        state_q;
+  logic               alive_q;
+  tile_job_t          job_q;
+  logic               start_q;
+  logic               req_pending_q;
+  logic        [31:0] retired_q;
+  logic        [31:0] prep_index_q;
+  logic               tile_last;
+
+  // Accept a job only between tiles, and never in reset
+  assign job_ready_o = alive_q && (state_q == TILE_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= TILE_IDLE;
+      job_q         <= '0;
+      start_q       <= 1'b0;
+      req_pending_q <= 1'b0;
+    end else begin
+      start_q <= 1'b0;
+      if (rd_req_valid_o && rd_req_ready_i) begin
+        req_pending_q <= 1'b0;
+      end
+      unique case (state_q)
+        TILE_IDLE: begin
+          if (job_valid_i && job_ready_o) begin
+            state_q       <= TILE_RUN;
+            job_q         <= job_i;
+            start_q       <= 1'b1;
+            req_pending_q <= 1'b1;
+          end
+        end
+        TILE_RUN: begin
+          if (tile_last) begin
+            state_q <= TILE_DRAIN;
+          end
+        end
+        TILE_DRAIN: begin
+          if (tile_done_i) begin
+            state_q <= TILE_IDLE;
+          end
+        end
+        default: state_q <= TILE_IDLE;
+      endcase
+    end
+  end
+
+  assign tile_start_o = start_q;
+  assign tile_job_o = job_q;
+
+  // Open the tile's block-mode read
+  assign rd_req_valid_o = req_pending_q;
+  assign rd_req_o.addr = job_q.src_addr;
+  assign rd_req_o.bytes = job_q.src_bytes;
+  assign rd_req_o.mode = RD_MODE_BLOCK;
+  assign rd_req_o.block_count = job_q.block_count;
+
+  // The DMA closes the range itself on every input error, so the encoder
+  // never needs to discard a read
+  assign rd_abort_o = 1'b0;
+
+  // Store the scaling matrices
+  logic [2:0][7:0][8*WEIGHT_W-1:0] weights_q;
+
+  always_ff @(posedge clk_i) begin
+    if (scale_wr_valid_i && scale_wr_i.comp != COMP_XX) begin
+      weights_q[scale_wr_i.comp][scale_wr_i.row] <= scale_wr_i.weights;
+    end
+  end
+
+  // Count retired blocks of this tile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+    end else if (start_q) begin
+      retired_q <= '0;
+    end else if (retire_valid_i) begin
+      retired_q <= retired_q + 32'd1;
+    end
+  end
+
+  // Intake
+  logic                            row_we;
+  logic         [             1:0] row_bank;
+  logic         [ POOL_ADDR_W-1:0] row_addr;
+  logic         [  ROW_WORD_W-1:0] row_data;
+  logic                            max_we;
+  logic         [ POOL_ADDR_W-1:0] max_waddr;
+  logic         [            31:0] max_wdata;
+  logic                            max_re;
+  logic         [ POOL_ADDR_W-1:0] max_raddr;
+  logic         [            31:0] max_rdata;
+  logic                            group_re;
+  logic         [ POOL_ADDR_W-1:0] group_addr;
+  logic         [GROUP_WORD_W-1:0] group_data;
+  logic                            release_valid;
+  logic         [   POOL_ADDR_W:0] release_words;
+  logic                            block_valid;
+  block_hdr_t                      block_hdr;
+  logic         [ POOL_ADDR_W-1:0] block_base;
+  logic                            block_take;
+  logic         [            31:0] landed;
+  logic                            ingest_done;
+  logic                            ingest_end_ok;
+  tile_status_t                    ingest_status;
+
+  scp_tcq_ingest u_ingest (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_start_i   (start_q),
+      .weights_i      (weights_q),
+      .rd_item_valid_i(rd_item_valid_i),
+      .rd_item_ready_o(rd_item_ready_o),
+      .rd_item_i      (rd_item_i),
+      .release_valid_i(release_valid),
+      .release_words_i(release_words),
+      .row_we_o       (row_we),
+      .row_bank_o     (row_bank),
+      .row_addr_o     (row_addr),
+      .row_data_o     (row_data),
+      .max_we_o       (max_we),
+      .max_waddr_o    (max_waddr),
+      .max_wdata_o    (max_wdata),
+      .block_valid_o  (block_valid),
+      .block_hdr_o    (block_hdr),
+      .block_base_o   (block_base),
+      .block_pop_i    (block_take),
+      .landed_o       (landed),
+      .done_o         (ingest_done),
+      .end_ok_o       (ingest_end_ok),
+      .status_o       (ingest_status)
+  );
+
+  scp_tcq_pool u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .row_we_i    (row_we),
+      .row_bank_i  (row_bank),
+      .row_addr_i  (row_addr),
+      .row_data_i  (row_data),
+      .group_re_i  (group_re),
+      .group_addr_i(group_addr),
+      .group_data_o(group_data),
+      .max_we_i    (max_we),
+      .max_waddr_i (max_waddr),
+      .max_wdata_i (max_wdata),
+      .max_re_i    (max_re),
+      .max_raddr_i (max_raddr),
+      .max_rdata_o (max_rdata)
+  );
+
+  // Decide how the tile ends
+  logic         normal_end;
+  logic         block_ready;
+  logic         block_last;
+  logic         final_valid;
+  logic         final_take;
+  tile_status_t final_status;
+  logic         prep_busy;
+
+  assign normal_end = ingest_done && ingest_end_ok && (landed == job_q.block_count)
+      && (job_q.block_count != '0);
+  assign block_last = (prep_index_q + 32'd1 == job_q.block_count) && normal_end;
+  assign final_valid = (state_q == TILE_RUN) && !start_q && ingest_done && !normal_end
+      && (prep_index_q == landed) && !prep_busy;
+
+  always_comb begin
+    final_status = ingest_status;
+    if (ingest_end_ok && landed != job_q.block_count) begin
+      final_status[TS_DIR_ERR] = 1'b1;
+    end
+  end
+
+  // Start block k once it has landed and block k-4 has retired
+  assign block_ready = (state_q == TILE_RUN) && !start_q && block_valid
+      && (landed > prep_index_q)
+      && (prep_index_q <= retired_q + 32'(RETIRE_LAG - 1))
+      && ((prep_index_q + 32'd1 != job_q.block_count) || ingest_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_index_q <= '0;
+    end else if (start_q) begin
+      prep_index_q <= '0;
+    end else if (block_take) begin
+      prep_index_q <= prep_index_q + 32'd1;
+    end
+  end
+
+  // Block start and coding order
+  logic                         rec_valid;
+  logic                         rec_take;
+  block_hdr_t                   rec_hdr;
+  logic       [POOL_ADDR_W-1:0] rec_base;
+  logic                         rec_last;
+  logic       [ MAX_GROUPS-1:0] rec_flags;
+  logic                         rec_cbf;
+  logic       [GROUP_IDX_W-1:0] rec_group;
+  logic       [            2:0] rec_group_x;
+  logic       [            2:0] rec_group_y;
+  logic       [           14:0] rec_qs;
+  logic       [            5:0] rec_shift9;
+
+  scp_tcq_prep u_prep (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_start_i (start_q),
+      .bit_depth_i  (cfg_i.bit_depth),
+      .qp_i         (job_q.qp),
+      .block_ready_i(block_ready),
+      .block_hdr_i  (block_hdr),
+      .block_base_i (block_base),
+      .block_last_i (block_last),
+      .block_take_o (block_take),
+      .max_re_o     (max_re),
+      .max_raddr_o  (max_raddr),
+      .max_rdata_i  (max_rdata),
+      .busy_o       (prep_busy),
+      .rec_valid_o  (rec_valid),
+      .rec_take_i   (rec_take),
+      .rec_hdr_o    (rec_hdr),
+      .rec_base_o   (rec_base),
+      .rec_last_o   (rec_last),
+      .rec_flags_o  (rec_flags),
+      .rec_cbf_o    (rec_cbf),
+      .rec_group_o  (rec_group),
+      .rec_group_x_o(rec_group_x),
+      .rec_group_y_o(rec_group_y),
+      .rec_qs_o     (rec_qs),
+      .rec_shift9_o (rec_shift9)
+  );
+
+  scp_tcq_quant u_quant (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_start_i   (start_q),
+      .weights_i      (weights_q),
+      .qp_i           (job_q.qp),
+      .prep_busy_i    (prep_busy),
+      .rec_valid_i    (rec_valid),
+      .rec_take_o     (rec_take),
+      .rec_hdr_i      (rec_hdr),
+      .rec_base_i     (rec_base),
+      .rec_last_i     (rec_last),
+      .rec_flags_i    (rec_flags),
+      .rec_cbf_i      (rec_cbf),
+      .rec_group_i    (rec_group),
+      .rec_group_x_i  (rec_group_x),
+      .rec_group_y_i  (rec_group_y),
+      .rec_qs_i       (rec_qs),
+      .rec_shift9_i   (rec_shift9),
+      .final_valid_i  (final_valid),
+      .final_status_i (final_status),
+      .final_take_o   (final_take),
+      .tile_last_o    (tile_last),
+      .group_re_o     (group_re),
+      .group_addr_o   (group_addr),
+      .group_data_i   (group_data),
+      .release_valid_o(release_valid),
+      .release_words_o(release_words),
+      .item_valid_o   (item_valid_o),
+      .item_ready_i   (item_ready_i),
+      .item_o         (item_o),
+      .perf_coefs_o   (perf_coefs_o),
+      .perf_eligible_o(perf_eligible_o)
+  );
+
+  // Only the bit depth of the frame parameters matters here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i, final_take};
+
+  `SCP_ASSERT_HANDSHAKE(job_hs, job_valid_i, job_ready_o, job_i)
+  `SCP_ASSERT_HANDSHAKE(rd_req_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `SCP_ASSERT_HANDSHAKE(item_hs, item_valid_o, item_ready_i, item_o)
+  `SCP_ASSERT(landed_bound, landed <= job_q.block_count || state_q == TILE_IDLE || start_q)
+  `SCP_ASSERT(done_in_drain, tile_done_i |-> state_q == TILE_DRAIN)
+  `SCP_ASSERT(no_retire_idle, retire_valid_i |-> state_q != TILE_IDLE)
+  `SCP_ASSERT_KNOWN(item_valid_known, item_valid_o)
+  `SCP_ASSERT_KNOWN(job_ready_known, job_ready_o)
+  `SCP_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
+  `SCP_ASSERT_KNOWN(rd_item_ready_known, rd_item_ready_o)
+  `SCP_COVER(tile_error_end, final_take && final_status != '0)
+  `SCP_COVER(retire_wait,
+             block_valid && landed > prep_index_q && prep_index_q > retired_q + 32'(RETIRE_LAG - 1))
+
+endmodule
