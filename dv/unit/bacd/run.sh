@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Build and run the scp_bacd testbench under Verilator, alone and inside the
+# decoder lane. Usage: run.sh [seed ...]   (BUILD_DIR picks the build folder)
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD_DIR:-${TMPDIR:-/tmp}/scp_unit_bacd}
+seeds=("$@")
+if [ ${#seeds[@]} -eq 0 ]; then
+  seeds=(1 2 3)
+fi
+
+total_pass=0
+total_fail=0
+for variant in unit lane; do
+  dir="$build/$variant"
+  defines=()
+  if [ "$variant" = lane ]; then
+    defines=(-DLANE)
+  fi
+  mkdir -p "$dir"
+  echo "building the $variant testbench in $dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
+    -I"$root/rtl/common" \
+    "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \
+    "$root/rtl/enc/scp_ctx.sv" "$root"/rtl/dec/*.sv \
+    "$root/dv/unit/bacd/tb_bacd.sv" >"$dir/build.log" 2>&1; then
+    cat "$dir/build.log"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+
+  for seed in "${seeds[@]}"; do
+    echo "running the $variant testbench with seed $seed"
+    log="$dir/seed_$seed.log"
+    "$dir/tb_bacd" +seed="$seed" 2>&1 | tee "$log" || true
+    line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 || true)
+    if [ -z "$line" ]; then
+      echo "the $variant testbench stopped early with seed $seed"
+      total_fail=$((total_fail + 1))
+      continue
+    fi
+    total_pass=$((total_pass + $(echo "$line" | cut -d' ' -f1)))
+    total_fail=$((total_fail + $(echo "$line" | cut -d' ' -f3)))
+  done
+done
+
+echo "$total_pass passed, $total_fail failed"
+[ "$total_fail" -eq 0 ]
