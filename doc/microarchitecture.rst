@@ -38,9 +38,11 @@ When the tile is finished and all its data writes have been handed to the DMA,
 the lane returns ``tile_report_t`` with ``rpt_valid``/``rpt_ready``. A lane is free
 again once its report is taken and its read client reports ``rd_busy`` low.
 
-``scp_sched`` passes every report to ``scp_pack`` (``pk_rpt``), and for each encoder
-dispatch also sends the job to ``scp_pack`` (``pk_start``) so that the lane's
-substream writer knows its slot and cap.
+``scp_sched`` passes every report to ``scp_pack`` (``pk_rpt``), and with every
+dispatch also sends the job to ``scp_pack`` (``pk_start``). An encoder lane's
+substream writer takes its slot and cap from it, and the decode directory takes
+each tile's region from it, so that a tile stopped by a decode error keeps the
+offset of its region.
 
 DMA read clients
 ----------------

@@ -259,7 +259,7 @@ module scp_sched_dispatch
         reported_q  <= '0;
         status_or_q <= '0;
       end
-      pk_start_valid_q <= encode ? job_taken : '0;
+      pk_start_valid_q <= job_taken;
       if (any_taken) begin
         pk_start_q <= job_q;
       end
