@@ -9,6 +9,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
@@ -32,6 +33,7 @@ OPERATORS = [
     (" | ", " & "),
 ]
 
+RESET_BRANCH = re.compile(r"if\s*\(\s*!\s*rst_n\w*\s*\)")
 CONTROL_WORDS = re.compile(r"\b(if|else|case|state\w*|\w*_valid\w*|\w*_ready\w*|\w*_q\b)")
 SKIP_LINE = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                        r"logic|end\b|begin\b|\)|\(|assert|\w+:\s*assert|`SCP)")
@@ -52,9 +54,17 @@ def candidates(unit):
     found = []
     for path in unit_files(unit):
         in_assert = False
+        in_reset = False
         with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
             for number, text in enumerate(handle, start=1):
                 stripped = text.strip()
+                # Skip reset branches, whose constant values make weak faults
+                if RESET_BRANCH.search(text):
+                    in_reset = True
+                    continue
+                if in_reset:
+                    in_reset = not stripped.startswith("end")
+                    continue
                 if "SCP_ASSERT" in stripped or "assert property" in stripped:
                     in_assert = not stripped.endswith(")") and not stripped.endswith(";")
                     continue
@@ -121,10 +131,11 @@ def draw(args):
     control = [item for item in pool if item[3] == "control"]
     data = [item for item in pool if item[3] == "data"]
     half = args.count // 2
-    picked = shuf(control, args.count - half, args.seed) + shuf(data, half, args.seed + 1)
+    seed = args.seed + zlib.crc32(args.unit.encode())
+    picked = shuf(control, args.count - half, seed) + shuf(data, half, seed + 1)
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for index, (path, number, text, kind) in enumerate(picked):
-        change = mutate(text, (args.seed + index) % len(OPERATORS))
+        change = mutate(text, (seed + index) % len(OPERATORS))
         old, new = change
         column = text.index(old)
         rows.append({"id": str(next_id), "unit": args.unit, "file": path, "line": str(number),
