@@ -38,6 +38,7 @@ rtl/enc/scp_tcq_scan_step.sv
 rtl/dec/scp_bacd.sv
 rtl/dec/scp_bacd_bits.sv
 rtl/dec/scp_bacd_emit.sv
+rtl/dec/scp_bacd_walk.sv
 rtl/dec/scp_bacd_engine.sv
 rtl/dec/scp_bacd_field.sv
 rtl/dec/scp_bacd_plan.sv

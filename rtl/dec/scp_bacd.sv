@@ -2,6 +2,7 @@
 
 module scp_bacd
   import scp_pkg::*;
+  import scp_bacd_pkg::*;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -47,280 +48,8 @@ module scp_bacd
 
   `include "scp_assert.svh"
 
-  localparam int unsigned GroupPos = 16;
-  localparam int unsigned FieldW = 20;
-  localparam int unsigned AbsSat = 127;
-  localparam logic [RANGE_W-1:0] RangeInit = 9'd510;
-  localparam logic [16:0] LevelMax = 17'd32768;
-
-  typedef logic [CTX_IDX_W-1:0] ctx_idx_t;
-
-  typedef enum logic [5:0] {
-    StIdle,
-    StStart,
-    StInit,
-    StTail,
-    StRow,
-    StShapeHigh,
-    StShapeLow,
-    StQpFlag,
-    StQpSign,
-    StQpValue,
-    StCbf,
-    StLastX,
-    StLastY,
-    StLastXSuffix,
-    StLastYSuffix,
-    StGroupFlag,
-    StSig,
-    StGt1,
-    StPar,
-    StGt3,
-    StPass,
-    StRemainder,
-    StAbs,
-    StSign,
-    StHidden,
-    StCommit,
-    StEnd,
-    StAlign,
-    StRaw,
-    StDrop,
-    StFinish,
-    StWait,
-    StReport
-  } state_e;
-
-  typedef enum logic [1:0] {
-    FieldPrefix,
-    FieldSuffix,
-    FieldEscape
-  } field_phase_e;
-
-  typedef enum logic [1:0] {
-    FieldFixed,
-    FieldExpGolomb,
-    FieldRice
-  } field_kind_e;
-
-  typedef struct packed {
-    field_phase_e      phase;
-    logic [4:0]        ones;
-    logic [4:0]        bits;
-    logic [FieldW-1:0] value;
-    logic [FieldW-1:0] base;
-  } field_t;
-
-  localparam int unsigned FieldStepW = $bits(field_t) + 2;
-
-  // Position n of a group as {y, x}
-  function automatic logic [3:0] scan_pos(input logic [3:0] n);
-    logic [3:0] xy;
-    case (n)
-      4'd0: xy = {2'd0, 2'd0};
-      4'd1: xy = {2'd1, 2'd0};
-      4'd2: xy = {2'd0, 2'd1};
-      4'd3: xy = {2'd2, 2'd0};
-      4'd4: xy = {2'd1, 2'd1};
-      4'd5: xy = {2'd0, 2'd2};
-      4'd6: xy = {2'd3, 2'd0};
-      4'd7: xy = {2'd2, 2'd1};
-      4'd8: xy = {2'd1, 2'd2};
-      4'd9: xy = {2'd0, 2'd3};
-      4'd10: xy = {2'd3, 2'd1};
-      4'd11: xy = {2'd2, 2'd2};
-      4'd12: xy = {2'd1, 2'd3};
-      4'd13: xy = {2'd3, 2'd2};
-      4'd14: xy = {2'd2, 2'd3};
-      default: xy = {2'd3, 2'd3};
-    endcase
-    return xy;
-  endfunction
-
-  function automatic logic [3:0] scan_index(input logic [1:0] x, input logic [1:0] y);
-    logic [3:0] n;
-    n = '0;
-    for (int k = 0; k < GroupPos; k++) begin
-      if (scan_pos(4'(k)) == {y, x}) begin
-        n = 4'(k);
-      end
-    end
-    return n;
-  endfunction
-
-  // Predecessor of a group in the diagonal scan, as {gy, gx}
-  function automatic logic [5:0] group_prev(input logic [2:0] gx, input logic [2:0] gy,
-                                            input logic [2:0] wg_last, input logic [2:0] hg_last);
-    logic [3:0] diag;
-    logic [2:0] x;
-    if (gx != '0 && gy != hg_last) begin
-      return {gy + 3'd1, gx - 3'd1};
-    end
-    diag = 4'(gx) + 4'(gy) - 4'd1;
-    x = (diag > 4'(wg_last)) ? wg_last : diag[2:0];
-    return {3'(diag - 4'(x)), x};
-  endfunction
-
-  function automatic logic [1:0] tcq_next(input logic [1:0] s, input logic parity);
-    logic [1:0] next;
-    case (s)
-      2'd0: next = parity ? 2'd2 : 2'd0;
-      2'd1: next = parity ? 2'd0 : 2'd2;
-      2'd2: next = parity ? 2'd3 : 2'd1;
-      default: next = parity ? 2'd1 : 2'd3;
-    endcase
-    return next;
-  endfunction
-
-  // Context indexes
-  function automatic ctx_idx_t sig_index(input logic chroma, input logic [1:0] s,
-                                         input logic [5:0] psum, input logic [5:0] diag);
-    logic [5:0] fs;
-    logic [5:0] t;
-    fs = (psum + 6'd1) >> 1;
-    fs = (fs > 6'd3) ? 6'd3 : fs;
-    t  = (s == 2'd0) ? 6'd0 : 6'(s - 2'd1);
-    if (!chroma) begin
-      return ctx_idx_t'(CTX_SIG_LUMA) + ctx_idx_t'(12 * t) + ctx_idx_t'(fs) +
-          ((diag < 6'd2) ? ctx_idx_t'(8) : (diag < 6'd5) ? ctx_idx_t'(4) : ctx_idx_t'(0));
-    end
-    return ctx_idx_t'(CTX_SIG_CHROMA) + ctx_idx_t'(8 * t) + ctx_idx_t'(fs) +
-        ((diag < 6'd2) ? ctx_idx_t'(4) : ctx_idx_t'(0));
-  endfunction
-
-  function automatic ctx_idx_t gt_index(input ctx_idx_t base, input logic chroma, input logic last,
-                                        input logic [5:0] excess, input logic [5:0] diag);
-    logic [5:0] fg;
-    logic [5:0] offset;
-    fg = (excess > 6'd4) ? 6'd4 : excess;
-    if (last) begin
-      offset = '0;
-    end else if (!chroma) begin
-      offset = fg + ((diag == 6'd0) ? 6'd16 : (diag < 6'd3) ? 6'd11 : (diag < 6'd10) ? 6'd6 : 6'd1);
-    end else begin
-      offset = fg + ((diag == 6'd0) ? 6'd6 : 6'd1);
-    end
-    return base + (chroma ? ctx_idx_t'(CTX_GTX_CHROMA) : ctx_idx_t'(0)) + ctx_idx_t'(offset);
-  endfunction
-
-  function automatic ctx_idx_t last_index(input ctx_idx_t base, input logic chroma,
-                                          input logic [2:0] dim_log, input logic [3:0] bin);
-    logic [4:0] offset;
-    logic [1:0] shift;
-    if (chroma) begin
-      offset = 5'(CTX_LAST_CHROMA);
-      shift  = (dim_log > 3'd4) ? 2'd2 : 2'(dim_log - 3'd2);
-    end else begin
-      case (dim_log)
-        3'd2: offset = 5'd0;
-        3'd3: offset = 5'd3;
-        3'd4: offset = 5'd6;
-        3'd5: offset = 5'd10;
-        default: offset = 5'd15;
-      endcase
-      shift = (dim_log == 3'd2) ? 2'd0 : 2'd1;
-    end
-    return base + ctx_idx_t'(offset) + (ctx_idx_t'(bin) >> shift);
-  endfunction
-
-  // Smallest coordinate of a last-position prefix above 3
-  function automatic logic [POS_W-1:0] group_min(input logic [3:0] prefix);
-    return POS_W'({1'b1, prefix[0]}) << (prefix[3:1] - 3'd1);
-  endfunction
-
-  function automatic logic [1:0] rice_param(input logic [9:0] sum);
-    return (sum < 10'd7) ? 2'd0 : (sum < 10'd14) ? 2'd1 : (sum < 10'd28) ? 2'd2 : 2'd3;
-  endfunction
-
-  // One bypass bin of a field; returns the new state, done and error in the top bits
-  function automatic logic [FieldStepW-1:0] field_step(input field_t f, input field_kind_e kind,
-                                                       input logic [1:0] param, input logic bin);
-    field_t next;
-    logic   done;
-    logic   error;
-    next  = f;
-    done  = 1'b0;
-    error = 1'b0;
-    case (f.phase)
-      FieldPrefix: begin
-        if (kind == FieldRice) begin
-          if (bin) begin
-            next.ones = f.ones + 5'd1;
-            if (next.ones == 5'd6) begin
-              next.phase = FieldEscape;
-              next.ones  = '0;
-              next.base  = FieldW'(6) << param;
-            end
-          end else begin
-            next.base = FieldW'(f.ones) << param;
-            next.bits = 5'(param);
-            next.phase = FieldSuffix;
-            done = (param == '0);
-          end
-        end else begin
-          if (bin) begin
-            next.base = f.base + (FieldW'(1) << f.ones);
-            next.ones = f.ones + 5'd1;
-            error = (next.ones == 5'd6);
-          end else begin
-            next.bits = f.ones;
-            next.phase = FieldSuffix;
-            done = (f.ones == '0);
-          end
-        end
-      end
-      FieldEscape: begin
-        if (bin) begin
-          next.base = f.base + (FieldW'(1) << (5'(param) + 5'd1 + f.ones));
-          next.ones = f.ones + 5'd1;
-          error = (next.ones == 5'd15);
-        end else begin
-          next.bits  = 5'(param) + 5'd1 + f.ones;
-          next.phase = FieldSuffix;
-        end
-      end
-      default: begin
-        next.value = {f.value[FieldW-2:0], bin};
-        next.bits = f.bits - 5'd1;
-        done = (f.bits == 5'd1);
-      end
-    endcase
-    return {error, done, next};
-  endfunction
-
-  function automatic field_t field_start(input field_phase_e phase, input logic [4:0] bits);
-    field_t f;
-    f = '0;
-    f.phase = phase;
-    f.bits = bits;
-    return f;
-  endfunction
-
-  // Stored levels of a shape, computed here because the shift amount must not wrap
-  function automatic logic [10:0] stored_levels(input logic [2:0] log2w, input logic [2:0] log2h);
-    logic [3:0] width_log;
-    logic [3:0] height_log;
-    width_log  = (log2w > 3'd5) ? 4'd5 : 4'(log2w);
-    height_log = (log2h > 3'd5) ? 4'd5 : 4'(log2h);
-    return 11'(1) << (width_log + height_log);
-  endfunction
-
-  // Shape of a raw header byte, as {lw - 2, lh - 2}
-  function automatic logic [5:0] raw_shape(input logic [4:0] code);
-    logic [2:0] w;
-    logic [2:0] rest;
-    w = '0;
-    for (int k = 1; k <= 4; k++) begin
-      if (code >= 5'(5 * k)) begin
-        w = 3'(k);
-      end
-    end
-    rest = 3'(code - 5'(5 * w));
-    return {w, rest};
-  endfunction
-
   // State
-  state_e state_q, state_d;
+  bacd_state_e state_q, state_d;
   tile_job_t job_q, job_d;
   logic [RANGE_W-1:0] range_q, range_d;
   logic [RANGE_W-1:0] offset_q, offset_d;
@@ -350,48 +79,25 @@ module scp_bacd
   logic [POS_W-1:0] last_x_q, last_x_d;
   logic [POS_W-1:0] last_y_q, last_y_d;
 
-  // Residual walk
-  logic [2:0] gx_q, gx_d;
-  logic [2:0] gy_q, gy_d;
-  logic [3:0] n_q, n_d;
-  logic first_group_q, first_group_d;
-  logic is_last_q, is_last_d;
-  logic [MAX_GROUPS-1:0] cg_q, cg_d;
-  logic [10:0] budget_q, budget_d;
-  logic pass1_done_q, pass1_done_d;
-  logic [1:0] tcq_q, tcq_d;
-  logic [2:0] partial_q, partial_d;
-  logic sig_seen_q, sig_seen_d;
-  logic [GroupPos-1:0][15:0] grp_abs_q, grp_abs_d;
-  logic [GroupPos-1:0][1:0] grp_state_q, grp_state_d;
-  logic [GroupPos-1:0] gt3_mask_q, gt3_mask_d;
-  logic [GroupPos-1:0] nz_mask_q, nz_mask_d;
-  logic [GroupPos-1:0] sign_mask_q, sign_mask_d;
-  logic pass3_q, pass3_d;
-  logic [3:0] pass3_start_q, pass3_start_d;
-  logic hidden_q, hidden_d;
-  logic [3:0] hidden_n_q, hidden_n_d;
+  // Walk registers
+  logic [2:0] gx_q, gy_q;
+  logic [3:0] n_q;
+  logic first_group_q;
+  logic is_last_q;
+  logic [MAX_GROUPS-1:0] cg_q;
+  logic [10:0] budget_q;
+  logic pass1_done_q;
+  logic [1:0] tcq_q;
+  logic [2:0] partial_q;
+  logic sig_seen_q;
+  logic [GroupPos-1:0][15:0] grp_abs_q;
+  logic [GroupPos-1:0] gt3_mask_q;
+  logic [GroupPos-1:0] nz_mask_q;
+  logic [GroupPos-1:0] sign_mask_q;
   field_t field_q, field_d;
 
-  // Context reads planned for the next bin, per hypothesis of this bin
-  logic [1:0] plan_en_q, plan_en_d;
-  ctx_idx_t [1:0] plan_idx_q, plan_idx_d;
-  logic [1:0] plan_port_q, plan_port_d;
-  logic bin_q, bin_d;
-  logic upd_valid_q, upd_valid_d;
-  ctx_idx_t upd_idx_q, upd_idx_d;
-  ctx_entry_t upd_entry_q, upd_entry_d;
 
   // Output beat
-  logic out_valid_q;
-  logic out_hdr_en_q;
-  dec_block_t out_hdr_q;
-  logic [1:0] out_lvl_en_q;
-  dec_level_t [1:0] out_lvl_q;
-  logic out_commit_q;
-  logic out_drop_q;
-  logic out_tile_end_q;
-
   logic beat;
   logic beat_hdr_en;
   dec_block_t beat_hdr;
@@ -503,9 +209,7 @@ module scp_bacd
   // Template sums
   logic tmpl_clear;
   logic tmpl_enter;
-  logic [2:0] enter_gx, enter_gy;
   logic tmpl_wr;
-  logic [POS_W-1:0] tmpl_wr_x, tmpl_wr_y;
   logic [2:0] tmpl_wr_partial;
   logic [6:0] tmpl_wr_abs;
   logic [4:0] cur_psum, cur_excess, next_psum, next_excess;
@@ -518,392 +222,267 @@ module scp_bacd
       .width_log_i       (width_log),
       .height_log_i      (height_log),
       .enter_i           (tmpl_enter),
-      .enter_gx_i        (enter_gx),
-      .enter_gy_i        (enter_gy),
       .wr_i              (tmpl_wr),
-      .wr_x_i            (tmpl_wr_x),
-      .wr_y_i            (tmpl_wr_y),
       .wr_partial_i      (tmpl_wr_partial),
       .wr_abs_i          (tmpl_wr_abs),
       .cur_x_i           (cur_x),
       .cur_y_i           (cur_y),
+      .cur_n_i           (n_q),
       .cur_partial_sum_o (cur_psum),
       .cur_excess_sum_o  (cur_excess),
       .cur_abs_sum_o     (cur_abs_sum),
-      .next_x_i          (next_x),
-      .next_y_i          (next_y),
+      .next_n_i          (next_n),
       .next_partial_sum_o(next_psum),
       .next_excess_sum_o (next_excess)
   );
 
-  // Neighbour group flags
-  logic cg_right;
-  logic cg_below;
-
-  always_comb begin
-    cg_right = (gx_q != wg_last) && cg_q[{gy_q, gx_q+3'd1}];
-    cg_below = (gy_q != hg_last) && cg_q[{gy_q+3'd1, gx_q}];
-  end
-
-  // Context of this bin and candidates for the next
-  ctx_idx_t cur_idx;
-  logic cur_is_ctx;
-  ctx_idx_t gt1_last_idx;
-  logic [3:0] cmax_x, cmax_y;
-
-  assign gt1_last_idx = gt_index(ctx_idx_t'(CTX_GT1), chroma, 1'b1, '0, '0);
-  assign cmax_x = 4'({width_log, 1'b0} - 4'd1);
-  assign cmax_y = 4'({height_log, 1'b0} - 4'd1);
-
-  always_comb begin
-    cur_is_ctx = 1'b1;
-    case (state_q)
-      StRow: cur_idx = ctx_idx_t'(CTX_ROW_START);
-      StQpFlag: cur_idx = ctx_idx_t'(CTX_QP_DELTA);
-      StCbf: cur_idx = ctx_idx_t'(CTX_CBF) + ctx_idx_t'(chroma);
-      StLastX: cur_idx = last_index(ctx_idx_t'(CTX_LAST_X), chroma, lw_q, prefix_q);
-      StLastY: cur_idx = last_index(ctx_idx_t'(CTX_LAST_Y), chroma, lh_q, prefix_q);
-      StGroupFlag:
-      cur_idx = ctx_idx_t'(CTX_CGF) + ctx_idx_t'({chroma, 1'b0}) + ctx_idx_t'({cg_right | cg_below});
-      StSig: cur_idx = sig_index(chroma, tcq_q, 6'(cur_psum), cur_diag);
-      StGt1: cur_idx = gt_index(ctx_idx_t'(CTX_GT1), chroma, is_last_q, 6'(cur_excess), cur_diag);
-      StPar: cur_idx = gt_index(ctx_idx_t'(CTX_PAR), chroma, is_last_q, 6'(cur_excess), cur_diag);
-      StGt3: cur_idx = gt_index(ctx_idx_t'(CTX_GT3), chroma, is_last_q, 6'(cur_excess), cur_diag);
-      default: begin
-        cur_idx = '0;
-        cur_is_ctx = 1'b0;
-      end
-    endcase
-  end
-
-  // Context of the next pass-1 position, given the final partial level here
-  function automatic logic [CTX_IDX_W:0] next_position(
-      input logic [2:0] partial, input logic [3:0] n, input logic [10:0] budget,
-      input logic first_group, input logic origin, input logic sig_seen, input logic tcq,
-      input logic [1:0] s, input logic chroma_c, input logic [4:0] psum, input logic [4:0] excess,
-      input logic [5:0] diag);
-    logic [5:0] p;
-    logic [5:0] e;
-    logic [1:0] s_next;
-    if (n == '0 || budget < 11'd5) begin
-      return '0;
-    end
-    p = 6'(psum);
-    e = 6'(excess);
-    if (n == 4'd1) begin
-      p = p + 6'(partial);
-      e = e + ((partial > 3'd1) ? 6'(partial - 3'd1) : 6'd0);
-    end
-    s_next = tcq ? tcq_next(s, partial[0]) : 2'd0;
-    if (n == 4'd1 && !first_group && !origin && !sig_seen && partial == '0) begin
-      return {1'b1, gt_index(ctx_idx_t'(CTX_GT1), chroma_c, 1'b0, e, diag)};
-    end
-    return {1'b1, sig_index(chroma_c, s_next, p, diag)};
-  endfunction
-
-  logic [1:0] cand_en;
-  ctx_idx_t [1:0] cand_idx;
-  logic guess_en;
-  ctx_idx_t guess_idx;
-
-  always_comb begin
-    logic [CTX_IDX_W:0] np0;
-    logic [CTX_IDX_W:0] np1;
-    logic [2:0] p0;
-    logic [2:0] p1;
-    cand_en = '0;
-    cand_idx = '0;
-    guess_en = 1'b0;
-    guess_idx = '0;
-    p0 = '0;
-    p1 = '0;
-    case (state_q)
-      StSig: begin
-        p0 = 3'd0;
-      end
-      StGt1: begin
-        p0 = 3'd1;
-      end
-      default: begin
-        p0 = partial_q;
-        p1 = partial_q + 3'd2;
-      end
-    endcase
-    np0 = next_position(
-      p0,
-      n_q,
-      budget_q,
-      first_group_q,
-      group_origin,
-      sig_seen_q,
-      tcq_on,
-      tcq_q,
-      chroma,
-      next_psum,
-      next_excess,
-      next_diag
-    );
-    np1 = next_position(
-      p1,
-      n_q,
-      budget_q,
-      first_group_q,
-      group_origin,
-      sig_seen_q,
-      tcq_on,
-      tcq_q,
-      chroma,
-      next_psum,
-      next_excess,
-      next_diag
-    );
-    case (state_q)
-      StSig: begin
-        {cand_en[0], cand_idx[0]} = np0;
-        cand_en[1] = 1'b1;
-        cand_idx[1] = gt_index(ctx_idx_t'(CTX_GT1), chroma, 1'b0, 6'(cur_excess), cur_diag);
-      end
-      StGt1: begin
-        {cand_en[0], cand_idx[0]} = np0;
-        cand_en[1] = 1'b1;
-        cand_idx[1] = gt_index(ctx_idx_t'(CTX_PAR), chroma, is_last_q, 6'(cur_excess), cur_diag);
-      end
-      StPar: begin
-        cand_en = 2'b11;
-        cand_idx[0] = gt_index(ctx_idx_t'(CTX_GT3), chroma, is_last_q, 6'(cur_excess), cur_diag);
-        cand_idx[1] = cand_idx[0];
-      end
-      StGt3: begin
-        {cand_en[0], cand_idx[0]} = np0;
-        {cand_en[1], cand_idx[1]} = np1;
-      end
-      StGroupFlag: begin
-        cand_en[1]  = !pass1_done_q;
-        cand_idx[1] = sig_index(chroma, tcq_q, 6'(next_psum), next_diag);
-      end
-      StCbf: begin
-        cand_en[1]  = 1'b1;
-        cand_idx[1] = last_index(ctx_idx_t'(CTX_LAST_X), chroma, lw_q, '0);
-      end
-      StQpFlag: begin
-        cand_en[0]  = 1'b1;
-        cand_idx[0] = ctx_idx_t'(CTX_CBF) + ctx_idx_t'(chroma);
-      end
-      StLastX: begin
-        cand_en = 2'b11;
-        cand_idx[0] = last_index(ctx_idx_t'(CTX_LAST_Y), chroma, lh_q, '0);
-        cand_idx[1] = (prefix_q + 4'd1 < cmax_x) ?
-            last_index(ctx_idx_t'(CTX_LAST_X), chroma, lw_q, prefix_q + 4'd1) : cand_idx[0];
-      end
-      StLastY: begin
-        cand_en[0]  = (prefix_x_q <= 4'd3) && (prefix_q <= 4'd3);
-        cand_idx[0] = gt1_last_idx;
-        if (prefix_q + 4'd1 < cmax_y) begin
-          cand_en[1]  = 1'b1;
-          cand_idx[1] = last_index(ctx_idx_t'(CTX_LAST_Y), chroma, lh_q, prefix_q + 4'd1);
-        end else begin
-          cand_en[1]  = (prefix_x_q <= 4'd3) && (cmax_y <= 4'd3);
-          cand_idx[1] = gt1_last_idx;
-        end
-      end
-      StTail: begin
-        guess_en  = 1'b1;
-        guess_idx = ctx_idx_t'(CTX_ROW_START);
-      end
-      StShapeLow: begin
-        guess_en  = 1'b1;
-        guess_idx = ctx_idx_t'(CTX_QP_DELTA);
-      end
-      StQpValue: begin
-        guess_en  = 1'b1;
-        guess_idx = ctx_idx_t'(CTX_CBF) + ctx_idx_t'(chroma);
-      end
-      StLastXSuffix, StLastYSuffix: begin
-        guess_en  = 1'b1;
-        guess_idx = gt1_last_idx;
-      end
-      default: ;
-    endcase
-  end
-
-  // Select the entry planned for the decoded hypothesis. The previous bin's update is written
-  // one cycle late, so a read of that same context takes the update register instead.
-  logic entry_ok;
-  logic plan_hit;
-
-  always_comb begin
-    plan_hit = plan_en_q[bin_q] && (plan_idx_q[bin_q] == cur_idx);
-    entry_ok = cur_is_ctx && plan_hit;
-    if (upd_valid_q && (upd_idx_q == plan_idx_q[bin_q])) begin
-      entry = upd_entry_q;
-    end else begin
-      entry = ctx_rd_entry_i[plan_port_q[bin_q]];
-    end
-  end
-
-  // Parser
+  // Parser strobes
   logic bits_ok;
   logic fire;
   logic error;
   logic [2:0] bin_count;
-  logic group_end;
-  logic group_begin;
   logic end_mismatch;
 
-  // Field decode over the bypass bins of this cycle
-  field_kind_e field_kind;
-  logic [1:0] field_param;
+  // Context planner
+  logic entry_ok;
+  logic [3:0] cmax_x, cmax_y;
+
+  assign cmax_x = 4'({width_log, 1'b0} - 4'd1);
+  assign cmax_y = 4'({height_log, 1'b0} - 4'd1);
+
+  scp_bacd_plan u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .state_i       (state_q),
+      .chroma_i      (chroma),
+      .tcq_on_i      (tcq_on),
+      .lw_i          (lw_q),
+      .lh_i          (lh_q),
+      .cmax_x_i      (cmax_x),
+      .cmax_y_i      (cmax_y),
+      .wg_last_i     (wg_last),
+      .hg_last_i     (hg_last),
+      .prefix_i      (prefix_q),
+      .prefix_x_i    (prefix_x_q),
+      .gx_i          (gx_q),
+      .gy_i          (gy_q),
+      .cg_i          (cg_q),
+      .n_i           (n_q),
+      .budget_i      (budget_q),
+      .first_group_i (first_group_q),
+      .group_origin_i(group_origin),
+      .sig_seen_i    (sig_seen_q),
+      .is_last_i     (is_last_q),
+      .pass1_done_i  (pass1_done_q),
+      .tcq_i         (tcq_q),
+      .partial_i     (partial_q),
+      .cur_psum_i    (cur_psum),
+      .cur_excess_i  (cur_excess),
+      .cur_diag_i    (cur_diag),
+      .next_psum_i   (next_psum),
+      .next_excess_i (next_excess),
+      .next_diag_i   (next_diag),
+      .fire_i        (fire),
+      .error_i       (error),
+      .ctx_bin_i     (ctx_bin),
+      .entry_ok_o    (entry_ok),
+      .entry_o       (entry),
+      .ctx_rd_en_o   (ctx_rd_en_o),
+      .ctx_rd_idx_o  (ctx_rd_idx_o),
+      .ctx_rd_entry_i(ctx_rd_entry_i),
+      .ctx_wr_en_o   (ctx_wr_en_o),
+      .ctx_wr_idx_o  (ctx_wr_idx_o),
+      .ctx_wr_entry_o(ctx_wr_entry_o)
+  );
+
+  // Field decoder
   field_t field_next;
   logic field_done;
   logic field_error;
   logic [2:0] field_bins;
   logic [FieldW-1:0] field_result;
-
-  always_comb begin
-    case (state_q)
-      StQpValue: field_kind = FieldExpGolomb;
-      StRemainder, StAbs: field_kind = FieldRice;
-      default: field_kind = FieldFixed;
-    endcase
-    field_param = '0;
-    if (state_q == StRemainder) begin
-      field_param = (cur_abs_sum < 10'd20) ? 2'd0 : rice_param(cur_abs_sum - 10'd20);
-    end else if (state_q == StAbs) begin
-      field_param = rice_param(cur_abs_sum);
-    end
-  end
-
-  always_comb begin
-    logic [FieldStepW-1:0] step;
-    field_t f;
-    logic stop;
-    f = field_q;
-    stop = 1'b0;
-    field_done = 1'b0;
-    field_error = 1'b0;
-    field_bins = '0;
-    for (int k = 0; k < BYPASS_MAX; k++) begin
-      if (!stop) begin
-        step = field_step(f, field_kind, field_param, byp_bins[k]);
-        f = step[$bits(field_t)-1:0];
-        field_bins = 3'(k + 1);
-        if (step[$bits(field_t)+1] || step[$bits(field_t)]) begin
-          stop = 1'b1;
-          field_error = step[$bits(field_t)+1];
-          field_done = step[$bits(field_t)];
-        end
-      end
-    end
-    field_next   = f;
-    field_result = f.base + f.value;
-  end
-
-  // Find the next levels and signs
   logic [FieldW:0] rem_level;
-  logic [FieldW-1:0] pos0;
   logic [FieldW-1:0] abs_level;
+
+  scp_bacd_field u_field (
+      .state_i      (state_q),
+      .field_i      (field_q),
+      .byp_bins_i   (byp_bins),
+      .abs_sum_i    (cur_abs_sum),
+      .tcq_i        (tcq_q),
+      .partial_abs_i(grp_abs_q[n_q]),
+      .field_next_o (field_next),
+      .done_o       (field_done),
+      .error_o      (field_error),
+      .bins_o       (field_bins),
+      .result_o     (field_result),
+      .rem_level_o  (rem_level),
+      .abs_level_o  (abs_level)
+  );
+
+  // Sign and level emit
   logic [3:0] sign_first;
+  logic [3:0] sign_next;
   logic sign_two;
   logic group_parity;
   logic [3:0] nz_low, nz_high;
   logic [3:0] gt3_high;
   logic [GroupPos-1:0] gt3_rest;
 
+  scp_bacd_emit u_emit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .grp_abs_i      (grp_abs_q),
+      .sign_mask_i    (sign_mask_q),
+      .nz_mask_i      (nz_mask_q),
+      .gt3_mask_i     (gt3_mask_q),
+      .sign_first_o   (sign_first),
+      .sign_next_o    (sign_next),
+      .sign_two_o     (sign_two),
+      .group_parity_o (group_parity),
+      .nz_low_o       (nz_low),
+      .nz_high_o      (nz_high),
+      .gt3_high_o     (gt3_high),
+      .gt3_rest_o     (gt3_rest),
+      .beat_i         (beat),
+      .beat_hdr_en_i  (beat_hdr_en),
+      .beat_hdr_i     (beat_hdr),
+      .beat_lvl_en_i  (beat_lvl_en),
+      .beat_lvl_i     (beat_lvl),
+      .beat_commit_i  (beat_commit),
+      .beat_drop_i    (beat_drop),
+      .beat_tile_end_i(beat_tile_end),
+      .out_free_o     (out_free),
+      .deq_valid_o    (deq_valid_o),
+      .deq_ready_i    (deq_ready_i),
+      .deq_hdr_en_o   (deq_hdr_en_o),
+      .deq_hdr_o      (deq_hdr_o),
+      .deq_lvl_en_o   (deq_lvl_en_o),
+      .deq_lvl_o      (deq_lvl_o),
+      .deq_commit_o   (deq_commit_o),
+      .deq_drop_o     (deq_drop_o),
+      .deq_tile_end_o (deq_tile_end_o)
+  );
+
+  // Header parser decisions, before the walk and the error checks
+  bacd_state_e state_a;
+  logic [RANGE_W-1:0] range_a;
+  logic [RANGE_W-1:0] offset_a;
+  logic [2:0] bitpos_a;
+  field_t field_a;
+  logic [31:0] block_a;
+  logic [31:0] blocks_written_a;
+  logic [31:0] bytes_written_a;
+  logic [31:0] coefs_written_a;
+  logic [31:0] escaped_a;
+  logic [QP_W-1:0] final_qp_a;
+  tile_status_t status_a;
+  logic hdr_sent_a;
+  logic fire_a;
+  logic error_a;
+  logic [2:0] bin_count_a;
+  logic [3:0] consume_a;
+  logic beat_a;
+  logic beat_hdr_en_a;
+  logic beat_commit_a;
+  logic beat_drop_a;
+  logic beat_tile_end_a;
+  logic [31:0] block_bytes;
+  logic walk_start;
+
+  // Residual walk
+  bacd_state_e walk_state;
+  logic walk_fire;
+  logic walk_error;
+  logic [2:0] walk_sign_count;
+  logic walk_restart;
+  logic walk_beat;
+  logic [1:0] walk_lvl_en;
+  dec_level_t [1:0] walk_lvl;
+  logic walk_tmpl_wr;
+  logic walk_tmpl_enter;
+
+  scp_bacd_walk u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .state_i          (state_q),
+      .tcq_on_i         (tcq_on),
+      .sdh_on_i         (sdh_on),
+      .wg_last_i        (wg_last),
+      .hg_last_i        (hg_last),
+      .stored_i         (stored),
+      .clear_i          (tmpl_clear),
+      .start_i          (walk_start),
+      .last_x_i         (last_x_d),
+      .last_y_i         (last_y_d),
+      .ctx_step_i       (fire_a && !error_a),
+      .ctx_bin_i        (ctx_bin),
+      .field_step_i     (fire_a && !error_a && field_done),
+      .rem_level_i      (rem_level),
+      .abs_level_i      (abs_level),
+      .bits_ok_i        (bits_ok),
+      .bit_count_i      (bit_count),
+      .out_free_i       (out_free),
+      .sign_bins_i      (byp_bins[1:0]),
+      .sign_first_i     (sign_first),
+      .sign_next_i      (sign_next),
+      .sign_two_i       (sign_two),
+      .group_parity_i   (group_parity),
+      .nz_low_i         (nz_low),
+      .nz_high_i        (nz_high),
+      .gt3_high_i       (gt3_high),
+      .gt3_rest_i       (gt3_rest),
+      .state_o          (walk_state),
+      .fire_o           (walk_fire),
+      .error_o          (walk_error),
+      .sign_count_o     (walk_sign_count),
+      .field_restart_o  (walk_restart),
+      .beat_o           (walk_beat),
+      .beat_lvl_en_o    (walk_lvl_en),
+      .beat_lvl_o       (walk_lvl),
+      .tmpl_wr_o        (walk_tmpl_wr),
+      .tmpl_wr_partial_o(tmpl_wr_partial),
+      .tmpl_wr_abs_o    (tmpl_wr_abs),
+      .tmpl_enter_o     (walk_tmpl_enter),
+      .gx_o             (gx_q),
+      .gy_o             (gy_q),
+      .n_o              (n_q),
+      .cg_o             (cg_q),
+      .budget_o         (budget_q),
+      .first_group_o    (first_group_q),
+      .is_last_o        (is_last_q),
+      .pass1_done_o     (pass1_done_q),
+      .sig_seen_o       (sig_seen_q),
+      .tcq_o            (tcq_q),
+      .partial_o        (partial_q),
+      .grp_abs_o        (grp_abs_q),
+      .sign_mask_o      (sign_mask_q),
+      .nz_mask_o        (nz_mask_q),
+      .gt3_mask_o       (gt3_mask_q)
+  );
+
+  // Header parser
   always_comb begin
-    rem_level = FieldW'(grp_abs_q[n_q]) + {field_result, 1'b0};
-    pos0 = ((tcq_q < 2'd2) ? FieldW'(1) : FieldW'(2)) << field_param;
-    if (field_result == pos0) begin
-      abs_level = '0;
-    end else if (field_result < pos0) begin
-      abs_level = field_result + FieldW'(1);
-    end else begin
-      abs_level = field_result;
-    end
-
-    sign_first = '0;
-    sign_two   = 1'b0;
-    for (int k = 0; k < GroupPos; k++) begin
-      if (sign_mask_q[k]) begin
-        sign_two   = (sign_mask_q & ((GroupPos'(1) << k) - GroupPos'(1))) != '0;
-        sign_first = 4'(k);
-      end
-    end
-
-    group_parity = 1'b0;
-    nz_low = '0;
-    nz_high = '0;
-    for (int k = GroupPos - 1; k >= 0; k--) begin
-      if (nz_mask_q[k]) begin
-        group_parity ^= grp_abs_q[k][0];
-        nz_low = 4'(k);
-      end
-    end
-    for (int k = 0; k < GroupPos; k++) begin
-      if (nz_mask_q[k]) begin
-        nz_high = 4'(k);
-      end
-    end
-
-    gt3_high = '0;
-    for (int k = 0; k < GroupPos; k++) begin
-      if (gt3_mask_q[k]) begin
-        gt3_high = 4'(k);
-      end
-    end
-    gt3_rest = gt3_mask_q & ~(GroupPos'(1) << gt3_high);
-  end
-
-  // Find the second sign position
-  logic [3:0] sign_next;
-  always_comb begin
-    sign_next = '0;
-    for (int k = 0; k < GroupPos; k++) begin
-      if (sign_mask_q[k] && (4'(k) < sign_first)) begin
-        sign_next = 4'(k);
-      end
-    end
-  end
-
-  function automatic dec_level_t make_level(input logic [3:0] n, input logic [2:0] gx,
-                                            input logic [2:0] gy, input logic [15:0] magnitude,
-                                            input logic negative, input logic [1:0] s);
-    dec_level_t l;
-    logic [3:0] yx;
-    yx = scan_pos(n);
-    l.x = {gx, yx[1:0]};
-    l.y = {gy, yx[3:2]};
-    l.level = negative ? 16'(-magnitude) : magnitude;
-    l.state = s;
-    return l;
-  endfunction
-
-  always_comb begin
-    logic [5:0] prev;
-    logic [31:0] block_bytes;
     logic [31:0] room;
-    logic [5:0] shape;
-    logic [7:0] raw;
-    logic [7:0] qp_wide;
-    logic [2:0] partial_new;
-    logic [3:0] skip;
-    logic [15:0] magnitude;
-    logic negative;
+    logic [ 5:0] shape;
+    logic [ 7:0] raw;
+    logic [ 7:0] qp_wide;
+    logic [ 3:0] skip;
 
-    prev = '0;
-    state_d = state_q;
+    state_a = state_q;
     job_d = job_q;
-    range_d = range_q;
-    offset_d = offset_q;
-    bitpos_d = bitpos_q;
-    block_d = block_q;
-    blocks_written_d = blocks_written_q;
-    bytes_written_d = bytes_written_q;
-    coefs_written_d = coefs_written_q;
-    escaped_d = escaped_q;
-    status_d = status_q;
+    range_a = range_q;
+    offset_a = offset_q;
+    bitpos_a = bitpos_q;
+    block_a = block_q;
+    blocks_written_a = blocks_written_q;
+    bytes_written_a = bytes_written_q;
+    coefs_written_a = coefs_written_q;
+    escaped_a = escaped_q;
+    status_a = status_q;
     qp_d = qp_q;
-    final_qp_d = final_qp_q;
-    hdr_sent_d = hdr_sent_q;
+    final_qp_a = final_qp_q;
+    hdr_sent_a = hdr_sent_q;
     deq_done_d = deq_done_q || deq_tile_done_i;
     lw_d = lw_q;
     lh_d = lh_q;
@@ -915,51 +494,21 @@ module scp_bacd
     prefix_x_d = prefix_x_q;
     last_x_d = last_x_q;
     last_y_d = last_y_q;
-    gx_d = gx_q;
-    gy_d = gy_q;
-    n_d = n_q;
-    first_group_d = first_group_q;
-    is_last_d = is_last_q;
-    cg_d = cg_q;
-    budget_d = budget_q;
-    pass1_done_d = pass1_done_q;
-    tcq_d = tcq_q;
-    partial_d = partial_q;
-    sig_seen_d = sig_seen_q;
-    grp_abs_d = grp_abs_q;
-    grp_state_d = grp_state_q;
-    gt3_mask_d = gt3_mask_q;
-    nz_mask_d = nz_mask_q;
-    sign_mask_d = sign_mask_q;
-    pass3_d = pass3_q;
-    pass3_start_d = pass3_start_q;
-    hidden_d = hidden_q;
-    hidden_n_d = hidden_n_q;
-    field_d = field_q;
+    field_a = field_q;
 
-    job_ready_o = 1'b0;
-    rpt_valid_o = 1'b0;
     init_start_o = 1'b0;
     deq_tile_valid_o = 1'b0;
     bits_start = 1'b0;
     bits_stop = 1'b0;
-    consume = '0;
-    fire = 1'b0;
-    error = 1'b0;
-    bin_count = '0;
+    consume_a = '0;
+    fire_a = 1'b0;
+    error_a = 1'b0;
+    bin_count_a = '0;
 
     tmpl_clear = 1'b0;
-    tmpl_enter = 1'b0;
-    enter_gx = gx_q;
-    enter_gy = gy_q;
-    tmpl_wr = 1'b0;
-    tmpl_wr_x = cur_x;
-    tmpl_wr_y = cur_y;
-    tmpl_wr_partial = '0;
-    tmpl_wr_abs = '0;
 
-    beat = 1'b0;
-    beat_hdr_en = 1'b0;
+    beat_a = 1'b0;
+    beat_hdr_en_a = 1'b0;
     beat_hdr = '0;
     beat_hdr.hdr.log2w = lw_q;
     beat_hdr.hdr.log2h = lh_q;
@@ -967,32 +516,23 @@ module scp_bacd
     beat_hdr.hdr.row_start = row_q;
     beat_hdr.hdr.stored = stored;
     beat_hdr.qp = qp_q;
-    beat_lvl_en = '0;
-    beat_lvl = '0;
-    beat_commit = 1'b0;
-    beat_drop = 1'b0;
-    beat_tile_end = 1'b0;
+    beat_commit_a = 1'b0;
+    beat_drop_a = 1'b0;
+    beat_tile_end_a = 1'b0;
 
-    end_mismatch = 1'b0;
-    group_end = 1'b0;
-    group_begin = 1'b0;
     bits_ok = (bit_count >= 8'd9) || bits_done;
     block_bytes = 32'd8 + {20'd0, stored, 1'b0};
     room = job_q.dst_bytes - bytes_written_q;
     shape = '0;
     raw = peek[15:8];
     qp_wide = '0;
-    partial_new = '0;
     skip = '0;
-    magnitude = '0;
-    negative = 1'b0;
 
     case (state_q)
       StIdle: begin
-        job_ready_o = 1'b1;
         if (job_valid_i) begin
           job_d   = job_i;
-          state_d = StStart;
+          state_a = StStart;
         end
       end
 
@@ -1000,95 +540,91 @@ module scp_bacd
         init_start_o = 1'b1;
         bits_start = 1'b1;
         deq_tile_valid_o = 1'b1;
-        block_d = '0;
-        blocks_written_d = '0;
-        bytes_written_d = '0;
-        coefs_written_d = '0;
-        escaped_d = '0;
-        status_d = '0;
+        block_a = '0;
+        blocks_written_a = '0;
+        bytes_written_a = '0;
+        coefs_written_a = '0;
+        escaped_a = '0;
+        status_a = '0;
         qp_d = job_q.qp;
-        final_qp_d = job_q.qp;
-        hdr_sent_d = 1'b0;
+        final_qp_a = job_q.qp;
+        hdr_sent_a = 1'b0;
         deq_done_d = 1'b0;
-        bitpos_d = '0;
-        state_d = StInit;
+        bitpos_a = '0;
+        state_a = StInit;
       end
 
       StInit: begin
         if (req_done && init_done_i && bits_ok) begin
-          fire = 1'b1;
+          fire_a = 1'b1;
           if (bit_count < 8'd9) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            consume  = 4'd9;
-            bitpos_d = bitpos_q + 3'd1;
-            range_d  = RangeInit;
-            offset_d = peek[15-:RANGE_W];
-            state_d  = (job_q.block_count == '0) ? StEnd : StTail;
+            consume_a = 4'd9;
+            bitpos_a  = bitpos_q + 3'd1;
+            range_a   = RangeInit;
+            offset_a  = peek[15-:RANGE_W];
+            state_a   = (job_q.block_count == '0) ? StEnd : StTail;
           end
         end
       end
 
       StTail, StEnd: begin
         if (bits_ok) begin
-          fire = 1'b1;
-          bin_count = 3'd1;
+          fire_a = 1'b1;
+          bin_count_a = 3'd1;
           if (8'(term_bits) > bit_count) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else if (state_q == StEnd) begin
             if (!term_bin || (bytes_written_q != job_q.dst_bytes)) begin
-              error = 1'b1;
+              error_a = 1'b1;
             end else begin
-              state_d = StFinish;
+              state_a = StFinish;
             end
           end else if (term_bin) begin
-            status_d[TS_ESCAPED] = 1'b1;
-            state_d = StAlign;
+            status_a[TS_ESCAPED] = 1'b1;
+            state_a = StAlign;
           end else begin
-            range_d  = term_range;
-            offset_d = term_offset;
-            consume  = term_bits;
-            bitpos_d = bitpos_q + 3'(term_bits);
-            state_d  = StRow;
+            range_a   = term_range;
+            offset_a  = term_offset;
+            consume_a = term_bits;
+            bitpos_a  = bitpos_q + 3'(term_bits);
+            state_a   = StRow;
           end
         end
       end
 
       StRow, StQpFlag, StCbf, StLastX, StLastY, StGroupFlag, StSig, StGt1, StPar, StGt3: begin
         if (entry_ok && bits_ok && ((state_q != StCbf) || out_free)) begin
-          fire = 1'b1;
-          bin_count = 3'd1;
+          fire_a = 1'b1;
+          bin_count_a = 3'd1;
           if (8'(ctx_bits) > bit_count) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            range_d  = ctx_range;
-            offset_d = ctx_offset;
-            consume  = ctx_bits;
-            bitpos_d = bitpos_q + 3'(ctx_bits);
-            if (state_q inside {StSig, StGt1, StPar, StGt3}) begin
-              budget_d = budget_q - 11'd1;
-            end
+            range_a   = ctx_range;
+            offset_a  = ctx_offset;
+            consume_a = ctx_bits;
+            bitpos_a  = bitpos_q + 3'(ctx_bits);
             case (state_q)
               StRow: begin
                 row_d   = ctx_bin;
-                state_d = StShapeHigh;
+                state_a = StShapeHigh;
               end
               StQpFlag: begin
                 qp_neg_d = 1'b0;
-                state_d  = ctx_bin ? StQpSign : StCbf;
+                state_a  = ctx_bin ? StQpSign : StCbf;
               end
               StCbf: begin
-                beat = 1'b1;
-                beat_hdr_en = 1'b1;
+                beat_a = 1'b1;
+                beat_hdr_en_a = 1'b1;
                 beat_hdr.zero = !ctx_bin;
                 if (ctx_bin) begin
-                  hdr_sent_d = 1'b1;
+                  hdr_sent_a = 1'b1;
                   prefix_d = '0;
                   tmpl_clear = 1'b1;
-                  cg_d = '0;
-                  state_d = StLastX;
+                  state_a = StLastX;
                 end else begin
-                  beat_commit = 1'b1;
+                  beat_commit_a = 1'b1;
                 end
               end
               StLastX: begin
@@ -1097,7 +633,7 @@ module scp_bacd
                 end else begin
                   prefix_x_d = prefix_q + 4'(ctx_bin);
                   prefix_d = '0;
-                  state_d = StLastY;
+                  state_a = StLastY;
                 end
               end
               StLastY: begin
@@ -1108,41 +644,14 @@ module scp_bacd
                   last_x_d = POS_W'(prefix_x_q);
                   last_y_d = POS_W'(prefix_d);
                   if (prefix_x_q > 4'd3) begin
-                    field_d = field_start(FieldSuffix, 5'(prefix_x_q[3:1]) - 5'd1);
-                    state_d = StLastXSuffix;
+                    field_a = field_start(FieldSuffix, 5'(prefix_x_q[3:1]) - 5'd1);
+                    state_a = StLastXSuffix;
                   end else if (prefix_d > 4'd3) begin
-                    field_d = field_start(FieldSuffix, 5'(prefix_d[3:1]) - 5'd1);
-                    state_d = StLastYSuffix;
+                    field_a = field_start(FieldSuffix, 5'(prefix_d[3:1]) - 5'd1);
+                    state_a = StLastYSuffix;
                   end else begin
-                    state_d = StGt1;
+                    state_a = StGt1;
                   end
-                end
-              end
-              StGroupFlag: begin
-                if (ctx_bin) begin
-                  cg_d[{gy_q, gx_q}] = 1'b1;
-                end
-              end
-              StSig: begin
-                if (ctx_bin) begin
-                  partial_d = 3'd1;
-                  sig_seen_d = 1'b1;
-                  state_d = StGt1;
-                end
-              end
-              StGt1: begin
-                if (ctx_bin) begin
-                  partial_d = 3'd2;
-                  state_d   = StPar;
-                end
-              end
-              StPar: begin
-                partial_d = partial_q + 3'(ctx_bin);
-                state_d   = StGt3;
-              end
-              StGt3: begin
-                if (ctx_bin) begin
-                  gt3_mask_d[n_q] = 1'b1;
                 end
               end
               default: ;
@@ -1153,17 +662,17 @@ module scp_bacd
 
       StShapeHigh, StShapeLow: begin
         if (bits_ok) begin
-          fire = 1'b1;
-          bin_count = 3'd4;
+          fire_a = 1'b1;
+          bin_count_a = 3'd4;
           if (bit_count < 8'd4) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            offset_d = byp_offset[3];
-            consume  = 4'd4;
-            bitpos_d = bitpos_q + 3'd4;
+            offset_a  = byp_offset[3];
+            consume_a = 4'd4;
+            bitpos_a  = bitpos_q + 3'd4;
             if (state_q == StShapeHigh) begin
               shape_d = {byp_bins[0], byp_bins[1], byp_bins[2], byp_bins[3]};
-              state_d = StShapeLow;
+              state_a = StShapeLow;
             end else begin
               lw_d   = shape_q[3:1];
               lh_d   = {shape_q[0], byp_bins[0], byp_bins[1]};
@@ -1171,15 +680,15 @@ module scp_bacd
               if (lw_d > 3'd4 || lh_d > 3'd4 || !comp_legal(
                       cfg_i.chroma, {6'd0, byp_bins[2], byp_bins[3]}
                   )) begin
-                error = 1'b1;
+                error_a = 1'b1;
               end else begin
                 lw_d = lw_d + 3'd2;
                 lh_d = lh_d + 3'd2;
                 block_bytes = 32'd8 + {20'd0, stored_levels(lw_d, lh_d), 1'b0};
                 if (block_bytes > room) begin
-                  error = 1'b1;
+                  error_a = 1'b1;
                 end else begin
-                  state_d = StQpFlag;
+                  state_a = StQpFlag;
                 end
               end
             end
@@ -1189,192 +698,82 @@ module scp_bacd
 
       StQpSign: begin
         if (bits_ok) begin
-          fire = 1'b1;
-          bin_count = 3'd1;
+          fire_a = 1'b1;
+          bin_count_a = 3'd1;
           if (bit_count < 8'd1) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            offset_d = byp_offset[0];
-            consume  = 4'd1;
-            bitpos_d = bitpos_q + 3'd1;
-            qp_neg_d = byp_bins[0];
-            field_d  = field_start(FieldPrefix, '0);
-            state_d  = StQpValue;
+            offset_a  = byp_offset[0];
+            consume_a = 4'd1;
+            bitpos_a  = bitpos_q + 3'd1;
+            qp_neg_d  = byp_bins[0];
+            field_a   = field_start(FieldPrefix, '0);
+            state_a   = StQpValue;
           end
         end
       end
 
       StQpValue, StLastXSuffix, StLastYSuffix, StRemainder, StAbs: begin
         if (bits_ok) begin
-          fire = 1'b1;
-          bin_count = field_bins;
+          fire_a = 1'b1;
+          bin_count_a = field_bins;
           if (8'(field_bins) > bit_count || field_error) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            offset_d = byp_offset[field_bins-3'd1];
-            consume  = 4'(field_bins);
-            bitpos_d = bitpos_q + field_bins;
-            field_d  = field_next;
+            offset_a  = byp_offset[2'(field_bins-3'd1)];
+            consume_a = 4'(field_bins);
+            bitpos_a  = bitpos_q + field_bins;
+            field_a   = field_next;
             if (field_done) begin
               case (state_q)
                 StQpValue: begin
                   qp_wide = qp_neg_q ? 8'(qp_q) - 8'(field_result) - 8'd1 :
                       8'(qp_q) + 8'(field_result) + 8'd1;
                   if (field_result > FieldW'(QP_MAX) || qp_wide > 8'(QP_MAX)) begin
-                    error = 1'b1;
+                    error_a = 1'b1;
                   end else begin
                     qp_d = QP_W'(qp_wide);
-                    state_d = StCbf;
+                    state_a = StCbf;
                   end
                 end
                 StLastXSuffix: begin
                   last_x_d = group_min(prefix_x_q) + POS_W'(field_result);
                   if (prefix_q > 4'd3) begin
-                    field_d = field_start(FieldSuffix, 5'(prefix_q[3:1]) - 5'd1);
-                    state_d = StLastYSuffix;
+                    field_a = field_start(FieldSuffix, 5'(prefix_q[3:1]) - 5'd1);
+                    state_a = StLastYSuffix;
                   end else begin
                     last_y_d = POS_W'(prefix_q);
-                    state_d  = StGt1;
+                    state_a  = StGt1;
                   end
                 end
                 StLastYSuffix: begin
                   last_y_d = group_min(prefix_q) + POS_W'(field_result);
-                  state_d  = StGt1;
+                  state_a  = StGt1;
                 end
-                StRemainder: begin
-                  if (rem_level > (FieldW + 1)'(LevelMax)) begin
-                    error = 1'b1;
-                  end else begin
-                    grp_abs_d[n_q] = 16'(rem_level);
-                    tmpl_wr = 1'b1;
-                    tmpl_wr_partial = 3'(grp_abs_q[n_q]);
-                    tmpl_wr_abs = (rem_level > (FieldW + 1)'(AbsSat)) ? 7'(AbsSat) : 7'(rem_level);
-                    gt3_mask_d = gt3_rest;
-                    if (gt3_rest != '0) begin
-                      n_d = '0;
-                      for (int k = 0; k < GroupPos; k++) begin
-                        if (gt3_rest[k]) begin
-                          n_d = 4'(k);
-                        end
-                      end
-                      field_d = field_start(FieldPrefix, '0);
-                    end else begin
-                      state_d = StPass;
-                    end
-                  end
-                end
-                default: begin
-                  if (abs_level > FieldW'(LevelMax)) begin
-                    error = 1'b1;
-                  end else begin
-                    grp_abs_d[n_q] = 16'(abs_level);
-                    grp_state_d[n_q] = tcq_q;
-                    nz_mask_d[n_q] = (abs_level != '0);
-                    tcq_d = tcq_on ? tcq_next(tcq_q, abs_level[0]) : 2'd0;
-                    tmpl_wr = 1'b1;
-                    tmpl_wr_abs = (abs_level > FieldW'(AbsSat)) ? 7'(AbsSat) : 7'(abs_level);
-                    if (n_q == '0) begin
-                      state_d = StPass;
-                    end else begin
-                      n_d = n_q - 4'd1;
-                      field_d = field_start(FieldPrefix, '0);
-                    end
-                  end
-                end
+                default: ;
               endcase
             end
           end
         end
       end
 
-      StPass: begin
-        if (gt3_mask_q != '0) begin
-          n_d = gt3_high;
-          field_d = field_start(FieldPrefix, '0);
-          state_d = StRemainder;
-        end else if (pass3_q) begin
-          pass3_d = 1'b0;
-          n_d = pass3_start_q;
-          field_d = field_start(FieldPrefix, '0);
-          state_d = StAbs;
-        end else begin
-          hidden_d = sdh_on && (nz_mask_q != '0) && (nz_high - nz_low > 4'd3);
-          hidden_n_d = nz_low;
-          sign_mask_d = nz_mask_q & ~((hidden_d ? GroupPos'(1) : GroupPos'(0)) << nz_low);
-          if (sign_mask_d != '0) begin
-            state_d = StSign;
-          end else if (hidden_d) begin
-            state_d = StHidden;
-          end else begin
-            state_d = StCommit;
-            fire = 1'b1;
-          end
-        end
-      end
-
-      StSign: begin
-        if (bits_ok && out_free) begin
-          fire = 1'b1;
-          bin_count = sign_two ? 3'd2 : 3'd1;
-          if (8'(bin_count) > bit_count) begin
-            error = 1'b1;
-          end else if ((grp_abs_q[sign_first] == 16'h8000 && !byp_bins[0]) ||
-                       (sign_two && grp_abs_q[sign_next] == 16'h8000 && !byp_bins[1])) begin
-            error = 1'b1;
-          end else begin
-            offset_d = byp_offset[bin_count-3'd1];
-            consume = 4'(bin_count);
-            bitpos_d = bitpos_q + bin_count;
-            beat = 1'b1;
-            beat_lvl_en = {sign_two, 1'b1};
-            beat_lvl[0] = make_level(sign_first, gx_q, gy_q, grp_abs_q[sign_first], byp_bins[0],
-                                     grp_state_q[sign_first]);
-            beat_lvl[1] = make_level(sign_next, gx_q, gy_q, grp_abs_q[sign_next], byp_bins[1],
-                                     grp_state_q[sign_next]);
-            sign_mask_d = sign_mask_q & ~(GroupPos'(1) << sign_first);
-            if (sign_two) begin
-              sign_mask_d = sign_mask_d & ~(GroupPos'(1) << sign_next);
-            end
-            if (sign_mask_d == '0) begin
-              state_d = hidden_q ? StHidden : StCommit;
-              fire = !hidden_q;
-            end
-          end
-        end
-      end
-
-      StHidden: begin
-        if (out_free) begin
-          magnitude = grp_abs_q[hidden_n_q];
-          negative  = group_parity;
-          if (magnitude == 16'h8000 && !negative) begin
-            error = 1'b1;
-          end else begin
-            beat = 1'b1;
-            beat_lvl_en = 2'b01;
-            beat_lvl[0] =
-                make_level(hidden_n_q, gx_q, gy_q, magnitude, negative, grp_state_q[hidden_n_q]);
-            state_d = StCommit;
-            fire = 1'b1;
-          end
-        end
-      end
+      StPass, StSign, StHidden: ;
 
       StCommit: begin
         if (out_free) begin
-          beat = 1'b1;
-          beat_commit = 1'b1;
+          beat_a = 1'b1;
+          beat_commit_a = 1'b1;
         end
       end
 
       StAlign: begin
         skip = {1'b0, ~bitpos_q + 3'd1};
         if (bit_count >= 8'(skip)) begin
-          consume  = skip;
-          bitpos_d = '0;
-          state_d  = StRaw;
+          consume_a = skip;
+          bitpos_a  = '0;
+          state_a   = StRaw;
         end else if (bits_done) begin
-          error = 1'b1;
+          error_a = 1'b1;
         end
       end
 
@@ -1389,154 +788,110 @@ module scp_bacd
           if (bit_count < 8'd8 || raw[4:0] > 5'd24 || !comp_legal(
                   cfg_i.chroma, {6'd0, raw[6:5]}
               ) || block_bytes > room) begin
-            error = 1'b1;
+            error_a = 1'b1;
           end else begin
-            consume = 4'd8;
-            beat = 1'b1;
-            beat_hdr_en = 1'b1;
+            consume_a = 4'd8;
+            beat_a = 1'b1;
+            beat_hdr_en_a = 1'b1;
             beat_hdr.hdr.log2w = lw_d;
             beat_hdr.hdr.log2h = lh_d;
             beat_hdr.hdr.comp = comp_d;
             beat_hdr.hdr.row_start = row_d;
             beat_hdr.hdr.stored = stored_levels(lw_d, lh_d);
             beat_hdr.zero = 1'b1;
-            beat_commit = 1'b1;
-            escaped_d = escaped_q + 32'd1;
+            beat_commit_a = 1'b1;
+            escaped_a = escaped_q + 32'd1;
           end
         end
       end
 
       StDrop: begin
         if (out_free) begin
-          beat = 1'b1;
-          beat_drop = 1'b1;
-          hdr_sent_d = 1'b0;
-          state_d = StFinish;
+          beat_a = 1'b1;
+          beat_drop_a = 1'b1;
+          hdr_sent_a = 1'b0;
+          state_a = StFinish;
         end
       end
 
       StFinish: begin
         bits_stop = bits_open;
         if (out_free) begin
-          beat = 1'b1;
-          beat_tile_end = 1'b1;
-          state_d = StWait;
+          beat_a = 1'b1;
+          beat_tile_end_a = 1'b1;
+          state_a = StWait;
         end
       end
 
       StWait: begin
         if (deq_done_q && bw_idle_i) begin
-          state_d = StReport;
+          state_a = StReport;
         end
       end
 
       StReport: begin
-        rpt_valid_o = 1'b1;
         if (rpt_ready_i) begin
-          state_d = StIdle;
+          state_a = StIdle;
         end
       end
 
-      default: state_d = StIdle;
+      default: state_a = StIdle;
     endcase
 
-    // Close a pass-1 position
-    if (fire && !error && ((state_q == StSig && !ctx_bin) || (state_q == StGt1 && !ctx_bin) ||
-                           state_q == StGt3)) begin
-      partial_new = (state_q == StGt3) ? partial_q + {ctx_bin, 1'b0} : (state_q == StGt1) ?
-          3'd1 : 3'd0;
-      tmpl_wr = 1'b1;
-      tmpl_wr_partial = partial_new;
-      tmpl_wr_abs = 7'(partial_new);
-      grp_abs_d[n_q] = 16'(partial_new);
-      grp_state_d[n_q] = tcq_q;
-      nz_mask_d[n_q] = (partial_new != '0);
-      tcq_d = tcq_on ? tcq_next(tcq_q, partial_new[0]) : 2'd0;
-      is_last_d = 1'b0;
-      if (n_q == '0) begin
-        pass1_done_d = (budget_d < 11'd4);
-        state_d = StPass;
-      end else if (budget_d < 11'd4) begin
-        pass1_done_d = 1'b1;
-        pass3_d = 1'b1;
-        pass3_start_d = n_q - 4'd1;
-        state_d = StPass;
-      end else begin
-        n_d = n_q - 4'd1;
-        if (n_q == 4'd1 && !first_group_q && !group_origin && !sig_seen_d) begin
-          partial_d = 3'd1;
-          sig_seen_d = 1'b1;
-          state_d = StGt1;
-        end else begin
-          partial_d = '0;
-          state_d   = StSig;
-        end
+    walk_start = fire_a && !error_a && state_a == StGt1 &&
+        (state_q inside {StLastY, StLastXSuffix, StLastYSuffix});
+  end
+
+  // Merge the walk, count blocks and stop on errors
+  always_comb begin
+    state_d = state_a;
+    fire = fire_a;
+    error = error_a;
+    bin_count = bin_count_a;
+    consume = consume_a;
+    range_d = range_a;
+    offset_d = offset_a;
+    bitpos_d = bitpos_a;
+    field_d = field_a;
+    block_d = block_a;
+    blocks_written_d = blocks_written_a;
+    bytes_written_d = bytes_written_a;
+    coefs_written_d = coefs_written_a;
+    escaped_d = escaped_a;
+    final_qp_d = final_qp_a;
+    status_d = status_a;
+    hdr_sent_d = hdr_sent_a;
+    beat = beat_a;
+    beat_hdr_en = beat_hdr_en_a;
+    beat_lvl_en = '0;
+    beat_lvl = '0;
+    beat_commit = beat_commit_a;
+    beat_drop = beat_drop_a;
+    beat_tile_end = beat_tile_end_a;
+    tmpl_wr = walk_tmpl_wr;
+    tmpl_enter = walk_tmpl_enter;
+    end_mismatch = 1'b0;
+
+    // Take the walk's decision in its own states
+    if (state_q inside {[StGroupFlag : StHidden]}) begin
+      state_d = walk_state;
+      fire = fire_a || walk_fire;
+      error = error_a || walk_error;
+      if (walk_restart) begin
+        field_d = field_start(FieldPrefix, '0);
       end
-    end
-
-    // Enter the last group at the last position
-    if (fire && !error && state_d == StGt1 &&
-        (state_q inside {StLastY, StLastXSuffix, StLastYSuffix})) begin
-      gx_d = last_x_d[4:2];
-      gy_d = last_y_d[4:2];
-      n_d = scan_index(last_x_d[1:0], last_y_d[1:0]);
-      enter_gx = gx_d;
-      enter_gy = gy_d;
-      tmpl_enter = 1'b1;
-      cg_d[{gy_d, gx_d}] = 1'b1;
-      budget_d = 11'((14'(stored) * 14'd7) >> 2);
-      pass1_done_d = 1'b0;
-      tcq_d = '0;
-      first_group_d = 1'b1;
-      is_last_d = 1'b1;
-      partial_d = 3'd1;
-      sig_seen_d = 1'b1;
-      gt3_mask_d = '0;
-      nz_mask_d = '0;
-      pass3_d = 1'b0;
-    end
-
-    // Move to the previous group or finish the block. An uncoded group steps the TCQ state
-    // sixteen times with parity 0, which leaves it unchanged.
-    group_end = fire && !error && ((state_q == StGroupFlag && !ctx_bin) ||
-                                   (state_d == StCommit && state_q != StCommit));
-    group_begin = fire && !error && (state_q == StGroupFlag) && ctx_bin;
-    if (group_end) begin
-      if (group_origin) begin
-        state_d = StCommit;
-      end else begin
-        prev = group_prev(gx_q, gy_q, wg_last, hg_last);
-        gx_d = prev[2:0];
-        gy_d = prev[5:3];
-        enter_gx = gx_d;
-        enter_gy = gy_d;
-        tmpl_enter = 1'b1;
-        first_group_d = 1'b0;
-        sig_seen_d = 1'b0;
-        gt3_mask_d = '0;
-        nz_mask_d = '0;
-        pass3_d = 1'b0;
-        n_d = 4'd15;
-        state_d = StGroupFlag;
-
-        // Group 0 is always coded, so its flag is inferred
-        if (prev == '0) begin
-          cg_d[0] = 1'b1;
-          group_begin = 1'b1;
-        end
+      if (state_q == StSign) begin
+        bin_count = walk_sign_count;
       end
-    end
-
-    // Start the group in pass 1, or in pass 3 once the budget is spent
-    if (group_begin) begin
-      n_d = 4'd15;
-      partial_d = '0;
-      if (!pass1_done_q) begin
-        state_d = StSig;
-      end else begin
-        pass3_d = 1'b1;
-        pass3_start_d = 4'd15;
-        state_d = StPass;
+      if (walk_beat) begin
+        beat = 1'b1;
+        beat_lvl_en = walk_lvl_en;
+        beat_lvl = walk_lvl;
+      end
+      if (walk_beat && state_q == StSign) begin
+        offset_d = byp_offset[2'(walk_sign_count-3'd1)];
+        consume  = 4'(walk_sign_count);
+        bitpos_d = bitpos_q + walk_sign_count;
       end
     end
 
@@ -1595,66 +950,9 @@ module scp_bacd
     end
   end
 
-  assign out_free = !out_valid_q || deq_ready_i;
-
-  // Plan the context reads
-  logic reads_allowed;
-  assign reads_allowed = (state_q inside {[StTail : StRaw]});
-
-  always_comb begin
-    ctx_rd_en_o = '0;
-    ctx_rd_idx_o = '0;
-    plan_en_d = '0;
-    plan_idx_d = plan_idx_q;
-    plan_port_d = '0;
-    bin_d = 1'b0;
-    upd_valid_d = 1'b0;
-    upd_idx_d = upd_idx_q;
-    upd_entry_d = upd_entry_q;
-
-    if (reads_allowed && !error) begin
-      if (cur_is_ctx && fire) begin
-        bin_d = ctx_bin;
-        upd_valid_d = 1'b1;
-        upd_idx_d = cur_idx;
-        upd_entry_d = ctx_update(entry, ctx_bin);
-        plan_idx_d = cand_idx;
-        if (cand_en == 2'b11 && cand_idx[0] == cand_idx[1]) begin
-          ctx_rd_en_o = 2'b01;
-          ctx_rd_idx_o[0] = cand_idx[0];
-          plan_en_d = 2'b11;
-          plan_port_d = 2'b00;
-        end else if (cand_en == 2'b11 &&
-                     cand_idx[0][CTX_IDX_W-1-:2] == cand_idx[1][CTX_IDX_W-1-:2]) begin
-          // Two candidates in one bank cannot both be read. Read the one for a bin of 1 and
-          // let the other take a fetch cycle.
-          ctx_rd_en_o = 2'b10;
-          ctx_rd_idx_o[1] = cand_idx[1];
-          plan_en_d = 2'b10;
-          plan_port_d = 2'b10;
-        end else begin
-          ctx_rd_en_o = cand_en;
-          ctx_rd_idx_o = cand_idx;
-          plan_en_d = cand_en;
-          plan_port_d = 2'b10;
-        end
-      end else if (cur_is_ctx) begin
-        ctx_rd_en_o = 2'b01;
-        ctx_rd_idx_o[0] = cur_idx;
-        plan_en_d = 2'b11;
-        plan_idx_d = {cur_idx, cur_idx};
-      end else if (guess_en) begin
-        ctx_rd_en_o = 2'b01;
-        ctx_rd_idx_o[0] = guess_idx;
-        plan_en_d = 2'b11;
-        plan_idx_d = {guess_idx, guess_idx};
-      end
-    end
-  end
-
-  assign ctx_wr_en_o = upd_valid_q;
-  assign ctx_wr_idx_o = upd_idx_q;
-  assign ctx_wr_entry_o = upd_entry_q;
+  // Job and report handshakes
+  assign job_ready_o = (state_q == StIdle);
+  assign rpt_valid_o = (state_q == StReport);
 
   // Parser registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1684,34 +982,7 @@ module scp_bacd
       prefix_x_q <= '0;
       last_x_q <= '0;
       last_y_q <= '0;
-      gx_q <= '0;
-      gy_q <= '0;
-      n_q <= '0;
-      first_group_q <= 1'b0;
-      is_last_q <= 1'b0;
-      cg_q <= '0;
-      budget_q <= '0;
-      pass1_done_q <= 1'b0;
-      tcq_q <= '0;
-      partial_q <= '0;
-      sig_seen_q <= 1'b0;
-      grp_abs_q <= '0;
-      grp_state_q <= '0;
-      gt3_mask_q <= '0;
-      nz_mask_q <= '0;
-      sign_mask_q <= '0;
-      pass3_q <= 1'b0;
-      pass3_start_q <= '0;
-      hidden_q <= 1'b0;
-      hidden_n_q <= '0;
       field_q <= '0;
-      plan_en_q <= '0;
-      plan_idx_q <= '0;
-      plan_port_q <= '0;
-      bin_q <= 1'b0;
-      upd_valid_q <= 1'b0;
-      upd_idx_q <= '0;
-      upd_entry_q <= '0;
     end else begin
       state_q <= state_d;
       job_q <= job_d;
@@ -1738,68 +1009,10 @@ module scp_bacd
       prefix_x_q <= prefix_x_d;
       last_x_q <= last_x_d;
       last_y_q <= last_y_d;
-      gx_q <= gx_d;
-      gy_q <= gy_d;
-      n_q <= n_d;
-      first_group_q <= first_group_d;
-      is_last_q <= is_last_d;
-      cg_q <= cg_d;
-      budget_q <= budget_d;
-      pass1_done_q <= pass1_done_d;
-      tcq_q <= tcq_d;
-      partial_q <= partial_d;
-      sig_seen_q <= sig_seen_d;
-      grp_abs_q <= grp_abs_d;
-      grp_state_q <= grp_state_d;
-      gt3_mask_q <= gt3_mask_d;
-      nz_mask_q <= nz_mask_d;
-      sign_mask_q <= sign_mask_d;
-      pass3_q <= pass3_d;
-      pass3_start_q <= pass3_start_d;
-      hidden_q <= hidden_d;
-      hidden_n_q <= hidden_n_d;
       field_q <= field_d;
-      plan_en_q <= plan_en_d;
-      plan_idx_q <= plan_idx_d;
-      plan_port_q <= plan_port_d;
-      bin_q <= bin_d;
-      upd_valid_q <= upd_valid_d;
-      upd_idx_q <= upd_idx_d;
-      upd_entry_q <= upd_entry_d;
     end
   end
 
-  // Output beat register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_hdr_en_q <= 1'b0;
-      out_hdr_q <= '0;
-      out_lvl_en_q <= '0;
-      out_lvl_q <= '0;
-      out_commit_q <= 1'b0;
-      out_drop_q <= 1'b0;
-      out_tile_end_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= beat;
-      out_hdr_en_q <= beat_hdr_en;
-      out_hdr_q <= beat_hdr;
-      out_lvl_en_q <= beat_lvl_en;
-      out_lvl_q <= beat_lvl;
-      out_commit_q <= beat_commit;
-      out_drop_q <= beat_drop;
-      out_tile_end_q <= beat_tile_end;
-    end
-  end
-
-  assign deq_valid_o = out_valid_q;
-  assign deq_hdr_en_o = out_hdr_en_q;
-  assign deq_hdr_o = out_hdr_q;
-  assign deq_lvl_en_o = out_lvl_en_q;
-  assign deq_lvl_o = out_lvl_q;
-  assign deq_commit_o = out_commit_q;
-  assign deq_drop_o = out_drop_q;
-  assign deq_tile_end_o = out_tile_end_q;
   assign deq_tile_addr_o = job_q.dst_addr;
 
   // Tile report
@@ -1824,27 +1037,32 @@ module scp_bacd
                         cfg_i.scaling_base, cfg_i.record_base, cfg_i.stream_size, cfg_i.coef_size,
                         cfg_i.table_id, cfg_i.desc_index};
 
-  assign perf_bins_o = (fire && !error) ? bin_count : '0;
-  assign perf_eligible_o = (state_q inside {[StTail : StRaw]}) && bits_ok && out_free;
+  // Register the performance counts to keep them off the bin path
+  logic [2:0] perf_bins_q;
+  logic perf_eligible_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_bins_q <= '0;
+      perf_eligible_q <= 1'b0;
+    end else begin
+      perf_bins_q <= (fire && !error) ? bin_count : '0;
+      perf_eligible_q <= (state_q inside {[StInit : StRaw]}) && (bit_count != '0) && out_free;
+    end
+  end
+
+  assign perf_bins_o = perf_bins_q;
+  assign perf_eligible_o = perf_eligible_q;
 
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
-  `SCP_ASSERT_HANDSHAKE(deq_hs, deq_valid_o, deq_ready_i, {deq_hdr_en_o, deq_hdr_o, deq_lvl_en_o,
-                                                           deq_lvl_o, deq_commit_o, deq_drop_o,
-                                                           deq_tile_end_o})
   `SCP_ASSERT(range_normalized, (state_q inside {[StTail : StRaw]}) |-> range_q[RANGE_W-1])
   `SCP_ASSERT(
       offset_below_range,
       (state_q inside {[StTail : StRaw]}) && state_q != StAlign && state_q != StRaw |-> offset_q < range_q)
   `SCP_ASSERT(writes_in_tile,
               (state_q inside {[StInit : StReport]}) |-> bytes_written_q <= job_q.dst_bytes)
-  `SCP_ASSERT(
-      ctx_rd_banks,
-      ctx_rd_en_o == 2'b11 |-> (ctx_rd_idx_o[0][CTX_IDX_W-1-:2] != ctx_rd_idx_o[1][CTX_IDX_W-1-:2]) || (ctx_rd_idx_o[0] == ctx_rd_idx_o[1]))
-  `SCP_ASSERT(budget_kept, (state_q inside {StSig, StGt1, StPar, StGt3}) |-> budget_q != '0)
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_COVER(escape_taken, state_q == StAlign)
   `SCP_COVER(hidden_sign, state_q == StHidden && out_free)
-  `SCP_COVER(fetch_cycle, cur_is_ctx && !plan_hit)
-  `SCP_COVER(two_reads, ctx_rd_en_o == 2'b11)
 
 endmodule

@@ -1,7 +1,8 @@
-// Decoder template store
+// Decoder template window
 
 module scp_bacd_tmpl
   import scp_pkg::*;
+  import scp_bacd_pkg::*;
 (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -9,142 +10,232 @@ module scp_bacd_tmpl
     input  logic [      2:0] width_log_i,
     input  logic [      2:0] height_log_i,
     input  logic             enter_i,
-    input  logic [      2:0] enter_gx_i,
-    input  logic [      2:0] enter_gy_i,
     input  logic             wr_i,
-    input  logic [POS_W-1:0] wr_x_i,
-    input  logic [POS_W-1:0] wr_y_i,
     input  logic [      2:0] wr_partial_i,
     input  logic [      6:0] wr_abs_i,
     input  logic [POS_W-1:0] cur_x_i,
     input  logic [POS_W-1:0] cur_y_i,
+    input  logic [      3:0] cur_n_i,
     output logic [      4:0] cur_partial_sum_o,
     output logic [      4:0] cur_excess_sum_o,
     output logic [      9:0] cur_abs_sum_o,
-    input  logic [POS_W-1:0] next_x_i,
-    input  logic [POS_W-1:0] next_y_i,
+    input  logic [      3:0] next_n_i,
     output logic [      4:0] next_partial_sum_o,
     output logic [      4:0] next_excess_sum_o
 );
 
   `include "scp_assert.svh"
 
-  localparam int unsigned Side = 32;
   localparam int unsigned GroupSide = 8;
+  localparam int unsigned Side = 4;
+  localparam int unsigned Grid = 6;
   localparam int unsigned Taps = 5;
+  localparam int unsigned EdgeCells = 13;
 
-  // Partial level (pass 1) and saturated absolute level per position
-  logic [2:0] partial_q[Side*Side];
-  logic [6:0] abs_q[Side*Side];
-  logic [GroupSide*GroupSide-1:0] entered_q;
+  // Partial level (pass 1) and saturated absolute level
+  typedef struct packed {
+    logic [2:0] partial;
+    logic [6:0] abs_level;
+  } cell_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entered_q <= '0;
-    end else if (clear_i) begin
-      entered_q <= '0;
-    end else if (enter_i) begin
-      entered_q[{enter_gy_i, enter_gx_i}] <= 1'b1;
+  // Columns 0 and 1, the rest of rows 0 and 1, then the corner below and right
+  typedef cell_t [EdgeCells-1:0] edge_t;
+
+  logic [2:0] gx, gy;
+  logic [2:0] wg_last, hg_last;
+  logic [3:0] diag;
+  logic [5:0] prev;
+  logic [2:0] prev_gx, prev_gy;
+  logic [3:0] prev_diag;
+
+  assign gx = cur_x_i[POS_W-1:2];
+  assign gy = cur_y_i[POS_W-1:2];
+  assign wg_last = 3'((4'd1 << (width_log_i - 3'd2)) - 4'd1);
+  assign hg_last = 3'((4'd1 << (height_log_i - 3'd2)) - 4'd1);
+  assign diag = 4'(gx) + 4'(gy);
+  assign prev = group_prev(gx, gy, wg_last, hg_last);
+  assign prev_gx = prev[2:0];
+  assign prev_gy = prev[5:3];
+  assign prev_diag = 4'(prev_gx) + 4'(prev_gy);
+
+  // Current group and its neighbours
+  cell_t [Side-1:0][Side-1:0] own_q, own_d;
+  cell_t [Side-1:0][1:0] right_q, right_d;
+  cell_t [1:0][Side-1:0] below_q, below_d;
+  cell_t corner_q, corner_d;
+  logic active_q;
+
+  // Edges of the groups on the last two diagonals, one bank per diagonal parity
+  edge_t [1:0][GroupSide-1:0] edge_q;
+  logic [1:0][GroupSide-1:0] edge_valid_q;
+
+  // Apply this cycle's write to the current group
+  always_comb begin
+    own_d = own_q;
+    if (wr_i) begin
+      own_d[cur_y_i[1:0]][cur_x_i[1:0]] = '{partial: wr_partial_i, abs_level: wr_abs_i};
     end
   end
 
-  // Zero a group on entry, then write decoded positions
-  always_ff @(posedge clk_i) begin
+  // Edge of the group being left
+  edge_t leave_edge;
+
+  always_comb begin
     for (int y = 0; y < Side; y++) begin
-      for (int x = 0; x < Side; x++) begin
-        if (enter_i && (3'(y >> 2) == enter_gy_i) && (3'(x >> 2) == enter_gx_i)) begin
-          partial_q[y*Side+x] <= '0;
-          abs_q[y*Side+x] <= '0;
-        end else if (wr_i && (POS_W'(y) == wr_y_i) && (POS_W'(x) == wr_x_i)) begin
-          partial_q[y*Side+x] <= wr_partial_i;
-          abs_q[y*Side+x] <= wr_abs_i;
-        end
+      leave_edge[2*y]   = own_d[y][0];
+      leave_edge[2*y+1] = own_d[y][1];
+    end
+    leave_edge[8]  = own_d[0][2];
+    leave_edge[9]  = own_d[0][3];
+    leave_edge[10] = own_d[1][2];
+    leave_edge[11] = own_d[1][3];
+    leave_edge[12] = below_q[0][0];
+  end
+
+  // Fetch the neighbours of the group to enter. The group being left can itself be one of
+  // them, so its edge is forwarded ahead of the bank.
+  logic right_hit, below_hit;
+  logic right_valid, below_valid;
+  edge_t right_edge, below_edge;
+
+  always_comb begin
+    logic [2:0] right_gx;
+    logic bank;
+    right_gx = prev_gx + 3'd1;
+    bank = !prev_diag[0];
+    right_hit = (right_gx == gx) && (prev_gy == gy) && (prev_gx != 3'(GroupSide - 1));
+    below_hit = (prev_gx == gx) && (prev_gy + 3'd1 == gy) && (prev_gy != 3'(GroupSide - 1));
+    right_valid = (prev_gx != 3'(GroupSide - 1)) && edge_valid_q[bank][right_gx];
+    below_valid = (prev_gy != 3'(GroupSide - 1)) && edge_valid_q[bank][prev_gx];
+    right_edge = right_valid ? edge_q[bank][right_gx] : '0;
+    below_edge = below_valid ? edge_q[bank][prev_gx] : '0;
+    if (right_hit) begin
+      right_edge = leave_edge;
+    end
+    if (below_hit) begin
+      below_edge = leave_edge;
+    end
+  end
+
+  always_comb begin
+    right_d  = right_q;
+    below_d  = below_q;
+    corner_d = corner_q;
+    if (enter_i) begin
+      for (int y = 0; y < Side; y++) begin
+        right_d[y][0] = active_q ? right_edge[2*y] : '0;
+        right_d[y][1] = active_q ? right_edge[2*y+1] : '0;
+      end
+      for (int x = 0; x < 2; x++) begin
+        below_d[0][x] = active_q ? below_edge[x] : '0;
+        below_d[1][x] = active_q ? below_edge[2+x] : '0;
+      end
+      below_d[0][2] = active_q ? below_edge[8] : '0;
+      below_d[0][3] = active_q ? below_edge[9] : '0;
+      below_d[1][2] = active_q ? below_edge[10] : '0;
+      below_d[1][3] = active_q ? below_edge[11] : '0;
+      corner_d = active_q ? right_edge[12] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q <= '0;
+      right_q <= '0;
+      below_q <= '0;
+      corner_q <= '0;
+      active_q <= 1'b0;
+    end else begin
+      own_q <= enter_i ? '0 : own_d;
+      right_q <= right_d;
+      below_q <= below_d;
+      corner_q <= corner_d;
+      if (clear_i) begin
+        active_q <= 1'b0;
+      end else if (enter_i) begin
+        active_q <= 1'b1;
       end
     end
   end
 
-  // Read one template position, zero outside the stored region or an unvisited group
-  function automatic logic [9:0] tap(input logic [5:0] x, input logic [5:0] y,
-                                     input logic [2:0] width_log, input logic [2:0] height_log,
-                                     input logic [GroupSide*GroupSide-1:0] entered,
-                                     input logic [2:0] partial, input logic [6:0] abs_level);
-    logic in_region;
-    in_region = ((x >> width_log) == '0) && ((y >> height_log) == '0) && entered[{y[4:2], x[4:2]}];
-    return in_region ? {partial, abs_level} : '0;
-  endfunction
+  // Store the edge of a group on leaving it. Entering a new diagonal frees the bank that
+  // held the diagonal two steps back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_q <= '0;
+      edge_valid_q <= '0;
+    end else if (clear_i) begin
+      edge_valid_q <= '0;
+    end else if (enter_i && active_q) begin
+      edge_q[diag[0]][gx] <= leave_edge;
+      edge_valid_q[diag[0]][gx] <= 1'b1;
+      if (prev_diag != diag) begin
+        edge_valid_q[prev_diag[0]] <= '0;
+      end
+    end
+  end
+
+  // Window of the current group, zero where nothing was decoded
+  cell_t [Grid-1:0][Grid-1:0] grid;
+
+  always_comb begin
+    grid = '0;
+    for (int y = 0; y < Side; y++) begin
+      for (int x = 0; x < Side; x++) begin
+        grid[y][x] = own_q[y][x];
+      end
+      grid[y][4] = right_q[y][0];
+      grid[y][5] = right_q[y][1];
+    end
+    for (int x = 0; x < Side; x++) begin
+      grid[4][x] = below_q[0][x];
+      grid[5][x] = below_q[1][x];
+    end
+    grid[4][4] = corner_q;
+  end
 
   function automatic logic [4:0] excess(input logic [2:0] partial);
     return (partial > 3'd1) ? 5'(partial - 3'd1) : '0;
   endfunction
 
-  logic [Taps-1:0][5:0] cur_tx, cur_ty, next_tx, next_ty;
-  logic [Taps-1:0][9:0] cur_tap, next_tap;
+  // Sum the template of every position of the group
+  logic [GroupPos-1:0][4:0] partial_sum;
+  logic [GroupPos-1:0][4:0] excess_sum;
+  logic [GroupPos-1:0][9:0] abs_sum;
 
   always_comb begin
-    cur_tx = {6'(cur_x_i) + 6'd1, 6'(cur_x_i) + 6'd2, 6'(cur_x_i), 6'(cur_x_i), 6'(cur_x_i) + 6'd1};
-    cur_ty = {6'(cur_y_i), 6'(cur_y_i), 6'(cur_y_i) + 6'd1, 6'(cur_y_i) + 6'd2, 6'(cur_y_i) + 6'd1};
-    next_tx = {
-      6'(next_x_i) + 6'd1, 6'(next_x_i) + 6'd2, 6'(next_x_i), 6'(next_x_i), 6'(next_x_i) + 6'd1
-    };
-    next_ty = {
-      6'(next_y_i), 6'(next_y_i), 6'(next_y_i) + 6'd1, 6'(next_y_i) + 6'd2, 6'(next_y_i) + 6'd1
-    };
-    for (int k = 0; k < Taps; k++) begin
-      cur_tap[k] = tap(
-        cur_tx[k],
-        cur_ty[k],
-        width_log_i,
-        height_log_i,
-        entered_q,
-        partial_q[{
-          cur_ty[k][4:0], cur_tx[k][4:0]
-        }],
-        abs_q[{
-          cur_ty[k][4:0], cur_tx[k][4:0]
-        }]
-      );
-      next_tap[k] = tap(
-        next_tx[k],
-        next_ty[k],
-        width_log_i,
-        height_log_i,
-        entered_q,
-        partial_q[{
-          next_ty[k][4:0], next_tx[k][4:0]
-        }],
-        abs_q[{
-          next_ty[k][4:0], next_tx[k][4:0]
-        }]
-      );
+    for (int n = 0; n < GroupPos; n++) begin
+      logic [3:0] yx;
+      logic [2:0] x;
+      logic [2:0] y;
+      cell_t [Taps-1:0] taps;
+      yx = scan_pos(4'(n));
+      x = 3'(yx[1:0]);
+      y = 3'(yx[3:2]);
+      taps[0] = grid[y][x+3'd1];
+      taps[1] = grid[y][x+3'd2];
+      taps[2] = grid[y+3'd1][x];
+      taps[3] = grid[y+3'd2][x];
+      taps[4] = grid[y+3'd1][x+3'd1];
+      partial_sum[n] = '0;
+      excess_sum[n] = '0;
+      abs_sum[n] = '0;
+      for (int k = 0; k < Taps; k++) begin
+        partial_sum[n] += 5'(taps[k].partial);
+        excess_sum[n] += excess(taps[k].partial);
+        abs_sum[n] += 10'(taps[k].abs_level);
+      end
     end
   end
 
-  // Sum the template
-  always_comb begin
-    cur_partial_sum_o = '0;
-    cur_excess_sum_o = '0;
-    cur_abs_sum_o = '0;
-    next_partial_sum_o = '0;
-    next_excess_sum_o = '0;
-    for (int k = 0; k < Taps; k++) begin
-      cur_partial_sum_o += 5'(cur_tap[k][9:7]);
-      cur_excess_sum_o += excess(cur_tap[k][9:7]);
-      cur_abs_sum_o += 10'(cur_tap[k][6:0]);
-      next_partial_sum_o += 5'(next_tap[k][9:7]);
-      next_excess_sum_o += excess(next_tap[k][9:7]);
-    end
-  end
+  // Pick the current and next positions
+  assign cur_partial_sum_o = partial_sum[cur_n_i];
+  assign cur_excess_sum_o = excess_sum[cur_n_i];
+  assign cur_abs_sum_o = abs_sum[cur_n_i];
+  assign next_partial_sum_o = partial_sum[next_n_i];
+  assign next_excess_sum_o = excess_sum[next_n_i];
 
-  logic unused_next_abs;
-  always_comb begin
-    unused_next_abs = 1'b0;
-    for (int k = 0; k < Taps; k++) begin
-      unused_next_abs ^= ^next_tap[k][6:0];
-    end
-  end
-
-  `SCP_ASSERT(single_update,
-              !(enter_i && wr_i && (wr_x_i[4:2] == enter_gx_i) && (wr_y_i[4:2] == enter_gy_i)))
+  `SCP_ASSERT(single_update, !(enter_i && wr_i))
   `SCP_ASSERT(partial_range, wr_i |-> wr_partial_i <= 3'd5)
 
 endmodule

@@ -6,6 +6,14 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-${TMPDIR:-/tmp}/scp_unit_bacd}
 seeds=("$@")
+
+# Compile the parser package ahead of the modules that import it
+rtl_dec=("$root/rtl/dec/scp_bacd_pkg.sv")
+for file in "$root"/rtl/dec/*.sv; do
+  if [ "$file" != "$root/rtl/dec/scp_bacd_pkg.sv" ]; then
+    rtl_dec+=("$file")
+  fi
+done
 if [ ${#seeds[@]} -eq 0 ]; then
   seeds=(1 2 3)
 fi
@@ -20,11 +28,11 @@ for variant in unit lane; do
   fi
   mkdir -p "$dir"
   echo "building the $variant testbench in $dir"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \
-    "$root/rtl/enc/scp_ctx.sv" "$root"/rtl/dec/*.sv \
+    "$root/rtl/enc/scp_ctx.sv" "${rtl_dec[@]}" \
     "$root/dv/unit/bacd/tb_bacd.sv" >"$dir/build.log" 2>&1; then
     cat "$dir/build.log"
     total_fail=$((total_fail + 1))
