@@ -5,12 +5,19 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 COVERAGE ?= 0
 PYTHON ?= python3
 
+# A copy of rtl/ elsewhere (RTL_DIR) is built through a rewritten file list
+RTL_DIR ?= rtl
+ifeq ($(RTL_DIR),rtl)
 RTL_LIST := rtl/scp.f
-RTL_INCLUDES := -Irtl/common
-RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+else
+RTL_LIST := $(BUILD_DIR)/scp.f
+endif
+RTL_INCLUDES := -I$(RTL_DIR)/common
+RTL_SOURCES := $(shell find $(RTL_DIR) -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 TB_INCLUDES := -Idv/tb -Idv/model
-TB_SOURCES := dv/tb/scp_tb_if.sv dv/tb/scp_tb_pkg.sv dv/tb/scp_tb_axi_mem.sv dv/tb/scp_tb_axi_monitor.sv dv/tb/tb.sv
+TB_SOURCES := dv/tb/scp_tb_if.sv dv/tb/scp_tb_pkg.sv dv/tb/scp_tb_axi_mem.sv dv/tb/scp_tb_axi_monitor.sv \
+	dv/tb/scp_tb_enc_monitor.sv dv/tb/scp_tb_dec_monitor.sv dv/tb/tb.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh) $(wildcard dv/model/*.h)
 MODEL_SOURCES := $(filter-out %selftest.c,$(wildcard dv/model/scp_*.c))
 MODEL_DIR = $(abspath $(BUILD_DIR))/model
@@ -34,13 +41,12 @@ ifeq ($(COVERAGE),1)
 SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-# Registers start at zero here. Without X, a reset net that starts low has no falling edge,
-# so flops behind it would keep random values until the first clock edge. The random start
-# state is run on the second simulator instead.
+# Registers start at zero, and a subset also runs from a random start state
 SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
-	+verilator+rand+reset+0 +verilator+coverage+file+{log}.dat
+	+verilator+rand+reset+$(2) +verilator+coverage+file+{log}.dat
+RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 
-.PHONY: all lint test sim elab model-test coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test coverage mutant-test clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -63,7 +69,11 @@ sim: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
 $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard dv/model/*.h)
 	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) $(MODEL_LIB)
 
-$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+$(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
+	@mkdir -p $(BUILD_DIR)
+	sed -e 's#^+incdir+rtl/#+incdir+$(RTL_DIR)/#' -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
+
+$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
 	@echo "== build $* testbench"
 	@mkdir -p $(BUILD_DIR)/$*
 	verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
@@ -75,14 +85,32 @@ include tools/tools.mk
 test: sim
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) \
-		--suite large $(REGRESSION) "$(call SIM_RUN,large)" \
-		--suite small $(REGRESSION) "$(call SIM_RUN,small)" \
+		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \
+		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
+		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
 		$(ALT_SIM_SUITES)
 
 coverage:
 	$(MAKE) test COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage
 	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info \
 		$(BUILD_DIR)/coverage/logs/*.dat
+
+# One test on the large build, for mutants: exit 0 passes, 1 fails, 2 does not build or run.
+# Make exits 2 from any failed recipe, so the test runs while the makefile is read, and a
+# failure leaves the phony target out of date under -q, which makes make exit 1.
+ifeq ($(MAKECMDGOALS),mutant-test)
+MUTANT_STATUS := $(shell $(PYTHON) scripts/run_tests.py --single "$(TEST)" \
+	--build-command "$(MAKE) -s $(BUILD_DIR)/large/Vtb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR) \
+	JOBS=$(JOBS)" --logs $(BUILD_DIR)/logs "$(call SIM_RUN,large,0)" >&2; echo $$?)
+ifeq ($(MUTANT_STATUS),1)
+MAKEFLAGS += -q
+else ifneq ($(MUTANT_STATUS),0)
+$(error mutant-test: $(TEST) did not build or run)
+endif
+endif
+
+mutant-test:
+	@:
 
 # Reference model's own tests
 model-test:

@@ -66,9 +66,39 @@ def run_one(job, logs, timeout):
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
+            log.write("run_tests: timeout\n")
     with open(log_base + ".log", errors="replace") as log:
         passed = code == 0 and "TEST PASSED" in log.read()
     return job, passed, time.time() - start, log_base + ".log"
+
+
+def run_single(args):
+    """Build, then run one test; 0 passes, 1 fails, 2 for anything else."""
+    test, _, seed = args.single.partition("/")
+    if not test or not args.template:
+        print("run_tests: --single needs test/seed and a command template")
+        return 2
+    os.makedirs(args.logs, exist_ok=True)
+    build_log = os.path.join(args.logs, "build.log")
+    with open(build_log, "w") as log:
+        built = subprocess.run(args.build_command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL).returncode == 0
+    if not built:
+        print(f"run_tests: build failed, see {build_log}")
+        return 2
+
+    job = ("single", test, int(seed or 1), args.template[0])
+    _, passed, seconds, log_path = run_one(job, args.logs, args.timeout)
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    if passed:
+        print(f"PASS  {test} seed {job[2]} ({seconds:.0f} s)")
+        return 0
+    if "TEST FAILED" in text or "%Error" in text or "Assertion" in text or "timeout" in text:
+        print(f"FAIL  {test} seed {job[2]}: {last_error(log_path)}")
+        return 1
+    print(f"run_tests: {test} seed {job[2]} did not run, see {log_path}")
+    return 2
 
 
 def main():
@@ -81,7 +111,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", help="run only this test")
+    parser.add_argument("--single", help="build and run one test, given as test/seed")
+    parser.add_argument("--build-command", help="command that builds the simulator for --single")
+    parser.add_argument("template", nargs="*", help="command template for --single")
     args = parser.parse_args()
+    if args.single is not None:
+        return run_single(args)
 
     os.makedirs(args.logs, exist_ok=True)
     known = read_known(args.known)

@@ -214,7 +214,8 @@ class scp_tb_env;
   // Buffers of one frame, in a 16 MB region above 4 GB
   function void place_buffers(ref params_t params, input int unsigned region);
     longint unsigned base;
-    base = REGION_BASE + REGION_BYTES * (region % 16);
+    base = REGION_BASE + REGION_BYTES * (region % NUM_REGIONS);
+    forget_region(base);
     params[P_COEF_LO] = int'(base[31:0]);
     params[P_COEF_LO+1] = int'(base[39:32]);
     params[P_STREAM_LO] = int'(base[31:0] + 32'h0040_0000);
@@ -223,6 +224,142 @@ class scp_tb_env;
     params[P_SCALING_LO+1] = int'(base[39:32]);
     params[P_RECORD_LO] = int'(base[31:0] + 32'h0090_0000);
     params[P_RECORD_LO+1] = int'(base[39:32]);
+  endfunction
+
+  // Check a frame in memory and the blocks the monitors saw against the model
+  function int check_frame(desc_t desc, int ring_index, bit decode);
+    int mismatches;
+    mismatches = decode ? scp_model_check_decode(desc, ring_index) :
+        scp_model_check_encode(desc, ring_index);
+    return mismatches + check_blocks(desc, decode);
+  endfunction
+
+  function void report_block(ref int reported, input string message);
+    if (reported < MAX_BLOCK_REPORTS) $display("[tb] %s", message);
+    reported++;
+  endfunction
+
+  // Compare encoder levels or decoder coefficients block by block, for the frame the model ran last
+  function int check_blocks(desc_t desc, bit decode);
+    longint unsigned base;
+    int tiles;
+    int expected[1024];
+    int count;
+    int reported;
+    int blocks;
+    longint key;
+    value_list_t seen;
+    bit checked[longint];
+    longint extra[$];
+    string what;
+    what = decode ? "decoder coefficient" : "encoder level";
+    base = desc_addr(desc, D_COEF_LO);
+    tiles = int'(scp_model_result(R_TILES));
+    reported = 0;
+    blocks = 0;
+
+    // Expected blocks
+    for (int t = 0; t < tiles; t++) begin
+      for (int b = 0; b < 65536; b++) begin
+        count = decode ? scp_model_block_coefs(t, b, expected) :
+            scp_model_block_levels(t, b, expected);
+        if (count < 0) break;
+        blocks++;
+        key = block_key(base, t, b);
+        checked[key] = 1'b1;
+        if (decode ? !dec_coefs.exists(key) : !enc_levels.exists(key)) begin
+          report_block(reported, $sformatf("tile %0d block %0d: no %s block seen", t, b, what));
+          continue;
+        end
+        seen = decode ? dec_coefs[key] : enc_levels[key];
+        if (seen.size() != count) begin
+          report_block(
+              reported, $sformatf(
+              "tile %0d block %0d: %0d %ss seen, %0d expected", t, b, seen.size(), what, count));
+          continue;
+        end
+        for (int n = 0; n < count; n++) begin
+          if (seen[n] != expected[n]) begin
+            report_block(reported, $sformatf(
+                         "tile %0d block %0d: %s %0d is %0d, expected %0d",
+                         t,
+                         b,
+                         what,
+                         n,
+                         seen[n],
+                         expected[n]
+                         ));
+            break;
+          end
+        end
+      end
+    end
+
+    // Blocks the model does not have
+    if (decode) begin
+      foreach (dec_coefs[k]) if (!checked.exists(k)) extra.push_back(k);
+    end else begin
+      foreach (enc_levels[k]) if (!checked.exists(k)) extra.push_back(k);
+    end
+    foreach (extra[i]) begin
+      if ((extra[i] >> 32) == region_of(base)) begin
+        report_block(reported, $sformatf(
+                     "tile %0d block %0d: %s block seen, none expected",
+                     int'(extra[i][31:20]),
+                     int'(extra[i][19:0]),
+                     what
+                     ));
+      end
+    end
+
+    if (reported == 0) begin
+      $display("[tb] %0d %s blocks match the model", blocks, what);
+    end
+    return reported;
+  endfunction
+
+  // Compare the levels the encoder made with those the model decodes from its stream
+  function int check_round_trip(desc_t encoded, desc_t decoded);
+    longint unsigned encode_base;
+    int tiles;
+    int expected[1024];
+    int count;
+    int reported;
+    int blocks;
+    longint key;
+    value_list_t seen;
+    encode_base = desc_addr(encoded, D_COEF_LO);
+    tiles = int'(desc_tiles(encoded));
+    reported = 0;
+    blocks = 0;
+    for (int t = 0; t < tiles; t++) begin
+      for (int b = 0; b < 65536; b++) begin
+        count = scp_model_block_levels(t, b, expected);
+        if (count < 0) break;
+        blocks++;
+        key = block_key(encode_base, t, b);
+        if (!enc_levels.exists(key)) begin
+          report_block(reported, $sformatf("tile %0d block %0d: decoded but not encoded", t, b));
+          continue;
+        end
+        seen = enc_levels[key];
+        for (int n = 0; n < count; n++) begin
+          if (n >= seen.size() || seen[n] != expected[n]) begin
+            report_block(reported, $sformatf(
+                         "tile %0d block %0d: level %0d encoded as %0d, decoded as %0d",
+                         t,
+                         b,
+                         n,
+                         (n < seen.size()) ? seen[n] : 0,
+                         expected[n]
+                         ));
+            break;
+          end
+        end
+      end
+    end
+    if (reported == 0) $display("[tb] %0d blocks decode to the levels the encoder made", blocks);
+    return reported;
   endfunction
 
   // Compare the registers of the last frame with the model's results
@@ -259,8 +396,7 @@ class scp_tb_env;
     end
     fw_wait_complete(fw_complete + descs.size());
     foreach (descs[i]) begin
-      mismatches = decodes[i] ? scp_model_check_decode(descs[i], ring_index[i]) :
-          scp_model_check_encode(descs[i], ring_index[i]);
+      mismatches = check_frame(descs[i], ring_index[i], decodes[i]);
       irq_expected |= 3'(scp_model_result(R_IRQ));
       if (mismatches != 0) begin
         fail($sformatf(
@@ -380,8 +516,9 @@ class scp_tb_env;
   // Decode descriptor for a stream already in memory, sized to hold every slot
   function void decode_of(input desc_t encoded, output desc_t desc);
     longint unsigned base;
-    base = REGION_BASE + REGION_BYTES * (region_next % 16);
+    base = REGION_BASE + REGION_BYTES * (region_next % NUM_REGIONS);
     region_next++;
+    forget_region(base);
     foreach (desc[i]) desc[i] = 0;
     desc[D_CTRL] = 32'h1 | (encoded[D_CTRL] & 32'h2);
     desc_set_addr(desc, D_STREAM_LO, desc_addr(encoded, D_STREAM_LO));
@@ -428,21 +565,177 @@ class scp_tb_env;
     end
   endtask
 
+  function string case_name(int code);
+    case (code)
+      CASE_CARRY: return "carry through a long 0xFF run";
+      CASE_BUDGET: return "context-bin budget out in mid-group";
+      CASE_SDH_DIST: return "sign hiding at first-to-last distance 3 and 4";
+      CASE_SDH_MOVE: return "sign hiding with +1 at scan 0, -1 at 1, +1 at 6";
+      CASE_CLAMP: return "level clamp at bit depth 16, QP 0, weight 1";
+      CASE_SDH_LIMIT: return "hidden level at the 16-bit limit";
+      CASE_ESCAPE: return "tight budget clipped at the tile cap";
+      CASE_BAD_HEADER: return "bad block header in mid-tile";
+      CASE_DIR_SHORT: return "tile data ending inside a block";
+      default: return "none";
+    endcase
+  endfunction
+
   task test_enc_cases();
     params_t params;
-    desc_t   desc;
+    desc_t desc;
+    int cases[$] = '{
+        CASE_CARRY,
+        CASE_BUDGET,
+        CASE_SDH_DIST,
+        CASE_SDH_MOVE,
+        CASE_CLAMP,
+        CASE_SDH_LIMIT,
+        CASE_ESCAPE,
+        CASE_BAD_HEADER,
+        CASE_DIR_SHORT
+    };
     start_tests();
-    for (int c = CASE_CARRY; c < NUM_CASES; c++) begin
+    foreach (cases[i]) begin
       random_params(params, 1'b0);
-      params[P_CASE] = c;
-      if (c == CASE_CLAMP) begin
-        params[P_BIT_DEPTH] = 16;
-        params[P_QP] = 0;
-      end
-      $display("[tb] encode corner case %0d", c);
+      params[P_CASE] = cases[i];
+      $display("[tb] encode case %0d: %s", cases[i], case_name(cases[i]));
       make_frame(params, 1'b0, desc);
       run_frame(desc, 1'b0);
     end
+  endtask
+
+  // Shapes, bit depths, QPs, chroma formats and tile counts, four frames a batch
+  task test_enc_sweep();
+    params_t params;
+    desc_t desc;
+    desc_t descs[$];
+    bit decodes[$];
+    int qps[16] = '{0, 63, 1, 62, 7, 14, 21, 28, 32, 35, 42, 49, 56, 4, 24, 50};
+    start_tests();
+
+    // Every block shape
+    for (int lw = 2; lw <= 6; lw++) begin
+      for (int lh = 2; lh <= 6; lh++) begin
+        random_params(params, 1'b0);
+        params[P_SHAPE] = SHAPE_FIXED;
+        params[P_LW] = lw;
+        params[P_LH] = lh;
+        params[P_TILE_COLS] = 1;
+        params[P_TILE_ROWS] = 1;
+        params[P_BLOCKS] = 3;
+        $display("[tb] block shape %0dx%0d", 1 << lw, 1 << lh);
+        make_frame(params, 1'b0, desc);
+        descs.push_back(desc);
+        decodes.push_back(1'b0);
+        if (descs.size() == RING_DEPTH) begin
+          run_batch(descs, decodes);
+          descs.delete();
+          decodes.delete();
+        end
+      end
+    end
+    if (descs.size() != 0) run_batch(descs, decodes);
+    descs.delete();
+    decodes.delete();
+
+    // Bit depth, QP, chroma format, quantizer and scaling lists
+    foreach (qps[i]) begin
+      random_params(params, 1'b0);
+      params[P_BIT_DEPTH] = 8 + i % 9;
+      params[P_QP] = qps[i];
+      params[P_CHROMA] = i % 4;
+      params[P_QUANT] = (i / 4) % 2;
+      params[P_SCALING] = (i % 3 == 0);
+      params[P_TILE_COLS] = 2;
+      params[P_TILE_ROWS] = 1;
+      params[P_BLOCKS] = 4;
+      $display("[tb] bit depth %0d, QP %0d, chroma %0d, quantizer %0d, scaling %0d",
+               params[P_BIT_DEPTH], params[P_QP], params[P_CHROMA], params[P_QUANT],
+               params[P_SCALING]);
+      make_frame(params, 1'b0, desc);
+      descs.push_back(desc);
+      decodes.push_back(1'b0);
+      if (descs.size() == RING_DEPTH) begin
+        run_batch(descs, decodes);
+        descs.delete();
+        decodes.delete();
+      end
+    end
+
+    // One tile and 64 tiles
+    for (int tiles = 1; tiles <= 8; tiles += 7) begin
+      random_params(params, 1'b0);
+      params[P_TILE_COLS] = tiles;
+      params[P_TILE_ROWS] = tiles;
+      params[P_BLOCKS] = 2;
+      $display("[tb] %0d tiles", tiles * tiles);
+      make_frame(params, 1'b0, desc);
+      run_frame(desc, 1'b0);
+    end
+  endtask
+
+  // Decode corner cases
+  task test_dec_cases();
+    params_t params;
+    desc_t desc;
+    logic [31:0] status;
+    start_tests();
+
+    $display("[tb] decode case: dequantizer clip at bit depth 16, QP 63, weight 255");
+    random_params(params, 1'b1);
+    params[P_CASE] = CASE_DEQ_CLIP;
+    make_frame(params, 1'b1, desc);
+    run_frame(desc, 1'b1);
+
+    // The directory needs 16 bytes a tile on top of the decoded bytes
+    $display("[tb] decode case: buffer size equal to the decoded bytes, without the directory");
+    random_params(params, 1'b1);
+    params[P_CORRUPT] = CORRUPT_NONE;
+    make_frame(params, 1'b1, desc);
+    desc[D_COEF_SIZE] = desc[D_COEF_SIZE] - 16 * params[P_TILE_COLS] * params[P_TILE_ROWS];
+    run_frame(desc, 1'b1);
+    apb_read(REG_STATUS, status);
+    expect_equal("STATUS check code", status[5:2], 4'd5);
+
+    $display("[tb] decode case: the same frame with the exact size");
+    make_frame(params, 1'b1, desc);
+    run_frame(desc, 1'b1);
+
+    // Every block shape on decode
+    for (int lw = 2; lw <= 6; lw++) begin
+      random_params(params, 1'b1);
+      params[P_SHAPE] = SHAPE_FIXED;
+      params[P_LW] = lw;
+      params[P_LH] = 8 - lw;
+      params[P_TILE_COLS] = 1;
+      params[P_TILE_ROWS] = 1;
+      params[P_BLOCKS] = 3;
+      $display("[tb] decode case: block shape %0dx%0d", 1 << lw, 1 << (8 - lw));
+      make_frame(params, 1'b1, desc);
+      run_frame(desc, 1'b1);
+    end
+  endtask
+
+  // Rate control with row starts and the cap check with its tail escape
+  task test_enc_rate();
+    params_t params;
+    desc_t   desc;
+    scp_model_set_option(OPT_RATE_CONTROL, 1);
+    scp_model_set_option(OPT_CAP_CHECK, 1);
+    start_tests();
+    for (int f = 0; f < 3; f++) begin
+      random_params(params, 1'b0);
+      params[P_ROW_EVERY] = 2;
+      params[P_BLOCKS] = 8;
+      $display("[tb] rate control frame %0d with a row start every 2 blocks", f);
+      make_frame(params, 1'b0, desc);
+      run_frame(desc, 1'b0);
+    end
+    random_params(params, 1'b0);
+    params[P_CASE] = CASE_ESCAPE;
+    $display("[tb] tight budget that forces the tail escape");
+    make_frame(params, 1'b0, desc);
+    run_frame(desc, 1'b0);
   endtask
 
   task test_enc_dec();
@@ -465,6 +758,7 @@ class scp_tb_env;
       $display("[tb] decoding the stream just encoded, %0d bytes", bytes);
       decode_index = int'(fw_prod);
       run_frame(decoded, 1'b1);
+      errors += check_round_trip(encoded, decoded);
       if (errors != errors_before) begin
         report_block_divergence(encoded, encode_index, decoded, decode_index);
       end
@@ -540,19 +834,16 @@ class scp_tb_env;
     end
   endtask
 
-  // Descriptors that validation must refuse
+  // Descriptors that validation must refuse, each in buffers of its own
   task test_desc_errors();
     params_t params;
-    desc_t   good;
-    desc_t   good_decode;
     desc_t   desc;
+    bit      decode;
     start_tests();
-    random_params(params, 1'b0);
-    make_frame(params, 1'b0, good);
-    random_params(params, 1'b1);
-    make_frame(params, 1'b1, good_decode);
     for (int k = 0; k < 12; k++) begin
-      desc = (k < 10) ? good : good_decode;
+      decode = (k >= 10);
+      random_params(params, decode);
+      make_frame(params, decode, desc);
       case (k)
         0: desc[D_CTRL][12:8] = 5'd7;
         1: desc[D_CTRL][12:8] = 5'd17;
@@ -568,9 +859,11 @@ class scp_tb_env;
         default: desc[D_STREAM_LO] = desc[D_STREAM_LO] + 4;
       endcase
       $display("[tb] descriptor case %0d", k);
-      run_frame(desc, k >= 10);
+      run_frame(desc, decode);
     end
-    run_frame(good, 1'b0);
+    random_params(params, 1'b0);
+    make_frame(params, 1'b0, desc);
+    run_frame(desc, 1'b0);
   endtask
 
   // Ring wrap, full ring and writes to pending slots
@@ -630,7 +923,7 @@ class scp_tb_env;
 
     fw_wait_complete(descs.size());
     foreach (descs[i]) begin
-      mismatches = scp_model_check_encode(descs[i], ring_index[i]);
+      mismatches = check_frame(descs[i], ring_index[i], 1'b0);
       if (mismatches != 0) fail($sformatf("frame %0d: %0d mismatches", i, mismatches));
     end
     check_last_registers(1'b0);
@@ -707,9 +1000,9 @@ class scp_tb_env;
     end
 
     fw_wait_complete(2);
-    mismatches = scp_model_check_encode(first, first_index);
+    mismatches = check_frame(first, first_index, 1'b0);
     if (mismatches != 0) fail($sformatf("first frame: %0d mismatches", mismatches));
-    mismatches = scp_model_check_encode(second, second_index);
+    mismatches = check_frame(second, second_index, 1'b0);
     if (mismatches != 0) fail($sformatf("second frame: %0d mismatches", mismatches));
     check_last_registers(1'b0);
 
@@ -884,11 +1177,12 @@ class scp_tb_env;
     run_frame(decoded, 1'b1);
 
     missed = 1'b0;
-    $display("[tb] lane  coefs/cycle  enc bins/cycle  dec bins/cycle");
+    $display("[tb] lane  coefs/cycle  with starvation  enc bins/cycle  dec bins/cycle");
     for (int i = 0; i < num_lanes; i++) begin
-      $display("[tb] %4d  %11.3f  %14.3f  %14.3f", i, ratio(vif.q_coefs[i], vif.q_cycles[i]),
-               ratio(vif.c_bins[i], vif.c_cycles[i]), ratio(vif.d_bins[i], vif.d_cycles[i]));
-      if (vif.q_cycles[i] != 0 && ratio(vif.q_coefs[i], vif.q_cycles[i]) < 1.8) missed = 1'b1;
+      $display("[tb] %4d  %11.3f  %15.3f  %14.3f  %14.3f", i, ratio(vif.q_stored[i], vif.q_cycles[i]
+               ), ratio(vif.q_stored[i], vif.q_last[i] - vif.q_first[i] + 1), ratio(
+               vif.c_bins[i], vif.c_cycles[i]), ratio(vif.d_bins[i], vif.d_cycles[i]));
+      if (vif.q_cycles[i] != 0 && ratio(vif.q_stored[i], vif.q_cycles[i]) < 1.8) missed = 1'b1;
       if (vif.c_cycles[i] != 0 && ratio(vif.c_bins[i], vif.c_cycles[i]) < 1.5) missed = 1'b1;
       if (vif.d_cycles[i] != 0 && ratio(vif.d_bins[i], vif.d_cycles[i]) < 1.2) missed = 1'b1;
     end
@@ -903,6 +1197,9 @@ class scp_tb_env;
     for (int i = 0; i < num_lanes; i++) begin
       vif.q_coefs[i]  = 0;
       vif.q_cycles[i] = 0;
+      vif.q_stored[i] = 0;
+      vif.q_first[i]  = 0;
+      vif.q_last[i]   = 0;
       vif.c_bins[i]   = 0;
       vif.c_cycles[i] = 0;
       vif.d_bins[i]   = 0;
@@ -915,6 +1212,9 @@ class scp_tb_env;
       "smoke": test_smoke();
       "enc_frames": test_frames(1'b0, 2);
       "enc_cases": test_enc_cases();
+      "enc_sweep": test_enc_sweep();
+      "enc_rate": test_enc_rate();
+      "dec_cases": test_dec_cases();
       "dec_frames": test_frames(1'b1, 2);
       "enc_dec": test_enc_dec();
       "dec_setup": test_dec_setup();

@@ -31,6 +31,8 @@ package scp_tb_pkg;
   localparam longint unsigned FRAME_TIMEOUT = 2_000_000;
   localparam longint unsigned REGION_BYTES = 64'h0100_0000;
   localparam longint unsigned REGION_BASE = 64'h01_0000_0000;
+  localparam int unsigned NUM_REGIONS = 64;
+  localparam int MAX_BLOCK_REPORTS = 4;
 
   localparam logic [31:0] ID_VALUE = 32'h5343_0100;
 
@@ -99,7 +101,7 @@ package scp_tb_pkg;
   localparam int CASE_ESCAPE = 7;
   localparam int CASE_BAD_HEADER = 8;
   localparam int CASE_DIR_SHORT = 9;
-  localparam int NUM_CASES = 10;
+  localparam int CASE_DEQ_CLIP = 10;
 
   localparam int CORRUPT_NONE = 0;
   localparam int CORRUPT_FLIP = 1;
@@ -124,6 +126,8 @@ package scp_tb_pkg;
   localparam int R_BINS = 8;
   localparam int R_CTX_BINS = 9;
 
+  localparam int OPT_RATE_CONTROL = 0;
+  localparam int OPT_CAP_CHECK = 1;
   localparam int OPT_MAX_PRINT = 2;
 
   // Model block information slots
@@ -203,6 +207,49 @@ package scp_tb_pkg;
     word = longint'(data) << (8 * addr[2:0]);
     strb = 8'h1 << addr[2:0];
     scp_mem_write64(addr & ~64'h7, word, strb);
+  endfunction
+
+  // Blocks seen by the level monitors, by frame region, tile and block
+  typedef int value_list_t[$];
+  value_list_t enc_levels[longint];
+  value_list_t dec_coefs[longint];
+
+  function automatic longint unsigned region_of(longint unsigned addr);
+    return (addr - REGION_BASE) / REGION_BYTES;
+  endfunction
+
+  function automatic longint block_key(longint unsigned addr, int tile, int block);
+    return longint'((region_of(addr) << 32) | (longint'(tile) << 20) | longint'(block));
+  endfunction
+
+  function automatic void forget_region(longint unsigned addr);
+    longint keys[$];
+    foreach (enc_levels[k]) if ((k >> 32) == region_of(addr)) keys.push_back(k);
+    foreach (keys[i]) enc_levels.delete(keys[i]);
+    keys.delete();
+    foreach (dec_coefs[k]) if ((k >> 32) == region_of(addr)) keys.push_back(k);
+    foreach (keys[i]) dec_coefs.delete(keys[i]);
+  endfunction
+
+  // Position of a diagonal scan index in an array of width by height
+  function automatic void diagonal_position(int index, int width, int height, output int x,
+                                            output int y);
+    int n;
+    n = 0;
+    for (int d = 0; d <= width + height - 2; d++) begin
+      for (int column = 0; column < width; column++) begin
+        if (d - column >= 0 && d - column < height) begin
+          if (n == index) begin
+            x = column;
+            y = d - column;
+            return;
+          end
+          n++;
+        end
+      end
+    end
+    x = 0;
+    y = 0;
   endfunction
 
   `include "scp_tb_env.svh"

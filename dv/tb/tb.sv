@@ -217,15 +217,64 @@ module tb;
         bus.c_cycles[i] += longint'(perf_c_eligible[i]);
         bus.d_bins[i] += longint'(perf_d_bins[i]);
         bus.d_cycles[i] += longint'(perf_d_eligible[i]);
+        if (perf_q_coefs[i] != 0) begin
+          if (bus.q_first[i] == 0) bus.q_first[i] = bus.cycles;
+          bus.q_last[i] = bus.cycles;
+        end
       end
     end
   end
 
-  // Port quiet in reset, from the second edge because the first one applies it
+  // Count stored coefficients of every block a lane reads
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_stored
+    always @(posedge bus.clk) begin
+      if (bus.rst_n && dut.gen_enc_lane[i].u_enc_lane.rd_item_valid_i &&
+          dut.gen_enc_lane[i].u_enc_lane.rd_item_ready_o &&
+          dut.gen_enc_lane[i].u_enc_lane.rd_item_i.kind == RD_ITEM_HEADER) begin
+        bus.q_stored[i] += longint'(dut.gen_enc_lane[i].u_enc_lane.rd_item_i.data[47:32]);
+      end
+    end
+  end
+
+  // Level monitors
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_monitor
+    scp_tb_enc_monitor u_enc_monitor (
+        .clk_i          (bus.clk),
+        .rst_ni         (bus.rst_n),
+        .job_valid_i    (dut.gen_enc_lane[i].u_enc_lane.job_valid_i),
+        .job_ready_i    (dut.gen_enc_lane[i].u_enc_lane.job_ready_o),
+        .job_i          (dut.gen_enc_lane[i].u_enc_lane.job_i),
+        .pool_wr_valid_i(dut.gen_enc_lane[i].u_enc_lane.u_sdh.pool_wr_valid_o),
+        .pool_wr_i      (dut.gen_enc_lane[i].u_enc_lane.u_sdh.pool_wr_o),
+        .meta_valid_i   (dut.gen_enc_lane[i].u_enc_lane.u_sdh.meta_valid_o),
+        .meta_ready_i   (dut.gen_enc_lane[i].u_enc_lane.u_sdh.meta_ready_i),
+        .meta_i         (dut.gen_enc_lane[i].u_enc_lane.u_sdh.meta_o)
+    );
+
+    scp_tb_dec_monitor u_dec_monitor (
+        .clk_i          (bus.clk),
+        .rst_ni         (bus.rst_n),
+        .job_valid_i    (dut.gen_dec_lane[i].u_dec_lane.job_valid_i),
+        .job_ready_i    (dut.gen_dec_lane[i].u_dec_lane.job_ready_o),
+        .job_i          (dut.gen_dec_lane[i].u_dec_lane.job_i),
+        .bw_item_valid_i(dut.gen_dec_lane[i].u_dec_lane.bw_item_valid_o),
+        .bw_item_ready_i(dut.gen_dec_lane[i].u_dec_lane.bw_item_ready_i),
+        .bw_item_i      (dut.gen_dec_lane[i].u_dec_lane.bw_item_o)
+    );
+  end
+
+  // Check ports quiet in reset, from the second edge of a reset. A random start
+  // can leave an internal reset net low with no falling edge, so its flops only
+  // take their reset values at the first clock edge.
   logic rst_n_previous = 1'b1;
   always @(posedge bus.clk) begin
-    if (!bus.rst_n && !rst_n_previous && bus.apb_pready) begin
-      $error("tb: PREADY high while reset is asserted");
+    if (!bus.rst_n && !rst_n_previous) begin
+      if (bus.apb_pready) $error("tb: PREADY high while reset is asserted");
+      if (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready) begin
+        $error(
+            "tb: AXI output high in reset: ARVALID %0d AWVALID %0d WVALID %0d RREADY %0d BREADY %0d",
+            axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready);
+      end
     end
     rst_n_previous <= bus.rst_n;
   end
@@ -243,21 +292,28 @@ module tb;
     end
   end
 
+  // Give every asynchronous reset a falling edge before the first clock edge
+  initial begin
+    bus.rst_n = 1'b1;
+    #0.001 bus.rst_n = 1'b0;
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 3_000_000;
     $display("[tb] %s seed %0d, %0d lanes, %0d-bit AXI", test_name, seed, NUM_LANES, AXI_DATA_W);
     env = new(bus, test_name, seed, NUM_LANES, BeatBytes);
+
+    // Check what is built: no rate control, and a tile that meets its cap is clipped
+    scp_model_set_option(OPT_RATE_CONTROL, 0);
+    scp_model_set_option(OPT_CAP_CHECK, 0);
     scp_model_set_option(OPT_MAX_PRINT, 8);
     scp_mem_reset();
     scp_model_reset_tables();
     env.bus_idle();
 
-    // Give the asynchronous reset a falling edge before the first clock edge
-    bus.rst_n = 1'b1;
-    #0.5 bus.rst_n = 1'b0;
-    env.reset_block(8);
+    #0.002 env.reset_block(8);
 
     env.run_test(test_name);
 

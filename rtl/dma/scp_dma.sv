@@ -345,12 +345,14 @@ module scp_dma
       .axi_bresp_i    (axi_bresp_i)
   );
 
-  // Reset keeps every valid and ready low
-  `SCP_ASSERT(reset_quiet_ar, !rst_ni |-> !axi_arvalid_o, clk_i, 1'b1)
-  `SCP_ASSERT(reset_quiet_aw, !rst_ni |-> !axi_awvalid_o, clk_i, 1'b1)
-  `SCP_ASSERT(reset_quiet_w, !rst_ni |-> !axi_wvalid_o, clk_i, 1'b1)
-  `SCP_ASSERT(reset_quiet_r, !rst_ni |-> !axi_rready_o, clk_i, 1'b1)
-  `SCP_ASSERT(reset_quiet_b, !rst_ni |-> !axi_bready_o, clk_i, 1'b1)
+  // Reset keeps every valid and ready low. The check starts at the second
+  // sampled edge of a reset, because a simulation that starts with the reset
+  // net already low gives the flops no falling edge before the first clock.
+  `SCP_ASSERT(reset_quiet_ar, !rst_ni ##1 !rst_ni |-> !axi_arvalid_o, clk_i, 1'b1)
+  `SCP_ASSERT(reset_quiet_aw, !rst_ni ##1 !rst_ni |-> !axi_awvalid_o, clk_i, 1'b1)
+  `SCP_ASSERT(reset_quiet_w, !rst_ni ##1 !rst_ni |-> !axi_wvalid_o, clk_i, 1'b1)
+  `SCP_ASSERT(reset_quiet_r, !rst_ni ##1 !rst_ni |-> !axi_rready_o, clk_i, 1'b1)
+  `SCP_ASSERT(reset_quiet_b, !rst_ni ##1 !rst_ni |-> !axi_bready_o, clk_i, 1'b1)
 
   for (genvar c = 0; c < NUM_RD; c++) begin : gen_client_checks
     `SCP_ASSERT_HANDSHAKE(req_hs, rd_req_valid_i[c] && !rd_abort_i[c], rd_req_ready_o[c],
