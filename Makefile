@@ -45,8 +45,10 @@ endif
 SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+$(2) +verilator+coverage+file+{log}.dat
 RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
+UNIT_CASES := dv/tests/cases/unit.txt
+UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-test clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -88,6 +90,7 @@ test: sim
 		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \
 		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
+		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
 		$(ALT_SIM_SUITES)
 
 coverage:
@@ -95,13 +98,13 @@ coverage:
 	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info \
 		$(BUILD_DIR)/coverage/logs/*.dat
 
-# One test on the large build, for mutants: exit 0 passes, 1 fails, 2 does not build or run.
+# One test on the small build, for mutants: exit 0 passes, 1 fails, 2 does not build or run.
 # Make exits 2 from any failed recipe, so the test runs while the makefile is read, and a
 # failure leaves the phony target out of date under -q, which makes make exit 1.
 ifeq ($(MAKECMDGOALS),mutant-test)
 MUTANT_STATUS := $(shell $(PYTHON) scripts/run_tests.py --single "$(TEST)" \
-	--build-command "$(MAKE) -s $(BUILD_DIR)/large/Vtb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR) \
-	JOBS=$(JOBS)" --logs $(BUILD_DIR)/logs "$(call SIM_RUN,large,0)" >&2; echo $$?)
+	--build-command "$(MAKE) -s $(BUILD_DIR)/small/Vtb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR) \
+	JOBS=$(JOBS)" --logs $(BUILD_DIR)/logs "$(call SIM_RUN,small,0)" >&2; echo $$?)
 ifeq ($(MUTANT_STATUS),1)
 MAKEFLAGS += -q
 else ifneq ($(MUTANT_STATUS),0)
@@ -111,6 +114,22 @@ endif
 
 mutant-test:
 	@:
+
+# Deliberate one-line faults of the units listed in dv/mutants/units.txt
+MUTANT_JOBS ?= 4
+mutants:
+	$(PYTHON) scripts/mutants.py run --units-file dv/mutants/units.txt --jobs $(MUTANT_JOBS)
+
+# Unit testbenches alone
+unit:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
+		--suite unit $(UNIT_CASES) "$(UNIT_RUN)"
+
+# Formal proofs of tile order in scp_sched and index order in scp_pack
+formal:
+	@mkdir -p $(abspath $(BUILD_DIR))/formal
+	cd formal/sched && sby -f --prefix $(abspath $(BUILD_DIR))/formal/sched sched_order.sby
+	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby
 
 # Reference model's own tests
 model-test:

@@ -27,7 +27,7 @@ First review
        (negative) behind an even sum.
      - ``scp_sdh`` only takes a change after which the hiding rule holds and
        the parity matches the sign then hidden.
-     - open
+     - ``enc_cases`` (the +1, -1, +1 case), ``dv/unit/tcq``
    * - 2
      - Levels overflow 16 bits at low QP and small weights
      - high
@@ -35,7 +35,7 @@ First review
        level near 6.7 million.
      - Levels are clamped to signed 16 bits in the quantizer. The escape code
        is bounded and the decoder treats a larger level as a decode error.
-     - open
+     - ``enc_cases`` (clamp at bit depth 16, QP 0, weight 1), ``dec_cases`` (clip), ``dv/unit/bacd``
    * - 3
      - A malformed decode stream writes outside its tile and buffer
      - high
@@ -44,7 +44,7 @@ First review
      - Decode descriptors carry both buffer sizes, setup checks header, slots
        and decoded bytes, and each block's size is checked against the tile's
        remaining bytes.
-     - open
+     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, ``dv/unit/bacd``
    * - 4
      - Prefetched reads of an aborted tile feed the next tile
      - high
@@ -52,7 +52,7 @@ First review
        bad, and the lane drains the other slots into tile 11.
      - Slots of an aborted tile are discarded at their last beat, the landing
        buffer is flushed, and a lane is free only with no read outstanding.
-     - open
+     - ``dec_corrupt`` (next tile checked after an abort with reads in flight), ``dv/unit/dma`` abort phase
    * - 5
      - The decoder cannot tell which context table a stream used
      - medium
@@ -61,7 +61,7 @@ First review
      - Banks carry firmware-written identifiers, the frame header stores the
        identifier, decode setup compares them, and a bank named by a pending
        descriptor is busy.
-     - open
+     - ``dec_setup`` (check code 3), ``busy_bank``
    * - 6
      - Rate-shadow pending arrays carry one tile into the next
      - high
@@ -78,7 +78,7 @@ First review
      - The input pool keeps a QP-independent weighted maximum per group,
        compared with QP(k)'s threshold when block k starts. The comparison is
        exact, so it never changes a level.
-     - open
+     - ``enc_frames`` and ``enc_sweep`` (bytes equal to the model under random latency up to 150 cycles), ``dv/unit/tcq``
    * - 8
      - The decoder's two-bank read meets pairs in one bank
      - medium
@@ -86,7 +86,7 @@ First review
        last-position prefix bins have both candidates in one bank.
      - These cases take one planned extra cycle, counted in the 1.2 bins a
        cycle target.
-     - open
+     - ``dv/unit/bacd`` dense streams, ``throughput`` (decoder bins a cycle)
    * - 9
      - The zero-block reserve refuses the requirement's example frame
      - high
@@ -94,14 +94,14 @@ First review
        781 kbit cap.
      - A terminate-coded tail flag and raw 8-bit headers after the escape
        bring the reserve to 32 + 8 bits a block, and the frame is accepted.
-     - open (the cap check is not built; the setup budget rule is)
+     - ``desc_errors`` (budget error at setup); the cap check is not built, so ``enc_rate`` is known failing
    * - 10
      - A retirement lag of two blocks serializes small blocks
      - high
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
      - The lag is four blocks, with pools for four small blocks.
-     - open
+     - ``throughput`` (known failing: the quantizer is below 1.8 on some lanes)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium
@@ -117,7 +117,7 @@ First review
        quantizer's pace.
      - Reads are issued only against free landing space, so slots drain at
        bus rate, and the budget table counts header bytes.
-     - open
+     - ``throughput`` (rate with starvation counted), ``dv/unit/dma`` landing-rate phase
 
 Second review
 -------------
@@ -141,7 +141,7 @@ Second review
      - Rate control steers to the cap less the escape cost and four times the
        largest bound seen, with the high-water mark below that target (coding
        specification, Rate control).
-     - open (rate control is not built)
+     - open (rate control is not built); ``enc_rate`` is known failing
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high
@@ -150,7 +150,7 @@ Second review
      - An input error ends the substream normally after the last good block.
        The index gives the blocks and decoded bytes actually coded, with the
        status. The escape serves the budget only.
-     - open
+     - ``enc_cases`` (bad block header in mid-tile, tile data ending inside a block)
    * - 3
      - The decode size check omits the tile directory
      - high
@@ -158,7 +158,7 @@ Second review
        by the 1,024-byte directory.
      - Setup check 5 compares ``16 T`` plus the 40-bit sum of decoded bytes with
        the buffer size.
-     - open
+     - ``dec_cases`` (buffer equal to the decoded bytes is refused with code 5)
    * - 4
      - Sign hiding can push a clamped level out of range
      - high
@@ -166,7 +166,7 @@ Second review
        parity fix and wraps to -32,768.
      - An up change never leaves 32,767 (or 32,768 for a negative level). A
        hidden level at the limit can always be lowered.
-     - open
+     - ``enc_cases`` (hidden level at the 16-bit limit), ``dv/unit/tcq``
    * - 5
      - The landing buffer is too small for 150 cycles of latency
      - high
@@ -175,7 +175,7 @@ Second review
      - Every lane's landing buffer is 2 KB in both builds, matching four
        512-byte or eight 256-byte bursts. Throughput is also reported with
        input starvation counted.
-     - open
+     - ``dv/unit/dma`` (2 KB landing buffers in both builds), ``throughput`` (both rates printed)
    * - 6
      - Reads and writes abandoned by a reset corrupt the next frame
      - high
@@ -184,4 +184,4 @@ Second review
      - The AXI subordinate must be reset with the block and drop every
        outstanding transaction. The testbench memory does so and asserts that
        no stale response arrives.
-     - open
+     - ``reset_mid`` (the memory model drops transactions in flight at reset and the monitor refuses a stale response)

@@ -83,6 +83,16 @@ order, and sends groups with their residuals to ``scp_sdh``. ``scp_sdh`` fixes t
 parity of groups that need it, computes the block bound ``W`` and writes the
 level pool of ``scp_bin`` and the block's ``block_meta_t``.
 
+Inside a group, levels, residuals and coefficient signs are carried in raster
+order (``y * 4 + x``), both in ``tq_item_t`` and in the level pool. A block's
+groups are written to the pool in coding order from ``meta.base``, so group
+``g`` is at ``meta.base + last_group - g`` modulo 128, and every group from
+``last_group`` down to 0 is written, uncoded ones included. ``cg_flags[g]`` is
+set exactly when group ``g`` holds a nonzero level. Column ``j`` of a scaling
+matrix row is byte ``j`` of ``scale_wr_t.weights``. ``scp_bace`` gives one retire
+pulse for every block that is coded, including blocks with ``cbf`` 0, and
+``scp_tcq`` counts these pulses for the retirement wait.
+
 ``scp_bin`` codes a block once its metadata is present and the context copy is
 done, and sends ``bin_pkt_t`` to ``scp_ctx``. ``scp_ctx`` reads the context, sends
 ``coder_pkt_t`` with the probability to ``scp_bace`` and writes the updated entry

@@ -2,6 +2,7 @@
 """Mutant table: draw one-line RTL faults and run them against their tests."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -148,44 +149,58 @@ def draw(args):
     return 0
 
 
+def run_row(row, command, timeout):
+    """Apply one fault to a copy of rtl/ and run its test."""
+    work = tempfile.mkdtemp(prefix="scp_mutant_")
+    try:
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+        target = os.path.join(work, row["file"])
+        with open(target, encoding="utf-8") as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return "line gone"
+        current = lines[number - 1]
+        indent = current[:len(current) - len(current.lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        with open(target, "w", encoding="utf-8") as handle:
+            handle.writelines(lines)
+        line = command.format(test=row["test"], rtl=os.path.join(work, "rtl"),
+                              build=os.path.join(work, "build"))
+        try:
+            status = subprocess.run(line, shell=True, cwd=ROOT, timeout=timeout,
+                                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out"
+        return {0: "survived", 1: "killed"}.get(status, "build error")
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
 def run(args):
     rows = read_table()
-    units = set(args.units.split(",")) if args.units else None
-    results = []
-    for row in rows:
-        if units is not None and row["unit"] not in units:
-            continue
-        work = tempfile.mkdtemp(prefix="scp_mutant_")
-        try:
-            shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
-            target = os.path.join(work, row["file"])
-            with open(target, encoding="utf-8") as handle:
-                lines = handle.readlines()
-            number = int(row["line"])
-            if number > len(lines) or lines[number - 1].strip() != row["old"]:
-                results.append((row, "line gone"))
-                print(f"mutants: row {row['id']} line gone, not run")
-                continue
-            indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-            lines[number - 1] = indent + row["new"] + "\n"
-            with open(target, "w", encoding="utf-8") as handle:
-                handle.writelines(lines)
-            command = args.command.format(test=row["test"], rtl=os.path.join(work, "rtl"),
-                                          build=os.path.join(work, "build"))
-            print(f"mutants: row {row['id']} {row['file']}:{row['line']} against {row['test']}")
-            status = subprocess.run(command, shell=True, cwd=ROOT).returncode
-            verdict = {0: "survived", 1: "killed"}.get(status, "build error")
-            results.append((row, verdict))
-            print(f"mutants: row {row['id']} {verdict}")
-        finally:
-            shutil.rmtree(work, ignore_errors=True)
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    survived = [row["id"] for row, verdict in results if verdict == "survived"]
-    broken = [row["id"] for row, verdict in results if verdict == "build error"]
-    print(f"mutants: {killed} killed, {len(survived)} survived {survived}, "
-          f"{len(broken)} build errors {broken}")
-    print(f"{killed} passed, {len(survived) + len(broken)} failed")
-    return 0 if not broken else 2
+    if args.units_file:
+        with open(os.path.join(ROOT, args.units_file), encoding="utf-8") as handle:
+            units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    else:
+        units = set(args.units.split(",")) if args.units else None
+    selected = [row for row in rows if units is None or row["unit"] in units]
+    print(f"mutants: running {len(selected)} rows with {args.jobs} at a time")
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args.command, args.timeout): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdicts[row["id"]] = future.result()
+            print(f"mutants: row {row['id']} {row['file']}:{row['line']} "
+                  f"against {row['test']}: {verdicts[row['id']]}", flush=True)
+    killed = [key for key, value in verdicts.items() if value == "killed"]
+    survived = sorted((key for key, value in verdicts.items() if value == "survived"), key=int)
+    other = sorted((key for key, value in verdicts.items() if value not in ("killed", "survived")),
+                   key=int)
+    print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other}")
+    print(f"{len(killed)} passed, {len(survived) + len(other)} failed")
+    return 0 if not other else 2
 
 
 def main():
@@ -199,7 +214,10 @@ def main():
     one.add_argument("--more", action="store_true")
     two = sub.add_parser("run")
     two.add_argument("--units", default="")
-    two.add_argument("--command", default="make -s mutant-test TEST={test} RTL_DIR={rtl} BUILD_DIR={build}")
+    two.add_argument("--units-file", default="")
+    two.add_argument("--jobs", type=int, default=4)
+    two.add_argument("--timeout", type=int, default=900)
+    two.add_argument("--command", default="make -s mutant-test TEST={test} RTL_DIR={rtl} BUILD_DIR={build} JOBS=2")
     args = parser.parse_args()
     return draw(args) if args.verb == "draw" else run(args)
 
