@@ -48,7 +48,7 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -129,7 +129,12 @@ unit:
 formal:
 	@mkdir -p $(abspath $(BUILD_DIR))/formal
 	cd formal/sched && sby -f --prefix $(abspath $(BUILD_DIR))/formal/sched sched_order.sby
-	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby
+	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby order content
+
+# Reachability of a whole encode frame in the packer proof, which takes minutes
+formal-cover:
+	@mkdir -p $(abspath $(BUILD_DIR))/formal
+	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby cover
 
 # Reference model's own tests
 model-test:

@@ -199,7 +199,6 @@ def run(args):
     other = sorted((key for key, value in verdicts.items() if value not in ("killed", "survived")),
                    key=int)
     print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other}")
-    print(f"{len(killed)} passed, {len(survived) + len(other)} failed")
     return 0 if not other else 2
 
 
