@@ -79,7 +79,11 @@ Encoder lane
 to ``scp_ctx`` (table copy) and ``scp_bin`` (block count, start QP). It stores
 each block's groups in its input pool with the weighted group maxima, waits for
 the retirement of block ``k - 4``, quantizes two coefficients a cycle in coding
-order, and sends groups with their residuals to ``scp_sdh``. ``scp_sdh`` fixes the
+order, and sends groups with their residuals to ``scp_sdh``. A block starts as
+soon as the walk over its group maxima has found the last group that can be
+nonzero. The walk runs ahead of the quantizer in the same order, and the final
+coded-group flags are written into the block's metadata when its last group has
+been quantized. ``scp_sdh`` fixes the
 parity of groups that need it, computes the block bound ``W`` and writes the
 level pool of ``scp_bin`` and the block's ``block_meta_t``.
 

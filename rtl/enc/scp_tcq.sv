@@ -234,8 +234,16 @@ module scp_tcq
     end
   end
 
+  // Count a block as held from the moment it may start
+  logic block_held;
+
+  assign block_held = prep_busy || block_ready;
+
   // Block start and coding order
   logic                         rec_valid;
+  logic                         rec_done;
+  logic                         flags_live;
+  logic                         flags_final;
   logic                         rec_take;
   block_hdr_t                   rec_hdr;
   logic       [POOL_ADDR_W-1:0] rec_base;
@@ -264,6 +272,9 @@ module scp_tcq
       .max_rdata_i  (max_rdata),
       .busy_o       (prep_busy),
       .rec_valid_o  (rec_valid),
+      .rec_done_o   (rec_done),
+      .flags_live_o (flags_live),
+      .flags_final_o(flags_final),
       .rec_take_i   (rec_take),
       .rec_hdr_o    (rec_hdr),
       .rec_base_o   (rec_base),
@@ -283,8 +294,11 @@ module scp_tcq
       .tile_start_i   (start_q),
       .weights_i      (weights_q),
       .qp_i           (job_q.qp),
-      .prep_busy_i    (prep_busy),
+      .block_held_i   (block_held),
       .rec_valid_i    (rec_valid),
+      .rec_done_i     (rec_done),
+      .flags_live_i   (flags_live),
+      .flags_final_i  (flags_final),
       .rec_take_o     (rec_take),
       .rec_hdr_i      (rec_hdr),
       .rec_base_i     (rec_base),

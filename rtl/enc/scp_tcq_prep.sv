@@ -18,6 +18,9 @@ module scp_tcq_prep
     input  logic       [           31:0] max_rdata_i,
     output logic                         busy_o,
     output logic                         rec_valid_o,
+    output logic                         rec_done_o,
+    output logic                         flags_live_o,
+    output logic                         flags_final_o,
     input  logic                         rec_take_i,
     output block_hdr_t                   rec_hdr_o,
     output logic       [POOL_ADDR_W-1:0] rec_base_o,
@@ -107,6 +110,8 @@ module scp_tcq_prep
   logic                        pending_q;
   logic                        found_q;
   logic                        rec_valid_q;
+  logic                        taken_q;
+  logic                        tail_q;
   logic      [            1:0] width_log_in;
   logic      [            1:0] height_log_in;
   logic                        start;
@@ -203,6 +208,8 @@ module scp_tcq_prep
       pending_q     <= 1'b0;
       found_q       <= 1'b0;
       rec_valid_q   <= 1'b0;
+      taken_q       <= 1'b0;
+      tail_q        <= 1'b0;
       rec_flags_o   <= '0;
       rec_group_o   <= '0;
       rec_group_x_o <= '0;
@@ -215,10 +222,14 @@ module scp_tcq_prep
     end else if (tile_start_i) begin
       pending_q   <= 1'b0;
       rec_valid_q <= 1'b0;
+      taken_q     <= 1'b0;
+      tail_q      <= 1'b0;
     end else begin
+      tail_q <= 1'b0;
       if (start) begin
         pending_q     <= 1'b1;
         found_q       <= 1'b0;
+        taken_q       <= 1'b0;
         rec_flags_o   <= '0;
         rec_group_o   <= '0;
         rec_group_x_o <= '0;
@@ -239,22 +250,33 @@ module scp_tcq_prep
         end
         if (flag_tag.last) begin
           pending_q   <= 1'b0;
-          rec_valid_q <= 1'b1;
+          rec_valid_q <= !(taken_q || rec_take_i);
+          tail_q      <= taken_q || rec_take_i;
         end
       end
-      if (rec_take_i) begin
+      if (rec_take_i && pending_q) begin
+        taken_q <= 1'b1;
+      end
+      if (rec_take_i && !pending_q) begin
         rec_valid_q <= 1'b0;
       end
     end
   end
 
-  assign rec_valid_o = rec_valid_q;
+  // Offer a coded block as soon as its last coded group is known. The walk
+  // runs ahead of the quantizer from there, and the remaining flags follow.
+  assign rec_valid_o = rec_valid_q || (pending_q && found_q && !taken_q);
+  assign rec_done_o = rec_valid_q;
+  assign flags_live_o = (pending_q && taken_q) || tail_q;
+  assign flags_final_o = tail_q;
   assign rec_cbf_o = found_q;
   assign busy_o = walk_q || pending_q;
 
-  `SCP_ASSERT(take_valid, rec_take_i |-> rec_valid_q)
+  `SCP_ASSERT(take_valid, rec_take_i |-> rec_valid_o)
+  `SCP_ASSERT(early_take_coded, rec_take_i && pending_q |-> found_q)
   `SCP_ASSERT(flag_in_block, flag_valid |-> pending_q)
   `SCP_ASSERT(shift_in_range, start |-> (shift9 >= 6'd10 && shift9 <= 6'd32))
   `SCP_COVER(empty_block, rec_valid_q && !found_q)
+  `SCP_COVER(early_take, rec_take_i && pending_q)
 
 endmodule

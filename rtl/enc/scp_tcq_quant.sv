@@ -3,15 +3,18 @@
 module scp_tcq_quant
   import scp_pkg::*;
 #(
-    parameter int unsigned OUT_DEPTH = 4
+    parameter int unsigned OUT_DEPTH = 6
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic                                                 tile_start_i,
     input  logic         [             2:0][7:0][8*WEIGHT_W-1:0] weights_i,
     input  logic         [        QP_W-1:0]                      qp_i,
-    input  logic                                                 prep_busy_i,
+    input  logic                                                 block_held_i,
     input  logic                                                 rec_valid_i,
+    input  logic                                                 rec_done_i,
+    input  logic                                                 flags_live_i,
+    input  logic                                                 flags_final_i,
     output logic                                                 rec_take_o,
     input  block_hdr_t                                           rec_hdr_i,
     input  logic         [ POOL_ADDR_W-1:0]                      rec_base_i,
@@ -222,6 +225,9 @@ module scp_tcq_quant
           active_q <= 1'b0;
         end
       end
+      if (flags_live_i) begin
+        blk_flags_q <= rec_flags_i;
+      end
       if (take_coded) begin
         active_q     <= 1'b1;
         blk_log2w_q  <= rec_hdr_i.log2w;
@@ -316,6 +322,32 @@ module scp_tcq_quant
       .out_ready_i(meta_pop),
       .out_data_o (meta_head),
       .count_o    (unused_meta_count)
+  );
+
+  // Final group flags of coded blocks, in block order
+  logic                           flags_push;
+  logic                           flags_push_ready;
+  logic                           flags_head_valid;
+  logic [         MAX_GROUPS-1:0] flags_head;
+  logic                           flags_pop;
+  logic [$clog2(MetaDepth+1)-1:0] unused_flags_count;
+
+  assign flags_push = (take_coded && rec_done_i) || flags_final_i;
+
+  scp_fifo #(
+      .DEPTH(MetaDepth),
+      .WIDTH(MAX_GROUPS)
+  ) u_flags_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (tile_start_i),
+      .in_valid_i (flags_push),
+      .in_ready_o (flags_push_ready),
+      .in_data_i  (rec_flags_i),
+      .out_valid_o(flags_head_valid),
+      .out_ready_i(flags_pop),
+      .out_data_o (flags_head),
+      .count_o    (unused_flags_count)
   );
 
   // Token and pool data
@@ -543,6 +575,11 @@ module scp_tcq_quant
   // searching for its last position, so it takes the registered position
   always_comb begin
     meta_out = meta_head;
+    // Patch in the final flags, because an early take pushed the meta with the
+    // flags known at that time
+    if (meta_head.cbf && !meta_head.no_block && block_pending_q) begin
+      meta_out.cg_flags = flags_head;
+    end
     if (meta_head.cbf && block_pending_q) begin
       meta_out.last_n = last_n_q;
       meta_out.last_x = last_x_q;
@@ -574,8 +611,9 @@ module scp_tcq_quant
     end
   end
 
-  assign out_push = push_group || push_block;
-  assign meta_pop = push_block;
+  assign out_push  = push_group || push_block;
+  assign meta_pop  = push_block;
+  assign flags_pop = push_block && meta_head.cbf && !meta_head.no_block;
 
   always_ff @(posedge clk_i) begin
     if (sc_valid && sc_token.kind == TOKEN_PAIR) begin
@@ -624,11 +662,15 @@ module scp_tcq_quant
 
   // Performance counts
   assign perf_coefs_o = issue_pair ? 2'd2 : 2'd0;
-  assign perf_eligible_o = (active_q || rec_valid_i || prep_busy_i)
+  assign perf_eligible_o = (active_q || rec_valid_i || block_held_i)
       && ((active_q && pair_q != '0) || (room_solo && (!active_q || room)));
 
   `SCP_ASSERT(out_room, out_push |-> out_ready)
   `SCP_ASSERT(meta_room, meta_push_valid |-> meta_push_ready)
+  `SCP_ASSERT(flags_room, flags_push |-> flags_push_ready)
+  `SCP_ASSERT(flags_present, flags_pop |-> flags_head_valid)
+  `SCP_ASSERT(flags_live_active, flags_live_i |-> active_q)
+  `SCP_ASSERT(single_flags_push, !(take_coded && rec_done_i && flags_final_i))
   `SCP_ASSERT(meta_present, out_push |-> meta_head_valid)
   `SCP_ASSERT(single_push,
               !(block_pending_q && sc_valid && (sc_token.group_end || sc_token.kind == TOKEN_SOLO)))

@@ -6,6 +6,10 @@ module tb_scp_tcq;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned MaxCycles = 4_000_000;
 
+  // Dense blocks back to back stream at close to two coefficients a cycle. The
+  // margin covers the tile start and the rare uncoded group.
+  localparam real MinRate = 1.95;
+
   // Step sizes and the 4x4 diagonal scan, typed in from the coding specification
   localparam int QsTable[2][6] = '{
       '{26214, 23302, 20560, 18396, 16384, 14564},
@@ -776,6 +780,11 @@ module tb_scp_tcq;
     run_tile("throughput", 120, 0, 4, 10, QUANT_UNIFORM, -1, RD_ITEM_END);
     $display("throughput: %0d coefficients in %0d eligible cycles, %.3f a cycle", coef_count,
              eligible_count, real'(coef_count) / real'(eligible_count));
+    checks++;
+    if (real'(coef_count) < MinRate * real'(eligible_count)) begin
+      $error("throughput below %.2f coefficients a cycle", MinRate);
+      failures++;
+    end
 
     $display("sign hiding: %0d raised, %0d lowered, %0d moved the first position, %0d at the limit",
              fixes_up, fixes_down, fixes_new_first, fixes_at_limit);
