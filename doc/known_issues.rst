@@ -26,7 +26,42 @@ Failing tests and missed targets
 --------------------------------
 
 The list of tests that fail and do not fail ``make test`` is
-``dv/tests/known_failing.txt``. Each entry there has its reason.
+``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
+``enc_rate``, which runs rate control and the cap check in the model, and fails
+because neither is built.
+
+- Line and branch coverage has not been measured against the 90% target, and
+  the test plan's cover points are not written yet.
+- The packer's cover run (``make formal-cover``) reaches a whole encode frame
+  only after many minutes, so CI runs the two proofs of ``scp_pack`` and
+  ``scp_sched`` and leaves the cover run out.
+- Synthesis and layout of the whole design (``make synth``, ``make pnr``) have
+  not been run for this release, and no equivalence check has been made.
+
+Surviving mutants
+-----------------
+
+The mutant run of ``make mutants`` left these rows of ``dv/mutants/table.csv``
+alive. None is waived yet.
+
+- Row 5 (``scp_sched_setup``, setup state compare): its named test
+  ``dec_setup`` exercises only decode setup, and the row needs an encode setup
+  test that catches it.
+- Row 8 (``scp_dma_ram_fifo``, write pointer stepping backwards): not caught by
+  ``axi_errors``, which suggests that the FIFO never holds more than one entry
+  in that test. A test that fills it is needed.
+- Rows 9, 10 and 23 (loop bounds one past the end): the extra iteration only
+  reads or writes past an array, and the rows are probably equivalent. No
+  equivalence proof has been run.
+- Row 13 (``scp_pack_ctl``, record two words longer): the testbench does not
+  check bytes written just past the completion record. This is a testbench
+  gap.
+- Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
+  codes nothing, and is probably equivalent in function.
+- Row 22 (``scp_ctx``, forwarding register not cleared at tile start): a stale
+  forward needs the new tile's first read of a context to follow the old
+  tile's last update of that context, which the block syntax does not produce
+  in the encoder. No test reaches it in the decoder.
 
 Review weaknesses
 -----------------
