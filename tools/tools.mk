@@ -10,19 +10,20 @@ ALT_SIM_RUN := $(POPPY) sim --timescale 1ns/1ps $(RTL_INCLUDES) $(TB_INCLUDES) -
 	--two-state=random:{seed} --two-state-module scp_top +test={test} +seed={seed}
 ALT_SIM_SUITES := --suite small-poppy $(ALT_SIM_CASES) "$(ALT_SIM_RUN)"
 
-.PHONY: elab synth $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: elab $(addprefix elab-,$(BUILDS))
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))
 
+# The RAM macros are read from their simulation models and kept as black boxes
+MACRO_SOURCES := $(filter-out $(shell cat $(RTL_LIST) 2>/dev/null),\
+	$(wildcard $(RTL_DIR)/common/macros/*.sv))
+MACRO_NAMES := $(basename $(notdir $(wildcard $(RTL_DIR)/common/macros/fake*.sv)))
+
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "== elab $* build"
 	$(GATESYN) lint --top scp_top --rules chip --no-latches $(RTL_INCLUDES) -f $(RTL_LIST) \
-		$($*_PARAMS)
+		$(MACRO_SOURCES) $(addprefix --blackbox ,$(MACRO_NAMES)) $($*_PARAMS)
 
-# Synthesis of the whole design at the slow corner
-synth: $(addprefix synth-,$(BUILDS))
-
-$(addprefix synth-,$(BUILDS)): synth-%:
-	@mkdir -p $(BUILD_DIR)/synth/$*
-	bash tools/synth.sh $(BUILD_DIR)/synth/$* $($*_PARAMS)
+# Synthesis of the whole design and layout of one unit
+include tools/flow.mk

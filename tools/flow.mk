@@ -1,0 +1,38 @@
+# Synthesis of the whole design and layout of one unit
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNIT ?= scp_ctx
+PNR_DIR = $(abspath $(BUILD_DIR))/pnr/$(PNR_UNIT)
+PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/6_finish.rpt
+
+.PHONY: synth pnr $(addprefix synth-,$(BUILDS))
+
+# Whole design at the slow corner, with the RAM macros as Liberty cells
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@echo "== synth $* build"
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	$(GATESYN) tools/synth_full.tcl $(BUILD_DIR)/synth/$* $(JOBS) scp_top $(subst -G,,$($*_PARAMS)) \
+		> $(BUILD_DIR)/synth/$*/synth.log 2>&1 || (tail -20 $(BUILD_DIR)/synth/$*/synth.log; exit 1)
+	@grep -h "FLOW-04[0-6]" $(BUILD_DIR)/synth/$*/synth.log
+	@grep -v "^#" $(BUILD_DIR)/synth/$*/results.txt
+
+# One unit through the stock flow, from its own netlist
+pnr:
+	@command -v $(LAYPNR) > /dev/null || (echo "pnr: $(LAYPNR) not found"; exit 1)
+	@echo "== pnr $(PNR_UNIT): synthesis"
+	@mkdir -p $(PNR_DIR)/synth
+	$(GATESYN) tools/synth_full.tcl $(PNR_DIR)/synth $(JOBS) $(PNR_UNIT) \
+		> $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
+	@grep -h "FLOW-040" $(PNR_DIR)/synth/synth.log
+	@echo "== pnr $(PNR_UNIT): layout"
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+		DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(PNR_UNIT).v \
+		OPENROAD_EXE=$$(command -v $(LAYPNR)) PNR_TOOL=laypnr NUM_CORES=$(JOBS) WORK_HOME=$(PNR_DIR) \
+		> $(PNR_DIR)/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow.log; exit 1)
+	@echo "== pnr $(PNR_UNIT): results"
+	@grep -h -E "^(tns|wns|worst slack|clk period_min|.*violation count)" $(PNR_REPORT)
+	@grep -h "Number of violations" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
