@@ -20,9 +20,9 @@ content: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-order: read_slang -DSYNTHESIS -DCHECK_ORDER scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
-content: read_slang -DSYNTHESIS -DCHECK_ORDER -DCHECK_CONTENT scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
-cover: read_slang -DSYNTHESIS scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
+order: read_slang -DSYNTHESIS -DFORMAL -DCHECK_ORDER scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
+content: read_slang -DSYNTHESIS -DFORMAL -DCHECK_ORDER -DCHECK_CONTENT scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
+cover: read_slang -DSYNTHESIS -DFORMAL scp_pkg.sv scp_fifo.sv scp_ram_1r1w.sv scp_pack_burst.sv scp_pack_lane_writer.sv scp_pack_ctl.sv scp_pack.sv scp_pack_formal.sv --top scp_pack_formal
 prep -top scp_pack_formal
 flatten
 memory_map -formal

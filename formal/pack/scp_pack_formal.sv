@@ -343,6 +343,15 @@ module scp_pack_formal (
     end
   end
 
+  // Strobes and data of the burst former move in lockstep
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      assert ((u_pack.u_ctl.u_burst.u_strobes.rd_ptr_q == u_pack.u_ctl.u_burst.u_beats.rd_ptr_q) &&
+              (u_pack.u_ctl.u_burst.u_strobes.wr_ptr_q == u_pack.u_ctl.u_burst.u_beats.wr_ptr_q) &&
+              (u_pack.u_ctl.u_burst.u_strobes.count_q == u_pack.u_ctl.u_burst.u_beats.count_q));
+    end
+  end
+
   for (genvar i = 0; i < 16; i++) begin : gen_slot
     logic [3:0] distance;
     logic occupied;
@@ -352,7 +361,7 @@ module scp_pack_formal (
     assign distance = 4'(i) - u_pack.u_ctl.u_burst.u_beats.rd_ptr_q;
     assign occupied = 5'(distance) < u_pack.u_ctl.u_burst.u_beats.count_q;
     assign beat_number = beat_count_q + 8'(distance);
-    assign held = u_pack.u_ctl.u_burst.u_beats.mem_q[i];
+    assign held = {u_pack.u_ctl.u_burst.u_strobes.mem_q[i], u_pack.u_ctl.u_burst.u_beats.mem_q[i]};
 
     always_ff @(posedge clk_i) begin
       if (rst_n) begin

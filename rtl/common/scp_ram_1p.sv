@@ -16,7 +16,14 @@ module scp_ram_1p #(
 
 `include "scp_assert.svh"
 
+  // Map to macros in synthesis, but keep the behavioural array for proofs
 `ifdef SYNTHESIS
+`ifndef FORMAL
+`define SCP_RAM_1P_MACROS
+`endif
+`endif
+
+`ifdef SCP_RAM_1P_MACROS
   localparam int unsigned FlopMaxBits = 4096;
 
   // Macro sizes and areas, in units of 0.01 square micrometres
@@ -204,5 +211,6 @@ module scp_ram_1p #(
 
   `SCP_ASSERT(addr_in_range, req_i |-> (32'(addr_i) < DEPTH))
 `endif
+`undef SCP_RAM_1P_MACROS
 
 endmodule

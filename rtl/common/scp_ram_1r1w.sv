@@ -17,7 +17,14 @@ module scp_ram_1r1w #(
 
 `include "scp_assert.svh"
 
+  // Map to macros in synthesis, but keep the behavioural array for proofs
 `ifdef SYNTHESIS
+`ifndef FORMAL
+`define SCP_RAM_1R1W_MACROS
+`endif
+`endif
+
+`ifdef SCP_RAM_1R1W_MACROS
   localparam int unsigned FlopMaxBits = 4096;
 
   // Tile choice by total macro area, in units of 0.01 square micrometres
@@ -219,5 +226,6 @@ module scp_ram_1r1w #(
   `SCP_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < DEPTH))
   `SCP_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < DEPTH))
 `endif
+`undef SCP_RAM_1R1W_MACROS
 
 endmodule
