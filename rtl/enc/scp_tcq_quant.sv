@@ -642,21 +642,51 @@ module scp_tcq_quant
     end
   end
 
+  // Keep the block metadata and the group data in two FIFOs in lockstep, so
+  // that each stays within the 4,096-bit limit that synthesis puts on a flop
+  // array
+  localparam int unsigned MetaW = $bits(block_meta_t);
+  localparam int unsigned DataW = $bits(tq_item_t) - MetaW;
+
+  logic meta_in_ready;
+  logic meta_out_valid;
+  logic [$clog2(OUT_DEPTH+1)-1:0] meta_count;
+
   scp_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(tq_item_t))
+      .WIDTH(DataW)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_ready),
-      .in_data_i  (item_push),
+      .in_data_i  (item_push[$bits(tq_item_t)-1:MetaW]),
       .out_valid_o(item_valid_o),
       .out_ready_i(item_ready_i),
-      .out_data_o (item_o),
+      .out_data_o (item_o[$bits(tq_item_t)-1:MetaW]),
       .count_o    (unused_out_count)
   );
+
+  scp_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(MetaW)
+  ) u_out_meta_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (meta_in_ready),
+      .in_data_i  (item_push[MetaW-1:0]),
+      .out_valid_o(meta_out_valid),
+      .out_ready_i(item_ready_i),
+      .out_data_o (item_o[MetaW-1:0]),
+      .count_o    (meta_count)
+  );
+
+  `SCP_ASSERT(
+      out_fifos_in_step,
+      (meta_count == unused_out_count) && (meta_in_ready == out_ready) && (meta_out_valid == item_valid_o))
 
   assign out_pop = item_valid_o && item_ready_i;
 
