@@ -101,7 +101,7 @@ First review
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
      - The lag is four blocks, with pools for four small blocks.
-     - ``throughput`` (known failing: the quantizer is below 1.8 on some lanes)
+     - ``throughput`` (quantizer coefficients an eligible cycle on every lane)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium

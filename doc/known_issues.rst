@@ -35,8 +35,23 @@ because neither is built.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
   only after many minutes, so CI runs the two proofs of ``scp_pack`` and
   ``scp_sched`` and leaves the cover run out.
-- Synthesis and layout of the whole design (``make synth``, ``make pnr``) have
-  not been run for this release, and no equivalence check has been made.
+- The whole design misses the 2.78 ns clock in synthesis by about 0.35 ns at
+  the slow corner in both builds (layout estimate of ``make synth``). Every
+  failing path starts at the position counter of the decoder's residual walk
+  (``scp_bacd``) and runs through the template sums and context selection into
+  the bit window, the template registers and the context read registers. The
+  one-bin-a-cycle loop needs a pipeline cut there. ``scp_deq`` also missed in
+  one run of the small build.
+- Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
+  which met timing at both corners with no router DRC violation. The whole
+  design has not been laid out, and no equivalence check has been run.
+- Synthesis warns of 14 indexed reads that can pass the end of an array (in
+  ``scp_bin``, ``scp_deq`` and ``scp_pack_ctl``). The index values are bounded
+  by the syntax, but the code does not show it, so simulation and the netlist
+  could differ if they were not.
+- The RAM wrappers keep a pending-write register and a read-hold register in
+  front of each macro, because the macro Liberty files define neither a read of
+  the word being written nor the output after a cycle without a read.
 
 Surviving mutants
 -----------------
