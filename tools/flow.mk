@@ -2,7 +2,10 @@
 
 GATESYN ?= gatesyn
 LAYPNR ?= laypnr
-FLOW_HOME ?= /opt/orfs/flow
+# FLOW_HOME names the OpenROAD-flow-scripts flow folder of the machine
+ifndef FLOW_HOME
+$(if $(filter synth pnr synth-%,$(MAKECMDGOALS)),$(error FLOW_HOME is not set))
+endif
 PNR_UNIT ?= scp_ctx
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr/$(PNR_UNIT)
 PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/6_finish.rpt

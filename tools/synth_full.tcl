@@ -5,11 +5,11 @@ set out_dir [lindex $argv 0]
 set threads [lindex $argv 1]
 set top [lindex $argv 2]
 set params [lrange $argv 3 end]
-if {[info exists ::env(FLOW_HOME)]} {
-  set platform $::env(FLOW_HOME)/platforms/asap7
-} else {
-  set platform /opt/orfs/flow/platforms/asap7
+if {![info exists ::env(FLOW_HOME)]} {
+  puts "synth: FLOW_HOME is not set, so the ASAP7 platform cannot be found"
+  exit 1
 }
+set platform $::env(FLOW_HOME)/platforms/asap7
 file mkdir $out_dir
 
 # Read the slow-corner cells first, because the first library sets the time unit
