@@ -65,7 +65,7 @@ alive. None is waived yet.
 - Row 8 (``scp_dma_ram_fifo``, write pointer stepping backwards): not caught by
   ``axi_errors``, which suggests that the FIFO never holds more than one entry
   in that test. A test that fills it is needed.
-- Rows 9, 10 and 23 (loop bounds one past the end): the extra iteration only
+- Rows 9, 10, 18 and 23 (loop bounds one past the end): the extra iteration only
   reads or writes past an array, and the rows are probably equivalent. No
   equivalence proof has been run.
 - Row 13 (``scp_pack_ctl``, record two words longer): the testbench does not
