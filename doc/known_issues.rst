@@ -30,6 +30,9 @@ The list of tests that fail and do not fail ``make test`` is
 ``enc_rate``, which runs rate control and the cap check in the model, and fails
 because neither is built.
 
+- ``.ci/run`` took 22 minutes on an 8-core machine that was running other
+  builds, against the aim of ten minutes. Most of it is the mutant runs (each
+  builds its own testbench) and the regression.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
