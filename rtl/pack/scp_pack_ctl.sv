@@ -377,7 +377,12 @@ module scp_pack_ctl #(
             default: word = '0;
           endcase
         end else if (32'(s2_word_q) < IndexWord) begin
-          word = scale_q[5'(s2_word_q-WordW'(FixedWords))];
+          // Select the row by compare, so that no index can pass the last row
+          for (int row = 0; row < ScaleRows; row++) begin
+            if (s2_word_q == WordW'(FixedWords + row)) begin
+              word = scale_q[row];
+            end
+          end
         end else if (entry_live) begin
           unique case (s2_word_q[1:0])
             2'd0: word = {entry.bytes, slot_off_q};
