@@ -27,3 +27,19 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Synthesis of the whole design and layout of one unit
 include tools/flow.mk
+
+# Equivalence proofs of the mutant rows listed in dv/mutants/equivalent.txt
+EQUIV_LIST := dv/mutants/equivalent.txt
+EQUIV_DIR = $(abspath $(BUILD_DIR))/equiv
+
+.PHONY: mutants-equiv
+mutants-equiv:
+	@test -n "$$FLOW_HOME" || (echo "mutants-equiv: FLOW_HOME is not set"; exit 1)
+	@failed=0; index=0; \
+	while read -r row top params; do \
+		case "$$row" in ''|\#*) continue;; esac; \
+		index=$$((index + 1)); \
+		bash tools/equiv_row.sh $$row $$top $(EQUIV_DIR)/$$index-$$row-$$top $$params || failed=1; \
+	done < $(EQUIV_LIST); \
+	if [ $$failed -ne 0 ]; then echo "mutants-equiv: a proof failed or did not finish"; exit 1; fi; \
+	echo "mutants-equiv: every row proved equivalent"

@@ -1,0 +1,82 @@
+#!/bin/bash
+# Equivalence of one mutant row with the design
+# Usage, from the repository top: tools/equiv_row.sh ROW TOP OUT_DIR [NAME=VALUE ..]
+# The mutant's reference is the golden with its x values free, so the design's netlist must match
+# whatever value a read past an end gives. The design's own reference is checked first, to show
+# that the job passes without the fault.
+set -euo pipefail
+
+row=$1
+top=$2
+out=$3
+shift 3
+
+gatesyn=${GATESYN:-gatesyn}
+eqcheck=${EQCHECK:-eqcheck}
+platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
+libs=()
+for group in SIMPLE INVBUF AO OA SEQ; do
+  libs+=("$(ls $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)")
+done
+root=$(pwd)
+mapfile -t sources < <(grep -v '^+' rtl/scp.f | grep -v '^ *$')
+parameters=()
+for assignment in "$@"; do
+  parameters+=(-G "$assignment")
+done
+lib_options=()
+for lib in "${libs[@]}"; do
+  lib_options+=(--lib "$lib")
+done
+
+rm -rf "$out"
+mkdir -p "$out/in"
+echo "equiv: row $row on $top $*"
+
+# Apply the fault to a copy
+python3 scripts/mutants.py apply --row "$row" --out "$out/mutant"
+
+# Write both references and the design's netlist
+echo "equiv: references and netlist"
+"$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" -o "$out/in/design_ref.v" \
+  --findings "$out/in/design_ref.findings" "${sources[@]}" > "$out/ref_design.log" 2>&1
+(cd "$out/mutant" && "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" \
+  -o "$out/in/mutant_ref.v" --findings "$out/in/mutant_ref.findings" "${sources[@]}") \
+  > "$out/ref_mutant.log" 2>&1
+"$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --threads 2 --stages "$out/in/stages" \
+  -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" > "$out/synth.log" 2>&1
+
+# Write one job a golden
+for golden in design mutant; do
+  {
+    echo "input_paths:"
+    echo "  - ['in/${golden}_ref.v', 'in/${golden}_ref.v.boxes']"
+    echo "  - ['in/design.v', 'in/${golden}_ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['clk_i']"
+    echo "hints: ['in/stages']"
+    echo "budget_wall_s: 900"
+    echo "report_json: $golden.json"
+    echo "log_file: $golden.log"
+  } > "$out/$golden.yaml"
+done
+
+# Prove the design, then the mutant
+status=0
+for golden in design mutant; do
+  echo "equiv: $golden reference against the design's netlist"
+  if (cd "$out" && "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1); then
+    echo "equiv: row $row $top $golden: equivalent"
+  else
+    code=$?
+    status=1
+    echo "equiv: row $row $top $golden: exit $code"
+    grep -v "^\[" "$out/$golden.out" | head -20
+  fi
+done
+exit $status
