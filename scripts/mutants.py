@@ -149,22 +149,44 @@ def draw(args):
     return 0
 
 
+def apply_row(row, work):
+    """Copy rtl/ into work and apply the row's fault; False when its line is gone."""
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    target = os.path.join(work, row["file"])
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    current = lines[number - 1]
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def apply(args):
+    rows = [row for row in read_table() if row["id"] == str(args.row)]
+    if not rows:
+        print(f"mutants: no row {args.row}")
+        return 2
+    if os.path.exists(os.path.join(args.out, "rtl")):
+        shutil.rmtree(os.path.join(args.out, "rtl"))
+    os.makedirs(args.out, exist_ok=True)
+    if not apply_row(rows[0], args.out):
+        print(f"mutants: row {args.row} {rows[0]['file']}:{rows[0]['line']}: line gone")
+        return 2
+    print(f"mutants: row {args.row} applied to {os.path.join(args.out, rows[0]['file'])}")
+    return 0
+
+
 def run_row(row, command, timeout):
     """Apply one fault to a copy of rtl/ and run its test."""
     work = tempfile.mkdtemp(prefix="scp_mutant_")
     try:
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
-        target = os.path.join(work, row["file"])
-        with open(target, encoding="utf-8") as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        if not apply_row(row, work):
             return "line gone"
-        current = lines[number - 1]
-        indent = current[:len(current) - len(current.lstrip())]
-        lines[number - 1] = indent + row["new"] + "\n"
-        with open(target, "w", encoding="utf-8") as handle:
-            handle.writelines(lines)
         line = command.format(test=row["test"], rtl=os.path.join(work, "rtl"),
                               build=os.path.join(work, "build"))
         try:
@@ -217,8 +239,11 @@ def main():
     two.add_argument("--jobs", type=int, default=4)
     two.add_argument("--timeout", type=int, default=900)
     two.add_argument("--command", default="make -s mutant-test TEST={test} RTL_DIR={rtl} BUILD_DIR={build} JOBS=2")
+    three = sub.add_parser("apply")
+    three.add_argument("--row", type=int, required=True)
+    three.add_argument("--out", required=True)
     args = parser.parse_args()
-    return draw(args) if args.verb == "draw" else run(args)
+    return {"draw": draw, "run": run, "apply": apply}[args.verb](args)
 
 
 if __name__ == "__main__":
