@@ -27,6 +27,11 @@ BUILDS := large small
 large_PARAMS := -GNUM_LANES=8 -GAXI_DATA_W=256
 small_PARAMS := -GNUM_LANES=2 -GAXI_DATA_W=128
 
+# The large build once more, with the RAM wrappers' macro branch and the macros' models
+MACRO_MODELS := $(wildcard $(RTL_DIR)/common/macros/*.sv)
+large-macro_PARAMS := $(large_PARAMS) +define+SCP_MACRO_SIM $(MACRO_MODELS)
+MACRO_CASES := dv/tests/cases/macro.txt
+
 REGRESSION := dv/tests/cases/regression.txt
 KNOWN_FAILING := dv/tests/known_failing.txt
 
@@ -84,10 +89,11 @@ $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MOD
 
 include tools/tools.mk
 
-test: sim
+test: sim $(BUILD_DIR)/large-macro/Vtb
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) \
 		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \
+		--suite large-macro $(MACRO_CASES) "$(call SIM_RUN,large-macro,2)" \
 		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
 		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \

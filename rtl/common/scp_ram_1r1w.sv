@@ -18,10 +18,13 @@ module scp_ram_1r1w #(
 `include "scp_assert.svh"
 
   // Map to macros in synthesis, but keep the behavioural array for proofs
+  // SCP_MACRO_SIM selects the macros in simulation, with the models of rtl/common/macros.
 `ifdef SYNTHESIS
 `ifndef FORMAL
 `define SCP_RAM_1R1W_MACROS
 `endif
+`elsif SCP_MACRO_SIM
+`define SCP_RAM_1R1W_MACROS
 `endif
 
 `ifdef SCP_RAM_1R1W_MACROS
