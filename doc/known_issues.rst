@@ -48,19 +48,23 @@ because neither is built.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no equivalence check has been run.
-- Synthesis warns of 14 indexed reads that can pass the end of an array (in
-  ``scp_bin``, ``scp_deq`` and ``scp_pack_ctl``). The index values are bounded
-  by the syntax, but the code does not show it, so simulation and the netlist
-  could differ if they were not.
+- Synthesis warns of indexed reads that can pass the end of an array in
+  ``scp_bin`` and ``scp_deq``. The index values are bounded by the syntax, but
+  the code does not show it, so simulation and the netlist could differ if they
+  were not. ``scp_pack_ctl`` no longer has such a read.
 - The RAM wrappers keep a pending-write register and a read-hold register in
   front of each macro, because the macro Liberty files define neither a read of
-  the word being written nor the output after a cycle without a read.
+  the word being written nor the output after a cycle without a read. The
+  ``large-macro`` suite of ``make test`` simulates them with the macro models,
+  which turn both cases into random values. It runs under Verilator only, which
+  has no x, so an x that reaches a port would show only as a wrong value.
 
 Surviving mutants
 -----------------
 
 The mutant run of ``make mutants`` left these rows of ``dv/mutants/table.csv``
-alive. None is waived yet.
+alive. None is waived yet. Rows 9, 10, 18 and 23 also survive, and are proved
+equivalent to the design by ``make mutants-equiv`` (``doc/mutants.rst``).
 
 - Row 5 (``scp_sched_setup``, setup state compare): its named test
   ``dec_setup`` exercises only decode setup, and the row needs an encode setup
@@ -68,9 +72,6 @@ alive. None is waived yet.
 - Row 8 (``scp_dma_ram_fifo``, write pointer stepping backwards): not caught by
   ``axi_errors``, which suggests that the FIFO never holds more than one entry
   in that test. A test that fills it is needed.
-- Rows 9, 10, 18 and 23 (loop bounds one past the end): the extra iteration only
-  reads or writes past an array, and the rows are probably equivalent. No
-  equivalence proof has been run.
 - Row 13 (``scp_pack_ctl``, record two words longer): the testbench does not
   check bytes written just past the completion record. This is a testbench
   gap.

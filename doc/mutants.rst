@@ -23,3 +23,38 @@ wall-clock time-out is no kill and is reported as such.
 
 Results of the last run are listed in ``doc/known_issues.rst`` where a mutant
 survived.
+
+Equivalent rows
+---------------
+
+A row whose fault changes nothing that a port can see survives every test,
+and is proved equivalent to the design instead. ``make mutants-equiv`` takes
+each line of ``dv/mutants/equivalent.txt`` (a row, the unit module that holds
+its line, and the unit's parameters in one build), applies the fault to a copy
+of ``rtl/``, writes an equivalence reference of the faulty unit and
+synthesizes the unit from the design. The design's netlist is then checked
+against the faulty reference, with every undefined value of the reference
+(such as a read past the end of an array) left free, so the proof holds
+whatever value a simulator or a synthesis gives it. The same check is first
+run against the design's own reference, so that a proof cannot pass on a job
+that compares nothing. Any result other than a proof fails the target.
+``tools/README.rst`` names the tools that run these steps.
+
+===== ==================== ========================================== ================================
+Row   Unit                 Fault                                      Proved by ``make mutants-equiv``
+===== ==================== ========================================== ================================
+9     ``scp_dma_rd_issue`` burst split generated once past the last   equivalent in both builds
+                           client
+10    ``scp_dma_rd_slots`` free-slot search starts two slots past the equivalent in both builds
+                           last
+18    ``scp_sdh``          candidate pricing runs to position 16      equivalent
+23    ``scp_ctx``          forwarding compare runs to a third read    equivalent as encoder and as
+                                                                      decoder context memory
+===== ==================== ========================================== ================================
+
+In each of them the extra iteration only writes past the end of an array,
+which the language drops, or tests a bit past the end, which reads as x and so
+takes the ``else`` branch. The proofs hold for the units as they are now, so
+a change to a listed unit or to one of its parameters needs
+``make mutants-equiv`` to be run again.
+
