@@ -33,6 +33,17 @@ because neither is built.
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
   builds its own testbench) and the regression.
+- On long dense tiles with all eight encoder lanes of the large build
+  running, the quantizer of some lanes waits for input often enough to put
+  the 1.8 coefficients a cycle target at risk, counted from the tile's first
+  read request. The largest part of the wait is inside ``scp_tcq``: a block
+  enters the input pool only when the whole block fits, the quantizer starts it
+  only once every group has landed, and the DMA delivers one 8-byte item a
+  cycle, so a 32x32 block behind a busy pool costs up to 256 idle cycles. The
+  rest is memory latency at the start of the tile, when every lane fills its
+  landing buffer at once and shares the bus. A block that could start before
+  its last group lands, or a wider read item, would remove most of it. The
+  throughput test of ``make test`` gives the measured figures.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
