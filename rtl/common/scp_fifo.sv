@@ -29,7 +29,16 @@ module scp_fifo #(
 
   assign in_ready_o = (count_q != CountW'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = mem_q[rd_ptr_q];
+  // Select the head by compare, so that no read passes the last entry of a depth short of 2^n
+  always_comb begin
+    out_data_o = mem_q[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (32'(rd_ptr_q) == entry) begin
+        out_data_o = mem_q[entry];
+      end
+    end
+  end
+
   assign count_o = count_q;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
