@@ -10,7 +10,7 @@ PNR_UNIT ?= scp_ctx
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr/$(PNR_UNIT)
 PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/6_finish.rpt
 
-.PHONY: synth pnr $(addprefix synth-,$(BUILDS))
+.PHONY: synth synth-unit pnr $(addprefix synth-,$(BUILDS))
 
 # Whole design at the slow corner, with the RAM macros as Liberty cells
 synth: $(addprefix synth-,$(BUILDS))
@@ -22,6 +22,19 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 		> $(BUILD_DIR)/synth/$*/synth.log 2>&1 || (tail -20 $(BUILD_DIR)/synth/$*/synth.log; exit 1)
 	@grep -h "FLOW-04[0-6]" $(BUILD_DIR)/synth/$*/synth.log
 	@grep -v "^#" $(BUILD_DIR)/synth/$*/results.txt
+
+# One unit alone at the slow corner with its default parameters (make synth-unit UNIT=scp_deq)
+UNIT ?=
+UNIT_DIR = $(BUILD_DIR)/synth/unit/$(UNIT)
+
+synth-unit:
+	@test -n "$(UNIT)" || (echo "synth-unit: set UNIT to a module name"; exit 1)
+	@echo "== synth unit $(UNIT)"
+	@mkdir -p $(UNIT_DIR)
+	$(GATESYN) tools/synth_full.tcl $(UNIT_DIR) $(JOBS) $(UNIT) \
+		> $(UNIT_DIR)/synth.log 2>&1 || (tail -20 $(UNIT_DIR)/synth.log; exit 1)
+	@grep -h "FLOW-04[0-6]" $(UNIT_DIR)/synth.log
+	@grep -v "^#" $(UNIT_DIR)/results.txt
 
 # One unit through the stock flow, from its own netlist
 pnr:
