@@ -36,6 +36,7 @@ rtl/enc/scp_tcq_recip_rom.sv
 rtl/enc/scp_tcq_scaler.sv
 rtl/enc/scp_tcq_scan_step.sv
 rtl/dec/scp_bacd.sv
+rtl/dec/scp_bacd_hdr.sv
 rtl/dec/scp_bacd_bits.sv
 rtl/dec/scp_bacd_emit.sv
 rtl/dec/scp_bacd_walk.sv

@@ -43,14 +43,15 @@ module scp_bacd
     input  logic                                        bw_idle_i,
     input  logic                                        bw_err_i,
     output logic         [          2:0]                perf_bins_o,
-    output logic                                        perf_eligible_o
+    output logic                                        perf_eligible_o,
+    output logic                                        perf_counted_o
 );
 
   `include "scp_assert.svh"
 
   // State
   bacd_state_e state_q, state_d;
-  tile_job_t job_q, job_d;
+  tile_job_t job_q;
   logic [RANGE_W-1:0] range_q, range_d;
   logic [RANGE_W-1:0] offset_q, offset_d;
   logic [2:0] bitpos_q, bitpos_d;
@@ -60,24 +61,19 @@ module scp_bacd
   logic [31:0] coefs_written_q, coefs_written_d;
   logic [31:0] escaped_q, escaped_d;
   tile_status_t status_q, status_d;
-  logic [QP_W-1:0] qp_q, qp_d;
+  logic [QP_W-1:0] qp_d;
   logic [QP_W-1:0] final_qp_q, final_qp_d;
   logic hdr_sent_q, hdr_sent_d;
   logic deq_done_q, deq_done_d;
 
-  // Block header
-  logic [2:0] lw_q, lw_d;
-  logic [2:0] lh_q, lh_d;
-  comp_e comp_q, comp_d;
-  logic row_q, row_d;
-  logic [3:0] shape_q, shape_d;
-  logic qp_neg_q, qp_neg_d;
-
-  // Last position
-  logic [3:0] prefix_q, prefix_d;
-  logic [3:0] prefix_x_q, prefix_x_d;
-  logic [POS_W-1:0] last_x_q, last_x_d;
-  logic [POS_W-1:0] last_y_q, last_y_d;
+  // Block header and last position
+  logic [2:0] lw_q;
+  logic [2:0] lh_q;
+  comp_e comp_q;
+  logic [3:0] prefix_q;
+  logic [3:0] prefix_x_q;
+  logic [POS_W-1:0] last_x_d;
+  logic [POS_W-1:0] last_y_d;
 
   // Walk registers
   logic [2:0] gx_q, gy_q;
@@ -212,28 +208,36 @@ module scp_bacd
   logic tmpl_wr;
   logic [2:0] tmpl_wr_partial;
   logic [6:0] tmpl_wr_abs;
-  logic [4:0] cur_psum, cur_excess, next_psum, next_excess;
+  logic tmpl_close;
+  logic tmpl_keep;
+  logic sums_valid;
+  logic [4:0] cur_psum, cur_excess;
+  logic [4:0] here_psum, here_excess, ahead_psum, ahead_excess;
   logic [9:0] cur_abs_sum;
 
   scp_bacd_tmpl u_tmpl (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (tmpl_clear),
-      .width_log_i       (width_log),
-      .height_log_i      (height_log),
-      .enter_i           (tmpl_enter),
-      .wr_i              (tmpl_wr),
-      .wr_partial_i      (tmpl_wr_partial),
-      .wr_abs_i          (tmpl_wr_abs),
-      .cur_x_i           (cur_x),
-      .cur_y_i           (cur_y),
-      .cur_n_i           (n_q),
-      .cur_partial_sum_o (cur_psum),
-      .cur_excess_sum_o  (cur_excess),
-      .cur_abs_sum_o     (cur_abs_sum),
-      .next_n_i          (next_n),
-      .next_partial_sum_o(next_psum),
-      .next_excess_sum_o (next_excess)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (tmpl_clear),
+      .width_log_i        (width_log),
+      .height_log_i       (height_log),
+      .enter_i            (tmpl_enter),
+      .wr_i               (tmpl_wr),
+      .wr_partial_i       (tmpl_wr_partial),
+      .wr_abs_i           (tmpl_wr_abs),
+      .cur_x_i            (cur_x),
+      .cur_y_i            (cur_y),
+      .cur_n_i            (n_q),
+      .cur_partial_sum_o  (cur_psum),
+      .cur_excess_sum_o   (cur_excess),
+      .cur_abs_sum_o      (cur_abs_sum),
+      .close_i            (tmpl_close),
+      .keep_i             (tmpl_keep),
+      .ahead_valid_o      (sums_valid),
+      .here_partial_sum_o (here_psum),
+      .here_excess_sum_o  (here_excess),
+      .ahead_partial_sum_o(ahead_psum),
+      .ahead_excess_sum_o (ahead_excess)
   );
 
   // Parser strobes
@@ -279,8 +283,11 @@ module scp_bacd
       .cur_psum_i    (cur_psum),
       .cur_excess_i  (cur_excess),
       .cur_diag_i    (cur_diag),
-      .next_psum_i   (next_psum),
-      .next_excess_i (next_excess),
+      .sums_valid_i  (sums_valid),
+      .here_psum_i   (here_psum),
+      .here_excess_i (here_excess),
+      .ahead_psum_i  (ahead_psum),
+      .ahead_excess_i(ahead_excess),
       .next_diag_i   (next_diag),
       .fire_i        (fire),
       .error_i       (error),
@@ -401,6 +408,7 @@ module scp_bacd
   dec_level_t [1:0] walk_lvl;
   logic walk_tmpl_wr;
   logic walk_tmpl_enter;
+  logic walk_tmpl_close;
 
   scp_bacd_walk u_walk (
       .clk_i            (clk_i),
@@ -444,6 +452,8 @@ module scp_bacd
       .tmpl_wr_partial_o(tmpl_wr_partial),
       .tmpl_wr_abs_o    (tmpl_wr_abs),
       .tmpl_enter_o     (walk_tmpl_enter),
+      .tmpl_close_o     (walk_tmpl_close),
+      .tmpl_keep_o      (tmpl_keep),
       .gx_o             (gx_q),
       .gy_o             (gy_q),
       .n_o              (n_q),
@@ -461,386 +471,97 @@ module scp_bacd
       .gt3_mask_o       (gt3_mask_q)
   );
 
-  // Header parser
-  always_comb begin
-    logic [31:0] room;
-    logic [ 5:0] shape;
-    logic [ 7:0] raw;
-    logic [ 7:0] qp_wide;
-    logic [ 3:0] skip;
-
-    state_a = state_q;
-    job_d = job_q;
-    range_a = range_q;
-    offset_a = offset_q;
-    bitpos_a = bitpos_q;
-    block_a = block_q;
-    blocks_written_a = blocks_written_q;
-    bytes_written_a = bytes_written_q;
-    coefs_written_a = coefs_written_q;
-    escaped_a = escaped_q;
-    status_a = status_q;
-    qp_d = qp_q;
-    final_qp_a = final_qp_q;
-    hdr_sent_a = hdr_sent_q;
-    deq_done_d = deq_done_q || deq_tile_done_i;
-    lw_d = lw_q;
-    lh_d = lh_q;
-    comp_d = comp_q;
-    row_d = row_q;
-    shape_d = shape_q;
-    qp_neg_d = qp_neg_q;
-    prefix_d = prefix_q;
-    prefix_x_d = prefix_x_q;
-    last_x_d = last_x_q;
-    last_y_d = last_y_q;
-    field_a = field_q;
-
-    init_start_o = 1'b0;
-    deq_tile_valid_o = 1'b0;
-    bits_start = 1'b0;
-    bits_stop = 1'b0;
-    consume_a = '0;
-    fire_a = 1'b0;
-    error_a = 1'b0;
-    bin_count_a = '0;
-
-    tmpl_clear = 1'b0;
-
-    beat_a = 1'b0;
-    beat_hdr_en_a = 1'b0;
-    beat_hdr = '0;
-    beat_hdr.hdr.log2w = lw_q;
-    beat_hdr.hdr.log2h = lh_q;
-    beat_hdr.hdr.comp = comp_q;
-    beat_hdr.hdr.row_start = row_q;
-    beat_hdr.hdr.stored = stored;
-    beat_hdr.qp = qp_q;
-    beat_commit_a = 1'b0;
-    beat_drop_a = 1'b0;
-    beat_tile_end_a = 1'b0;
-
-    bits_ok = (bit_count >= 8'd9) || bits_done;
-    block_bytes = 32'd8 + {20'd0, stored, 1'b0};
-    room = job_q.dst_bytes - bytes_written_q;
-    shape = '0;
-    raw = peek[15:8];
-    qp_wide = '0;
-    skip = '0;
-
-    case (state_q)
-      StIdle: begin
-        if (job_valid_i) begin
-          job_d   = job_i;
-          state_a = StStart;
-        end
-      end
-
-      StStart: begin
-        init_start_o = 1'b1;
-        bits_start = 1'b1;
-        deq_tile_valid_o = 1'b1;
-        block_a = '0;
-        blocks_written_a = '0;
-        bytes_written_a = '0;
-        coefs_written_a = '0;
-        escaped_a = '0;
-        status_a = '0;
-        qp_d = job_q.qp;
-        final_qp_a = job_q.qp;
-        hdr_sent_a = 1'b0;
-        deq_done_d = 1'b0;
-        bitpos_a = '0;
-        state_a = StInit;
-      end
-
-      StInit: begin
-        if (req_done && init_done_i && bits_ok) begin
-          fire_a = 1'b1;
-          if (bit_count < 8'd9) begin
-            error_a = 1'b1;
-          end else begin
-            consume_a = 4'd9;
-            bitpos_a  = bitpos_q + 3'd1;
-            range_a   = RangeInit;
-            offset_a  = peek[15-:RANGE_W];
-            state_a   = (job_q.block_count == '0) ? StEnd : StTail;
-          end
-        end
-      end
-
-      StTail, StEnd: begin
-        if (bits_ok) begin
-          fire_a = 1'b1;
-          bin_count_a = 3'd1;
-          if (8'(term_bits) > bit_count) begin
-            error_a = 1'b1;
-          end else if (state_q == StEnd) begin
-            if (!term_bin || (bytes_written_q != job_q.dst_bytes)) begin
-              error_a = 1'b1;
-            end else begin
-              state_a = StFinish;
-            end
-          end else if (term_bin) begin
-            status_a[TS_ESCAPED] = 1'b1;
-            state_a = StAlign;
-          end else begin
-            range_a   = term_range;
-            offset_a  = term_offset;
-            consume_a = term_bits;
-            bitpos_a  = bitpos_q + 3'(term_bits);
-            state_a   = StRow;
-          end
-        end
-      end
-
-      StRow, StQpFlag, StCbf, StLastX, StLastY, StGroupFlag, StSig, StGt1, StPar, StGt3: begin
-        if (entry_ok && bits_ok && ((state_q != StCbf) || out_free)) begin
-          fire_a = 1'b1;
-          bin_count_a = 3'd1;
-          if (8'(ctx_bits) > bit_count) begin
-            error_a = 1'b1;
-          end else begin
-            range_a   = ctx_range;
-            offset_a  = ctx_offset;
-            consume_a = ctx_bits;
-            bitpos_a  = bitpos_q + 3'(ctx_bits);
-            case (state_q)
-              StRow: begin
-                row_d   = ctx_bin;
-                state_a = StShapeHigh;
-              end
-              StQpFlag: begin
-                qp_neg_d = 1'b0;
-                state_a  = ctx_bin ? StQpSign : StCbf;
-              end
-              StCbf: begin
-                beat_a = 1'b1;
-                beat_hdr_en_a = 1'b1;
-                beat_hdr.zero = !ctx_bin;
-                if (ctx_bin) begin
-                  hdr_sent_a = 1'b1;
-                  prefix_d = '0;
-                  tmpl_clear = 1'b1;
-                  state_a = StLastX;
-                end else begin
-                  beat_commit_a = 1'b1;
-                end
-              end
-              StLastX: begin
-                if (ctx_bin && (prefix_q + 4'd1 < cmax_x)) begin
-                  prefix_d = prefix_q + 4'd1;
-                end else begin
-                  prefix_x_d = prefix_q + 4'(ctx_bin);
-                  prefix_d = '0;
-                  state_a = StLastY;
-                end
-              end
-              StLastY: begin
-                if (ctx_bin && (prefix_q + 4'd1 < cmax_y)) begin
-                  prefix_d = prefix_q + 4'd1;
-                end else begin
-                  prefix_d = prefix_q + 4'(ctx_bin);
-                  last_x_d = POS_W'(prefix_x_q);
-                  last_y_d = POS_W'(prefix_d);
-                  if (prefix_x_q > 4'd3) begin
-                    field_a = field_start(FieldSuffix, 5'(prefix_x_q[3:1]) - 5'd1);
-                    state_a = StLastXSuffix;
-                  end else if (prefix_d > 4'd3) begin
-                    field_a = field_start(FieldSuffix, 5'(prefix_d[3:1]) - 5'd1);
-                    state_a = StLastYSuffix;
-                  end else begin
-                    state_a = StGt1;
-                  end
-                end
-              end
-              default: ;
-            endcase
-          end
-        end
-      end
-
-      StShapeHigh, StShapeLow: begin
-        if (bits_ok) begin
-          fire_a = 1'b1;
-          bin_count_a = 3'd4;
-          if (bit_count < 8'd4) begin
-            error_a = 1'b1;
-          end else begin
-            offset_a  = byp_offset[3];
-            consume_a = 4'd4;
-            bitpos_a  = bitpos_q + 3'd4;
-            if (state_q == StShapeHigh) begin
-              shape_d = {byp_bins[0], byp_bins[1], byp_bins[2], byp_bins[3]};
-              state_a = StShapeLow;
-            end else begin
-              lw_d   = shape_q[3:1];
-              lh_d   = {shape_q[0], byp_bins[0], byp_bins[1]};
-              comp_d = comp_e'({byp_bins[2], byp_bins[3]});
-              if (lw_d > 3'd4 || lh_d > 3'd4 || !comp_legal(
-                      cfg_i.chroma, {6'd0, byp_bins[2], byp_bins[3]}
-                  )) begin
-                error_a = 1'b1;
-              end else begin
-                lw_d = lw_d + 3'd2;
-                lh_d = lh_d + 3'd2;
-                block_bytes = 32'd8 + {20'd0, stored_levels(lw_d, lh_d), 1'b0};
-                if (block_bytes > room) begin
-                  error_a = 1'b1;
-                end else begin
-                  state_a = StQpFlag;
-                end
-              end
-            end
-          end
-        end
-      end
-
-      StQpSign: begin
-        if (bits_ok) begin
-          fire_a = 1'b1;
-          bin_count_a = 3'd1;
-          if (bit_count < 8'd1) begin
-            error_a = 1'b1;
-          end else begin
-            offset_a  = byp_offset[0];
-            consume_a = 4'd1;
-            bitpos_a  = bitpos_q + 3'd1;
-            qp_neg_d  = byp_bins[0];
-            field_a   = field_start(FieldPrefix, '0);
-            state_a   = StQpValue;
-          end
-        end
-      end
-
-      StQpValue, StLastXSuffix, StLastYSuffix, StRemainder, StAbs: begin
-        if (bits_ok) begin
-          fire_a = 1'b1;
-          bin_count_a = field_bins;
-          if (8'(field_bins) > bit_count || field_error) begin
-            error_a = 1'b1;
-          end else begin
-            offset_a  = byp_offset[2'(field_bins-3'd1)];
-            consume_a = 4'(field_bins);
-            bitpos_a  = bitpos_q + field_bins;
-            field_a   = field_next;
-            if (field_done) begin
-              case (state_q)
-                StQpValue: begin
-                  qp_wide = qp_neg_q ? 8'(qp_q) - 8'(field_result) - 8'd1 :
-                      8'(qp_q) + 8'(field_result) + 8'd1;
-                  if (field_result > FieldW'(QP_MAX) || qp_wide > 8'(QP_MAX)) begin
-                    error_a = 1'b1;
-                  end else begin
-                    qp_d = QP_W'(qp_wide);
-                    state_a = StCbf;
-                  end
-                end
-                StLastXSuffix: begin
-                  last_x_d = group_min(prefix_x_q) + POS_W'(field_result);
-                  if (prefix_q > 4'd3) begin
-                    field_a = field_start(FieldSuffix, 5'(prefix_q[3:1]) - 5'd1);
-                    state_a = StLastYSuffix;
-                  end else begin
-                    last_y_d = POS_W'(prefix_q);
-                    state_a  = StGt1;
-                  end
-                end
-                StLastYSuffix: begin
-                  last_y_d = group_min(prefix_q) + POS_W'(field_result);
-                  state_a  = StGt1;
-                end
-                default: ;
-              endcase
-            end
-          end
-        end
-      end
-
-      StPass, StSign, StHidden: ;
-
-      StCommit: begin
-        if (out_free) begin
-          beat_a = 1'b1;
-          beat_commit_a = 1'b1;
-        end
-      end
-
-      StAlign: begin
-        skip = {1'b0, ~bitpos_q + 3'd1};
-        if (bit_count >= 8'(skip)) begin
-          consume_a = skip;
-          bitpos_a  = '0;
-          state_a   = StRaw;
-        end else if (bits_done) begin
-          error_a = 1'b1;
-        end
-      end
-
-      StRaw: begin
-        if (bits_ok && out_free) begin
-          shape = raw_shape(raw[4:0]);
-          lw_d = shape[5:3] + 3'd2;
-          lh_d = shape[2:0] + 3'd2;
-          comp_d = comp_e'(raw[6:5]);
-          row_d = raw[7];
-          block_bytes = 32'd8 + {20'd0, stored_levels(lw_d, lh_d), 1'b0};
-          if (bit_count < 8'd8 || raw[4:0] > 5'd24 || !comp_legal(
-                  cfg_i.chroma, {6'd0, raw[6:5]}
-              ) || block_bytes > room) begin
-            error_a = 1'b1;
-          end else begin
-            consume_a = 4'd8;
-            beat_a = 1'b1;
-            beat_hdr_en_a = 1'b1;
-            beat_hdr.hdr.log2w = lw_d;
-            beat_hdr.hdr.log2h = lh_d;
-            beat_hdr.hdr.comp = comp_d;
-            beat_hdr.hdr.row_start = row_d;
-            beat_hdr.hdr.stored = stored_levels(lw_d, lh_d);
-            beat_hdr.zero = 1'b1;
-            beat_commit_a = 1'b1;
-            escaped_a = escaped_q + 32'd1;
-          end
-        end
-      end
-
-      StDrop: begin
-        if (out_free) begin
-          beat_a = 1'b1;
-          beat_drop_a = 1'b1;
-          hdr_sent_a = 1'b0;
-          state_a = StFinish;
-        end
-      end
-
-      StFinish: begin
-        bits_stop = bits_open;
-        if (out_free) begin
-          beat_a = 1'b1;
-          beat_tile_end_a = 1'b1;
-          state_a = StWait;
-        end
-      end
-
-      StWait: begin
-        if (deq_done_q && bw_idle_i) begin
-          state_a = StReport;
-        end
-      end
-
-      StReport: begin
-        if (rpt_ready_i) begin
-          state_a = StIdle;
-        end
-      end
-
-      default: state_a = StIdle;
-    endcase
-
-    walk_start = fire_a && !error_a && state_a == StGt1 &&
-        (state_q inside {StLastY, StLastXSuffix, StLastYSuffix});
-  end
+  scp_bacd_hdr u_hdr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .job_valid_i     (job_valid_i),
+      .job_i           (job_i),
+      .init_done_i     (init_done_i),
+      .deq_tile_done_i (deq_tile_done_i),
+      .bw_idle_i       (bw_idle_i),
+      .rpt_ready_i     (rpt_ready_i),
+      .state_i         (state_q),
+      .range_i         (range_q),
+      .offset_i        (offset_q),
+      .bitpos_i        (bitpos_q),
+      .field_i         (field_q),
+      .block_i         (block_q),
+      .blocks_written_i(blocks_written_q),
+      .bytes_written_i (bytes_written_q),
+      .coefs_written_i (coefs_written_q),
+      .escaped_i       (escaped_q),
+      .final_qp_i      (final_qp_q),
+      .status_i        (status_q),
+      .hdr_sent_i      (hdr_sent_q),
+      .deq_done_i      (deq_done_q),
+      .peek_i          (peek),
+      .bit_count_i     (bit_count),
+      .bits_done_i     (bits_done),
+      .bits_open_i     (bits_open),
+      .req_done_i      (req_done),
+      .entry_ok_i      (entry_ok),
+      .out_free_i      (out_free),
+      .stored_i        (stored),
+      .cmax_x_i        (cmax_x),
+      .cmax_y_i        (cmax_y),
+      .ctx_bin_i       (ctx_bin),
+      .ctx_range_i     (ctx_range),
+      .ctx_offset_i    (ctx_offset),
+      .ctx_bits_i      (ctx_bits),
+      .byp_bins_i      (byp_bins),
+      .byp_offset_i    (byp_offset),
+      .term_bin_i      (term_bin),
+      .term_range_i    (term_range),
+      .term_offset_i   (term_offset),
+      .term_bits_i     (term_bits),
+      .field_next_i    (field_next),
+      .field_done_i    (field_done),
+      .field_error_i   (field_error),
+      .field_bins_i    (field_bins),
+      .field_result_i  (field_result),
+      .state_o         (state_a),
+      .range_o         (range_a),
+      .offset_o        (offset_a),
+      .bitpos_o        (bitpos_a),
+      .field_o         (field_a),
+      .block_o         (block_a),
+      .blocks_written_o(blocks_written_a),
+      .bytes_written_o (bytes_written_a),
+      .coefs_written_o (coefs_written_a),
+      .escaped_o       (escaped_a),
+      .final_qp_o      (final_qp_a),
+      .status_o        (status_a),
+      .hdr_sent_o      (hdr_sent_a),
+      .deq_done_o      (deq_done_d),
+      .fire_o          (fire_a),
+      .error_o         (error_a),
+      .bin_count_o     (bin_count_a),
+      .consume_o       (consume_a),
+      .bits_ok_o       (bits_ok),
+      .bits_start_o    (bits_start),
+      .bits_stop_o     (bits_stop),
+      .init_start_o    (init_start_o),
+      .deq_tile_valid_o(deq_tile_valid_o),
+      .tmpl_clear_o    (tmpl_clear),
+      .walk_start_o    (walk_start),
+      .beat_o          (beat_a),
+      .beat_hdr_en_o   (beat_hdr_en_a),
+      .beat_hdr_o      (beat_hdr),
+      .beat_commit_o   (beat_commit_a),
+      .beat_drop_o     (beat_drop_a),
+      .beat_tile_end_o (beat_tile_end_a),
+      .block_bytes_o   (block_bytes),
+      .job_o           (job_q),
+      .qp_next_o       (qp_d),
+      .lw_o            (lw_q),
+      .lh_o            (lh_q),
+      .comp_o          (comp_q),
+      .prefix_o        (prefix_q),
+      .prefix_x_o      (prefix_x_q),
+      .last_x_next_o   (last_x_d),
+      .last_y_next_o   (last_y_d)
+  );
 
   // Merge the walk, count blocks and stop on errors
   always_comb begin
@@ -870,6 +591,7 @@ module scp_bacd
     beat_tile_end = beat_tile_end_a;
     tmpl_wr = walk_tmpl_wr;
     tmpl_enter = walk_tmpl_enter;
+    tmpl_close = walk_tmpl_close;
     end_mismatch = 1'b0;
 
     // Take the walk's decision in its own states
@@ -927,6 +649,7 @@ module scp_bacd
       consume = '0;
       tmpl_wr = 1'b0;
       tmpl_enter = 1'b0;
+      tmpl_close = 1'b0;
       range_d = range_q;
       offset_d = offset_q;
       blocks_written_d = blocks_written_q;
@@ -958,7 +681,6 @@ module scp_bacd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      job_q <= '0;
       range_q <= RangeInit;
       offset_q <= '0;
       bitpos_q <= '0;
@@ -968,24 +690,12 @@ module scp_bacd
       coefs_written_q <= '0;
       escaped_q <= '0;
       status_q <= '0;
-      qp_q <= '0;
       final_qp_q <= '0;
       hdr_sent_q <= 1'b0;
       deq_done_q <= 1'b0;
-      lw_q <= 3'd2;
-      lh_q <= 3'd2;
-      comp_q <= COMP_Y;
-      row_q <= 1'b0;
-      shape_q <= '0;
-      qp_neg_q <= 1'b0;
-      prefix_q <= '0;
-      prefix_x_q <= '0;
-      last_x_q <= '0;
-      last_y_q <= '0;
       field_q <= '0;
     end else begin
       state_q <= state_d;
-      job_q <= job_d;
       range_q <= range_d;
       offset_q <= offset_d;
       bitpos_q <= bitpos_d;
@@ -995,20 +705,9 @@ module scp_bacd
       coefs_written_q <= coefs_written_d;
       escaped_q <= escaped_d;
       status_q <= status_d;
-      qp_q <= qp_d;
       final_qp_q <= final_qp_d;
       hdr_sent_q <= hdr_sent_d;
       deq_done_q <= deq_done_d;
-      lw_q <= lw_d;
-      lh_q <= lh_d;
-      comp_q <= comp_d;
-      row_q <= row_d;
-      shape_q <= shape_d;
-      qp_neg_q <= qp_neg_d;
-      prefix_q <= prefix_d;
-      prefix_x_q <= prefix_x_d;
-      last_x_q <= last_x_d;
-      last_y_q <= last_y_d;
       field_q <= field_d;
     end
   end
@@ -1029,30 +728,30 @@ module scp_bacd
     rpt_o.final_qp = final_qp_q;
   end
 
-  // Only the quantizer and chroma format are used
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.dir, cfg_i.bank, cfg_i.scaling_en, cfg_i.bit_depth, cfg_i.init_qp,
-                        cfg_i.width, cfg_i.height, cfg_i.tile_cols, cfg_i.tile_rows,
-                        cfg_i.tile_count, cfg_i.budget_bits, cfg_i.coef_base, cfg_i.stream_base,
-                        cfg_i.scaling_base, cfg_i.record_base, cfg_i.stream_size, cfg_i.coef_size,
-                        cfg_i.table_id, cfg_i.desc_index};
+  // The coefficient count is not checked here
+  logic unused_job;
+  assign unused_job = ^job_q.coef_count;
 
   // Register the performance counts to keep them off the bin path
   logic [2:0] perf_bins_q;
   logic perf_eligible_q;
+  logic perf_counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_bins_q <= '0;
       perf_eligible_q <= 1'b0;
+      perf_counted_q <= 1'b0;
     end else begin
       perf_bins_q <= (fire && !error) ? bin_count : '0;
       perf_eligible_q <= (state_q inside {[StInit : StRaw]}) && (bit_count != '0) && out_free;
+      perf_counted_q <= (state_q inside {[StInit : StRaw]}) && out_free;
     end
   end
 
   assign perf_bins_o = perf_bins_q;
   assign perf_eligible_o = perf_eligible_q;
+  assign perf_counted_o = perf_counted_q;
 
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
   `SCP_ASSERT(range_normalized, (state_q inside {[StTail : StRaw]}) |-> range_q[RANGE_W-1])

@@ -75,15 +75,19 @@ module scp_bacd_bits
     word = word & word_mask;
   end
 
-  // Shift out consumed bits and append the new word behind the rest
+  // Append the new word behind the valid bits, then shift out the consumed bits. The word
+  // is placed from the registered count, so only the last shift waits for the bin.
+  logic [WinW-1:0] win_filled;
+
   always_comb begin
+    win_filled = win_q;
     count_kept = count_q - CountW'(consume_i);
-    win_next   = win_q << consume_i;
     count_next = count_kept;
     if (take_data) begin
-      win_next   = win_next | ({word, {(WinW - WordW) {1'b0}}} >> count_kept);
+      win_filled = win_q | ({word, {(WinW - WordW) {1'b0}}} >> count_q);
       count_next = count_kept + CountW'({word_bytes, 3'b000});
     end
+    win_next = win_filled << consume_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

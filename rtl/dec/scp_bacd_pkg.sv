@@ -105,6 +105,20 @@ package scp_bacd_pkg;
     return n;
   endfunction
 
+  // True where position a of a group lies in the template of its position b
+  function automatic logic in_template(input logic [3:0] a, input logic [3:0] b);
+    logic [3:0] pa;
+    logic [3:0] pb;
+    logic [2:0] dx;
+    logic [2:0] dy;
+    pa = scan_pos(a);
+    pb = scan_pos(b);
+    dx = 3'(pa[1:0]) - 3'(pb[1:0]);
+    dy = 3'(pa[3:2]) - 3'(pb[3:2]);
+    return ({dy, dx} == {3'd0, 3'd1}) || ({dy, dx} == {3'd0, 3'd2}) ||
+        ({dy, dx} == {3'd1, 3'd0}) || ({dy, dx} == {3'd2, 3'd0}) || ({dy, dx} == {3'd1, 3'd1});
+  endfunction
+
   // Predecessor of a group in the diagonal scan, as {gy, gx}
   function automatic logic [5:0] group_prev(input logic [2:0] gx, input logic [2:0] gy,
                                             input logic [2:0] wg_last, input logic [2:0] hg_last);

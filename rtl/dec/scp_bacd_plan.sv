@@ -32,8 +32,11 @@ module scp_bacd_plan
     input  logic        [           4:0] cur_psum_i,
     input  logic        [           4:0] cur_excess_i,
     input  logic        [           5:0] cur_diag_i,
-    input  logic        [           4:0] next_psum_i,
-    input  logic        [           4:0] next_excess_i,
+    input  logic                         sums_valid_i,
+    input  logic        [           4:0] here_psum_i,
+    input  logic        [           4:0] here_excess_i,
+    input  logic        [           4:0] ahead_psum_i,
+    input  logic        [           4:0] ahead_excess_i,
     input  logic        [           5:0] next_diag_i,
     input  logic                         fire_i,
     input  logic                         error_i,
@@ -55,6 +58,9 @@ module scp_bacd_plan
   ctx_idx_t [1:0] plan_idx_q, plan_idx_d;
   logic [1:0] plan_port_q, plan_port_d;
   logic bin_q, bin_d;
+  logic [1:0] fwd_q, fwd_d;
+  logic hold_q, hold_d;
+  ctx_entry_t hold_entry_q, hold_entry_d;
   logic upd_valid_q, upd_valid_d;
   ctx_idx_t upd_idx_q, upd_idx_d;
   ctx_entry_t upd_entry_q, upd_entry_d;
@@ -100,7 +106,8 @@ module scp_bacd_plan
     endcase
   end
 
-  // Context of the next pass-1 position, given the final partial level here
+  // Context of the next pass-1 position, given the final partial level here. Only positions 1
+  // and 15 lie in the template of the position after them.
   function automatic logic [CTX_IDX_W:0] next_position(
       input logic [2:0] partial, input logic [3:0] n, input logic [10:0] budget,
       input logic first_group, input logic origin, input logic sig_seen, input logic tcq,
@@ -114,7 +121,7 @@ module scp_bacd_plan
     end
     p = 6'(psum);
     e = 6'(excess);
-    if (n == 4'd1) begin
+    if (in_template(n, n - 4'd1)) begin
       p = p + 6'(partial);
       e = e + ((partial > 3'd1) ? 6'(partial - 3'd1) : 6'd0);
     end
@@ -163,8 +170,8 @@ module scp_bacd_plan
       tcq_on_i,
       tcq_i,
       chroma_i,
-      next_psum_i,
-      next_excess_i,
+      ahead_psum_i,
+      ahead_excess_i,
       next_diag_i
     );
     np1 = next_position(
@@ -177,26 +184,26 @@ module scp_bacd_plan
       tcq_on_i,
       tcq_i,
       chroma_i,
-      next_psum_i,
-      next_excess_i,
+      ahead_psum_i,
+      ahead_excess_i,
       next_diag_i
     );
     case (state_i)
       StSig: begin
         {cand_en[0], cand_idx[0]} = np0;
         cand_en[1] = 1'b1;
-        cand_idx[1] = gt_index(ctx_idx_t'(CTX_GT1), chroma_i, 1'b0, 6'(cur_excess_i), cur_diag_i);
+        cand_idx[1] = gt_index(ctx_idx_t'(CTX_GT1), chroma_i, 1'b0, 6'(here_excess_i), cur_diag_i);
       end
       StGt1: begin
         {cand_en[0], cand_idx[0]} = np0;
         cand_en[1] = 1'b1;
         cand_idx[1] =
-            gt_index(ctx_idx_t'(CTX_PAR), chroma_i, is_last_i, 6'(cur_excess_i), cur_diag_i);
+            gt_index(ctx_idx_t'(CTX_PAR), chroma_i, is_last_i, 6'(here_excess_i), cur_diag_i);
       end
       StPar: begin
         cand_en = 2'b11;
         cand_idx[0] =
-            gt_index(ctx_idx_t'(CTX_GT3), chroma_i, is_last_i, 6'(cur_excess_i), cur_diag_i);
+            gt_index(ctx_idx_t'(CTX_GT3), chroma_i, is_last_i, 6'(here_excess_i), cur_diag_i);
         cand_idx[1] = cand_idx[0];
       end
       StGt3: begin
@@ -205,7 +212,7 @@ module scp_bacd_plan
       end
       StGroupFlag: begin
         cand_en[1]  = !pass1_done_i;
-        cand_idx[1] = sig_index(chroma_i, tcq_i, 6'(next_psum_i), next_diag_i);
+        cand_idx[1] = sig_index(chroma_i, tcq_i, 6'(here_psum_i), next_diag_i);
       end
       StCbf: begin
         cand_en[1]  = 1'b1;
@@ -250,73 +257,110 @@ module scp_bacd_plan
       end
       default: ;
     endcase
+
+    // Template sums are rebuilt in the cycle after a group is entered
+    if (!sums_valid_i && (state_i inside {StGroupFlag, StSig, StGt1, StPar, StGt3})) begin
+      cand_en = '0;
+    end
   end
 
-  // Select the entry planned for the decoded hypothesis. The previous bin's update is written
-  // one cycle late, so a read of that same context takes the update register instead.
+  // Select the entry planned for the decoded hypothesis. Every select is registered: the
+  // forward of the previous bin's update is decided when the plan is made, and a bin that
+  // waits keeps its entry in the hold register.
   logic entry_ok;
-  logic plan_hit;
 
   always_comb begin
-    plan_hit = plan_en_q[bin_q] && (plan_idx_q[bin_q] == cur_idx);
-    entry_ok = cur_is_ctx && plan_hit;
-    if (upd_valid_q && (upd_idx_q == plan_idx_q[bin_q])) begin
+    entry_ok = cur_is_ctx && plan_en_q[bin_q];
+    if (hold_q) begin
+      entry = hold_entry_q;
+    end else if (fwd_q[bin_q]) begin
       entry = upd_entry_q;
     end else begin
       entry = ctx_rd_entry_i[plan_port_q[bin_q]];
     end
   end
 
-  // Plan the context reads
+  // Read from the registered state alone, so that no read waits for the bin
   logic reads_allowed;
+  logic [1:0] read_plan_en;
+  logic [1:0] read_port;
+
   assign reads_allowed = (state_i inside {[StTail : StRaw]});
 
   always_comb begin
     ctx_rd_en_o = '0;
     ctx_rd_idx_o = '0;
+    read_plan_en = cand_en;
+    read_port = 2'b10;
+    if (cand_en == 2'b11 && cand_idx[0] == cand_idx[1]) begin
+      read_port = 2'b00;
+    end else if (cand_en == 2'b11 &&
+                 cand_idx[0][CTX_IDX_W-1-:2] == cand_idx[1][CTX_IDX_W-1-:2]) begin
+      // Two candidates in one bank cannot both be read. Read the one for a bin of 1 and
+      // let the other take a fetch cycle.
+      read_plan_en = 2'b10;
+    end
+    if (reads_allowed) begin
+      if (entry_ok) begin
+        if (cand_en == 2'b11 && cand_idx[0] == cand_idx[1]) begin
+          ctx_rd_en_o = 2'b01;
+          ctx_rd_idx_o[0] = cand_idx[0];
+        end else begin
+          ctx_rd_en_o  = read_plan_en;
+          ctx_rd_idx_o = cand_idx;
+        end
+      end else if (cur_is_ctx) begin
+        ctx_rd_en_o = 2'b01;
+        ctx_rd_idx_o[0] = cur_idx;
+      end else if (guess_en) begin
+        ctx_rd_en_o = 2'b01;
+        ctx_rd_idx_o[0] = guess_idx;
+      end
+    end
+  end
+
+  // Update the entry for both outcomes and pick one with the bin
+  ctx_entry_t entry_zero;
+  ctx_entry_t entry_one;
+
+  assign entry_zero = ctx_update(entry, 1'b0);
+  assign entry_one  = ctx_update(entry, 1'b1);
+
+  // Plan the next bin
+  always_comb begin
     plan_en_d = '0;
     plan_idx_d = plan_idx_q;
     plan_port_d = '0;
     bin_d = 1'b0;
+    fwd_d = '0;
+    hold_d = 1'b0;
+    hold_entry_d = hold_entry_q;
     upd_valid_d = 1'b0;
     upd_idx_d = upd_idx_q;
     upd_entry_d = upd_entry_q;
 
     if (reads_allowed && !error_i) begin
-      if (cur_is_ctx && fire_i) begin
+      if (entry_ok && fire_i) begin
         bin_d = ctx_bin_i;
         upd_valid_d = 1'b1;
-        upd_idx_d = cur_idx;
-        upd_entry_d = ctx_update(entry, ctx_bin_i);
+        upd_idx_d = plan_idx_q[bin_q];
+        upd_entry_d = ctx_bin_i ? entry_one : entry_zero;
         plan_idx_d = cand_idx;
-        if (cand_en == 2'b11 && cand_idx[0] == cand_idx[1]) begin
-          ctx_rd_en_o = 2'b01;
-          ctx_rd_idx_o[0] = cand_idx[0];
-          plan_en_d = 2'b11;
-          plan_port_d = 2'b00;
-        end else if (cand_en == 2'b11 &&
-                     cand_idx[0][CTX_IDX_W-1-:2] == cand_idx[1][CTX_IDX_W-1-:2]) begin
-          // Two candidates in one bank cannot both be read. Read the one for a bin of 1 and
-          // let the other take a fetch cycle.
-          ctx_rd_en_o = 2'b10;
-          ctx_rd_idx_o[1] = cand_idx[1];
-          plan_en_d = 2'b10;
-          plan_port_d = 2'b10;
-        end else begin
-          ctx_rd_en_o = cand_en;
-          ctx_rd_idx_o = cand_idx;
-          plan_en_d = cand_en;
-          plan_port_d = 2'b10;
-        end
+        plan_en_d = read_plan_en;
+        plan_port_d = read_port;
+        fwd_d[0] = (cand_idx[0] == plan_idx_q[bin_q]);
+        fwd_d[1] = (cand_idx[1] == plan_idx_q[bin_q]);
+      end else if (entry_ok) begin
+        plan_en_d = plan_en_q;
+        plan_port_d = plan_port_q;
+        bin_d = bin_q;
+        hold_d = 1'b1;
+        hold_entry_d = entry;
       end else if (cur_is_ctx) begin
-        ctx_rd_en_o = 2'b01;
-        ctx_rd_idx_o[0] = cur_idx;
-        plan_en_d = 2'b11;
+        plan_en_d  = 2'b11;
         plan_idx_d = {cur_idx, cur_idx};
       end else if (guess_en) begin
-        ctx_rd_en_o = 2'b01;
-        ctx_rd_idx_o[0] = guess_idx;
-        plan_en_d = 2'b11;
+        plan_en_d  = 2'b11;
         plan_idx_d = {guess_idx, guess_idx};
       end
     end
@@ -332,6 +376,9 @@ module scp_bacd_plan
       plan_idx_q <= '0;
       plan_port_q <= '0;
       bin_q <= 1'b0;
+      fwd_q <= '0;
+      hold_q <= 1'b0;
+      hold_entry_q <= '0;
       upd_valid_q <= 1'b0;
       upd_idx_q <= '0;
       upd_entry_q <= '0;
@@ -340,6 +387,9 @@ module scp_bacd_plan
       plan_idx_q <= plan_idx_d;
       plan_port_q <= plan_port_d;
       bin_q <= bin_d;
+      fwd_q <= fwd_d;
+      hold_q <= hold_d;
+      hold_entry_q <= hold_entry_d;
       upd_valid_q <= upd_valid_d;
       upd_idx_q <= upd_idx_d;
       upd_entry_q <= upd_entry_d;
@@ -352,7 +402,9 @@ module scp_bacd_plan
   `SCP_ASSERT(
       ctx_rd_banks,
       ctx_rd_en_o == 2'b11 |-> (ctx_rd_idx_o[0][CTX_IDX_W-1-:2] != ctx_rd_idx_o[1][CTX_IDX_W-1-:2]) || (ctx_rd_idx_o[0] == ctx_rd_idx_o[1]))
-  `SCP_COVER(fetch_cycle, cur_is_ctx && !plan_hit)
+  `SCP_ASSERT(plan_exact, entry_ok |-> plan_idx_q[bin_q] == cur_idx)
+  `SCP_COVER(fetch_cycle, cur_is_ctx && !entry_ok)
+  `SCP_COVER(held_bin, hold_q && entry_ok)
   `SCP_COVER(two_reads, ctx_rd_en_o == 2'b11)
 
 endmodule

@@ -19,9 +19,13 @@ module scp_bacd_tmpl
     output logic [      4:0] cur_partial_sum_o,
     output logic [      4:0] cur_excess_sum_o,
     output logic [      9:0] cur_abs_sum_o,
-    input  logic [      3:0] next_n_i,
-    output logic [      4:0] next_partial_sum_o,
-    output logic [      4:0] next_excess_sum_o
+    input  logic             close_i,
+    input  logic             keep_i,
+    output logic             ahead_valid_o,
+    output logic [      4:0] here_partial_sum_o,
+    output logic [      4:0] here_excess_sum_o,
+    output logic [      4:0] ahead_partial_sum_o,
+    output logic [      4:0] ahead_excess_sum_o
 );
 
   `include "scp_assert.svh"
@@ -77,18 +81,18 @@ module scp_bacd_tmpl
     end
   end
 
-  // Edge of the group being left
+  // Edge of the group being left, which takes no write in the cycle it is left
   edge_t leave_edge;
 
   always_comb begin
     for (int y = 0; y < Side; y++) begin
-      leave_edge[2*y]   = own_d[y][0];
-      leave_edge[2*y+1] = own_d[y][1];
+      leave_edge[2*y]   = own_q[y][0];
+      leave_edge[2*y+1] = own_q[y][1];
     end
-    leave_edge[8]  = own_d[0][2];
-    leave_edge[9]  = own_d[0][3];
-    leave_edge[10] = own_d[1][2];
-    leave_edge[11] = own_d[1][3];
+    leave_edge[8]  = own_q[0][2];
+    leave_edge[9]  = own_q[0][3];
+    leave_edge[10] = own_q[1][2];
+    leave_edge[11] = own_q[1][3];
     leave_edge[12] = below_q[0][0];
   end
 
@@ -228,14 +232,96 @@ module scp_bacd_tmpl
     end
   end
 
-  // Pick the current and next positions
+  // Pick the current position
   assign cur_partial_sum_o = partial_sum[cur_n_i];
   assign cur_excess_sum_o = excess_sum[cur_n_i];
   assign cur_abs_sum_o = abs_sum[cur_n_i];
-  assign next_partial_sum_o = partial_sum[next_n_i];
-  assign next_excess_sum_o = excess_sum[next_n_i];
+
+  logic [GroupPos-1:0] skip_in_template;
+  logic [GroupPos-1:0] prev_in_template;
+
+  always_comb begin
+    for (int n = 0; n < GroupPos; n++) begin
+      skip_in_template[n] = (n >= 2) && in_template(4'(n), 4'(n - 2));
+      prev_in_template[n] = (n >= 1) && in_template(4'(n), 4'(n - 1));
+    end
+  end
+
+  // Sums of the current position and the one after it, formed a cycle ahead. On closing
+  // position n the sums of n - 1 and n - 2 are taken from the window before the write, plus
+  // the level being written where n lies in their template. The template of n - 1 holds n
+  // only at positions 1 and 15.
+  logic ahead_valid_q, ahead_valid_d;
+  logic [4:0] here_psum_q, here_psum_d;
+  logic [4:0] here_excess_q, here_excess_d;
+  logic [4:0] ahead_psum_q, ahead_psum_d;
+  logic [4:0] ahead_excess_q, ahead_excess_d;
+
+  always_comb begin
+    logic [3:0] n_prev;
+    logic [3:0] n_skip;
+    logic [4:0] wr_excess;
+    n_prev = cur_n_i - 4'd1;
+    n_skip = cur_n_i - 4'd2;
+    wr_excess = excess(wr_partial_i);
+    ahead_valid_d = keep_i && !enter_i && !close_i;
+    here_psum_d = partial_sum[cur_n_i];
+    here_excess_d = excess_sum[cur_n_i];
+    ahead_psum_d = partial_sum[n_prev];
+    ahead_excess_d = excess_sum[n_prev];
+    if (enter_i && !active_q) begin
+      ahead_valid_d = 1'b1;
+      here_psum_d = '0;
+      here_excess_d = '0;
+      ahead_psum_d = '0;
+      ahead_excess_d = '0;
+    end else if (close_i && !keep_i) begin
+      ahead_valid_d = 1'b1;
+      here_psum_d   = partial_sum[n_prev];
+      here_excess_d = excess_sum[n_prev];
+      if (prev_in_template[cur_n_i]) begin
+        here_psum_d   = here_psum_d + 5'(wr_partial_i);
+        here_excess_d = here_excess_d + wr_excess;
+      end
+      ahead_psum_d   = partial_sum[n_skip];
+      ahead_excess_d = excess_sum[n_skip];
+      if (skip_in_template[cur_n_i]) begin
+        ahead_psum_d   = ahead_psum_d + 5'(wr_partial_i);
+        ahead_excess_d = ahead_excess_d + wr_excess;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_valid_q <= 1'b0;
+      here_psum_q <= '0;
+      here_excess_q <= '0;
+      ahead_psum_q <= '0;
+      ahead_excess_q <= '0;
+    end else begin
+      ahead_valid_q <= ahead_valid_d;
+      here_psum_q <= here_psum_d;
+      here_excess_q <= here_excess_d;
+      ahead_psum_q <= ahead_psum_d;
+      ahead_excess_q <= ahead_excess_d;
+    end
+  end
+
+  assign ahead_valid_o = ahead_valid_q;
+  assign here_partial_sum_o = here_psum_q;
+  assign here_excess_sum_o = here_excess_q;
+  assign ahead_partial_sum_o = ahead_psum_q;
+  assign ahead_excess_sum_o = ahead_excess_q;
 
   `SCP_ASSERT(single_update, !(enter_i && wr_i))
   `SCP_ASSERT(partial_range, wr_i |-> wr_partial_i <= 3'd5)
+  `SCP_ASSERT(close_writes, close_i |-> wr_i)
+  `SCP_ASSERT(
+      here_exact,
+      ahead_valid_q |-> here_psum_q == partial_sum[cur_n_i] && here_excess_q == excess_sum[cur_n_i])
+  `SCP_ASSERT(
+      ahead_exact,
+      ahead_valid_q && cur_n_i != '0 |-> ahead_psum_q == partial_sum[cur_n_i-4'd1] && ahead_excess_q == excess_sum[cur_n_i-4'd1])
 
 endmodule

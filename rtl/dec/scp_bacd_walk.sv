@@ -45,6 +45,8 @@ module scp_bacd_walk
     output logic        [           2:0]       tmpl_wr_partial_o,
     output logic        [           6:0]       tmpl_wr_abs_o,
     output logic                               tmpl_enter_o,
+    output logic                               tmpl_close_o,
+    output logic                               tmpl_keep_o,
     output logic        [           2:0]       gx_o,
     output logic        [           2:0]       gy_o,
     output logic        [           3:0]       n_o,
@@ -108,6 +110,7 @@ module scp_bacd_walk
     tmpl_wr_partial_o = '0;
     tmpl_wr_abs_o = '0;
     tmpl_enter_o = 1'b0;
+    tmpl_close_o = 1'b0;
 
     gx_d = gx_q;
     gy_d = gy_q;
@@ -309,6 +312,7 @@ module scp_bacd_walk
       partial_new = (state_i == StGt3) ? partial_q + {ctx_bin_i, 1'b0} : (state_i == StGt1) ?
           3'd1 : 3'd0;
       tmpl_wr_o = 1'b1;
+      tmpl_close_o = 1'b1;
       tmpl_wr_partial_o = partial_new;
       tmpl_wr_abs_o = 7'(partial_new);
       grp_abs_d[n_q] = 16'(partial_new);
@@ -397,6 +401,8 @@ module scp_bacd_walk
         state_o = StPass;
       end
     end
+
+    tmpl_keep_o = (n_d == n_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -38,7 +38,8 @@ module scp_dec_lane
     input  logic               bw_idle_i,
     input  logic               bw_err_i,
     output logic         [2:0] perf_d_bins_o,
-    output logic               perf_d_eligible_o
+    output logic               perf_d_eligible_o,
+    output logic               perf_d_counted_o
 );
 
   `include "scp_assert.svh"
@@ -112,7 +113,8 @@ module scp_dec_lane
       .bw_idle_i       (bw_idle_i),
       .bw_err_i        (bw_err_i),
       .perf_bins_o     (perf_d_bins_o),
-      .perf_eligible_o (perf_d_eligible_o)
+      .perf_eligible_o (perf_d_eligible_o),
+      .perf_counted_o  (perf_d_counted_o)
   );
 
   scp_ctx #(

@@ -33,9 +33,12 @@ module scp_deq
   localparam int unsigned GroupsPerHalf = 64;
   localparam int unsigned BufWords = 2 * GroupsPerHalf;
   localparam int unsigned BufAddrW = $clog2(BufWords);
-  localparam int unsigned ScaleW = 15;
+  localparam int unsigned LevelScaleW = 7;
   localparam int unsigned QStarW = 18;
-  localparam int unsigned ProdW = ScaleW + 1 + QStarW;
+  localparam int unsigned WeightedW = WEIGHT_W + QStarW;
+  localparam int unsigned ProdW = WeightedW + LevelScaleW + 2;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned CompCount = 3;
   localparam int unsigned WideW = ProdW + 10;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -67,14 +70,18 @@ module scp_deq
     return a;
   endfunction
 
-  // Scaling matrices
-  logic [2:0][7:0][8*WEIGHT_W-1:0] weight_q;
+  // Scaling matrices, one per component
+  logic [CompCount-1:0][7:0][8*WEIGHT_W-1:0] weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= '0;
-    end else if (scale_wr_valid_i && scale_wr_i.comp != COMP_XX) begin
-      weight_q[scale_wr_i.comp][scale_wr_i.row] <= scale_wr_i.weights;
+    end else if (scale_wr_valid_i) begin
+      for (int c = 0; c < CompCount; c++) begin
+        if (scale_wr_i.comp == 2'(c)) begin
+          weight_q[c][scale_wr_i.row] <= scale_wr_i.weights;
+        end
+      end
     end
   end
 
@@ -89,9 +96,9 @@ module scp_deq
   // Parameters of the block being filled
   logic [2:0] blk_lw_q, blk_lh_q;
   logic [1:0] blk_comp_q;
-  logic [4:0] blk_shift_q;
-  logic [3:0] blk_exp_q;
-  logic [6:0] blk_scale_q;
+  logic blk_left_q;
+  logic [ShiftW-1:0] blk_amount_q;
+  logic [LevelScaleW-1:0] blk_scale_q;
   logic blk_tcq_q;
 
   logic [6:0] qp_eff;
@@ -99,6 +106,7 @@ module scp_deq
   logic [2:0] qp_mod;
   logic [3:0] beta;
   logic gamma;
+  logic [ShiftW-1:0] shift;
 
   always_comb begin
     logic [11:0] product;
@@ -108,6 +116,7 @@ module scp_deq
     qp_mod = 3'(qp_eff - 7'(qp_div) * 7'd6);
     beta = (4'(in_hdr_i.hdr.log2w) + 4'(in_hdr_i.hdr.log2h) + 4'd1) >> 1;
     gamma = (({beta, 1'b0}) != 5'(in_hdr_i.hdr.log2w) + 5'(in_hdr_i.hdr.log2h));
+    shift = cfg_i.bit_depth + 5'(beta) - ((cfg_i.quant == QUANT_TCQ) ? 5'd4 : 5'd5);
   end
 
   assign in_ready_o = !(in_hdr_en_i && half_busy_q[next_half_q]);
@@ -120,8 +129,8 @@ module scp_deq
       blk_lw_q <= 3'd2;
       blk_lh_q <= 3'd2;
       blk_comp_q <= '0;
-      blk_shift_q <= '0;
-      blk_exp_q <= '0;
+      blk_left_q <= 1'b0;
+      blk_amount_q <= '0;
       blk_scale_q <= '0;
       blk_tcq_q <= 1'b0;
       half_hdr_q <= '0;
@@ -132,25 +141,26 @@ module scp_deq
       blk_lw_q <= in_hdr_i.hdr.log2w;
       blk_lh_q <= in_hdr_i.hdr.log2h;
       blk_comp_q <= in_hdr_i.hdr.comp;
-      blk_shift_q <= cfg_i.bit_depth + 5'(beta) - ((cfg_i.quant == QUANT_TCQ) ? 5'd4 : 5'd5);
-      blk_exp_q <= qp_div;
+      blk_left_q <= (ShiftW'(qp_div) >= shift);
+      blk_amount_q <= (ShiftW'(qp_div) >= shift) ? ShiftW'(qp_div) - shift : shift - ShiftW'(qp_div);
       blk_scale_q <= level_scale(gamma, qp_mod);
       blk_tcq_q <= (cfg_i.quant == QUANT_TCQ);
     end
   end
 
-  // Stage 1: weight, level scale and the TCQ level
+  // Stage 1: weight and the TCQ level
   logic s1_valid_q;
   logic [Lanes-1:0] s1_en_q;
-  logic [Lanes-1:0][ScaleW-1:0] s1_scale_q;
+  logic [Lanes-1:0][WEIGHT_W-1:0] s1_weight_q;
   logic [Lanes-1:0][QStarW-1:0] s1_qstar_q;
   slot_t [Lanes-1:0] s1_slot_q;
   logic s1_commit_q, s1_drop_q, s1_tile_end_q;
   logic s1_half_q;
-  logic [4:0] s1_shift_q;
-  logic [3:0] s1_exp_q;
+  logic [LevelScaleW-1:0] s1_scale_q;
+  logic s1_left_q;
+  logic [ShiftW-1:0] s1_amount_q;
 
-  logic [Lanes-1:0][ScaleW-1:0] scale;
+  logic [Lanes-1:0][WEIGHT_W-1:0] weight;
   logic [Lanes-1:0][QStarW-1:0] qstar;
   slot_t [Lanes-1:0] slot;
 
@@ -158,12 +168,16 @@ module scp_deq
     for (int i = 0; i < Lanes; i++) begin
       logic [2:0] row;
       logic [2:0] col;
-      logic [WEIGHT_W-1:0] weight;
+      logic [7:0][8*WEIGHT_W-1:0] matrix;
       logic signed [QStarW-1:0] level;
       row = 3'(({3'd0, in_lvl_i[i].y} << 3) >> blk_lh_q);
       col = 3'(({3'd0, in_lvl_i[i].x} << 3) >> blk_lw_q);
-      weight = cfg_i.scaling_en ? weight_q[blk_comp_q][row][WEIGHT_W*col+:WEIGHT_W] : 8'd16;
-      scale[i] = ScaleW'(weight) * ScaleW'(blk_scale_q);
+      case (blk_comp_q)
+        2'd0: matrix = weight_q[0];
+        2'd1: matrix = weight_q[1];
+        default: matrix = weight_q[2];
+      endcase
+      weight[i] = cfg_i.scaling_en ? matrix[row][WEIGHT_W*col+:WEIGHT_W] : 8'd16;
       level = QStarW'($signed(in_lvl_i[i].level));
       if (blk_tcq_q) begin
         qstar[i] = QStarW'(level <<< 1);
@@ -183,75 +197,123 @@ module scp_deq
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_en_q <= '0;
-      s1_scale_q <= '0;
+      s1_weight_q <= '0;
       s1_qstar_q <= '0;
       s1_slot_q <= '0;
       s1_commit_q <= 1'b0;
       s1_drop_q <= 1'b0;
       s1_tile_end_q <= 1'b0;
       s1_half_q <= 1'b0;
-      s1_shift_q <= '0;
-      s1_exp_q <= '0;
+      s1_scale_q <= '0;
+      s1_left_q <= 1'b0;
+      s1_amount_q <= '0;
     end else begin
       s1_valid_q <= take && (|in_lvl_en_i || in_commit_i || in_drop_i || in_tile_end_i);
       s1_en_q <= take ? in_lvl_en_i : '0;
-      s1_scale_q <= scale;
+      s1_weight_q <= weight;
       s1_qstar_q <= qstar;
       s1_slot_q <= slot;
       s1_commit_q <= take && in_commit_i;
       s1_drop_q <= take && in_drop_i;
       s1_tile_end_q <= take && in_tile_end_i;
       s1_half_q <= (take && in_hdr_en_i) ? next_half_q : fill_half_q;
-      s1_shift_q <= blk_shift_q;
-      s1_exp_q <= blk_exp_q;
+      s1_scale_q <= blk_scale_q;
+      s1_left_q <= blk_left_q;
+      s1_amount_q <= blk_amount_q;
     end
   end
 
-  // Stage 2: product
+  // Stage 2: level times weight
   logic s2_valid_q;
   logic [Lanes-1:0] s2_en_q;
-  logic [Lanes-1:0][ProdW-1:0] s2_prod_q;
+  logic [Lanes-1:0][WeightedW-1:0] s2_weighted_q;
   slot_t [Lanes-1:0] s2_slot_q;
   logic s2_commit_q, s2_drop_q, s2_tile_end_q;
   logic s2_half_q;
-  logic [4:0] s2_shift_q;
-  logic [3:0] s2_exp_q;
+  logic [LevelScaleW-1:0] s2_scale_q;
+  logic s2_left_q;
+  logic [ShiftW-1:0] s2_amount_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_en_q <= '0;
-      s2_prod_q <= '0;
+      s2_weighted_q <= '0;
       s2_slot_q <= '0;
       s2_commit_q <= 1'b0;
       s2_drop_q <= 1'b0;
       s2_tile_end_q <= 1'b0;
       s2_half_q <= 1'b0;
-      s2_shift_q <= '0;
-      s2_exp_q <= '0;
+      s2_scale_q <= '0;
+      s2_left_q <= 1'b0;
+      s2_amount_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_en_q <= s1_en_q;
       for (int i = 0; i < Lanes; i++) begin
-        s2_prod_q[i] <= ProdW'($signed({1'b0, s1_scale_q[i]}) * $signed(s1_qstar_q[i]));
+        s2_weighted_q[i] <= WeightedW'($signed({1'b0, s1_weight_q[i]}) * $signed(s1_qstar_q[i]));
       end
       s2_slot_q <= s1_slot_q;
       s2_commit_q <= s1_commit_q;
       s2_drop_q <= s1_drop_q;
       s2_tile_end_q <= s1_tile_end_q;
       s2_half_q <= s1_half_q;
-      s2_shift_q <= s1_shift_q;
-      s2_exp_q <= s1_exp_q;
+      s2_scale_q <= s1_scale_q;
+      s2_left_q <= s1_left_q;
+      s2_amount_q <= s1_amount_q;
     end
   end
 
-  // Stage 3: scale by 2^p, round, shift and clip
+  // Stage 3: times the level scale of equation (4), plus the rounding term of a right shift
   logic s3_valid_q;
   logic [Lanes-1:0] s3_en_q;
-  logic [Lanes-1:0][COEF_W-1:0] s3_coef_q;
+  logic [Lanes-1:0][ProdW-1:0] s3_prod_q;
   slot_t [Lanes-1:0] s3_slot_q;
   logic s3_commit_q, s3_drop_q, s3_tile_end_q;
   logic s3_half_q;
+  logic s3_left_q;
+  logic [ShiftW-1:0] s3_amount_q;
+  logic [ProdW-1:0] round;
+
+  assign round = s2_left_q ? '0 : (ProdW'(1) << s2_amount_q) >> 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_en_q <= '0;
+      s3_prod_q <= '0;
+      s3_slot_q <= '0;
+      s3_commit_q <= 1'b0;
+      s3_drop_q <= 1'b0;
+      s3_tile_end_q <= 1'b0;
+      s3_half_q <= 1'b0;
+      s3_left_q <= 1'b0;
+      s3_amount_q <= '0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_en_q <= s2_en_q;
+      for (int i = 0; i < Lanes; i++) begin
+        s3_prod_q[i] <= ProdW'($signed(s2_weighted_q[i]) * $signed({1'b0, s2_scale_q})) + round;
+      end
+      s3_slot_q <= s2_slot_q;
+      s3_commit_q <= s2_commit_q;
+      s3_drop_q <= s2_drop_q;
+      s3_tile_end_q <= s2_tile_end_q;
+      s3_half_q <= s2_half_q;
+      s3_left_q <= s2_left_q;
+      s3_amount_q <= s2_amount_q;
+    end
+  end
+
+  // Stage 4: shift and clip. The two shifts of equation (4) are merged into one, a left shift
+  // where the exponent is the larger and else a right shift, whose rounding term is added in
+  // stage 3.
+  logic s4_valid_q;
+  logic [Lanes-1:0] s4_en_q;
+  logic [Lanes-1:0][COEF_W-1:0] s4_coef_q;
+  slot_t [Lanes-1:0] s4_slot_q;
+  logic s4_commit_q, s4_drop_q, s4_tile_end_q;
+  logic s4_half_q;
 
   logic [Lanes-1:0][COEF_W-1:0] coef;
 
@@ -261,11 +323,13 @@ module scp_deq
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
       logic signed [WideW-1:0] wide;
-      logic signed [WideW-1:0] half;
       logic signed [WideW-1:0] rounded;
-      wide = WideW'($signed(s2_prod_q[i])) <<< s2_exp_q;
-      half = $signed(WideW'(1) << s2_shift_q) >>> 1;
-      rounded = (wide + half) >>> s2_shift_q;
+      wide = WideW'($signed(s3_prod_q[i]));
+      if (s3_left_q) begin
+        rounded = wide <<< s3_amount_q;
+      end else begin
+        rounded = wide >>> s3_amount_q;
+      end
       if (rounded > CoefMax) begin
         coef[i] = 16'h7fff;
       end else if (rounded < CoefMin) begin
@@ -278,23 +342,23 @@ module scp_deq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-      s3_en_q <= '0;
-      s3_coef_q <= '0;
-      s3_slot_q <= '0;
-      s3_commit_q <= 1'b0;
-      s3_drop_q <= 1'b0;
-      s3_tile_end_q <= 1'b0;
-      s3_half_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s4_en_q <= '0;
+      s4_coef_q <= '0;
+      s4_slot_q <= '0;
+      s4_commit_q <= 1'b0;
+      s4_drop_q <= 1'b0;
+      s4_tile_end_q <= 1'b0;
+      s4_half_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q;
-      s3_en_q <= s2_en_q;
-      s3_coef_q <= coef;
-      s3_slot_q <= s2_slot_q;
-      s3_commit_q <= s2_commit_q;
-      s3_drop_q <= s2_drop_q;
-      s3_tile_end_q <= s2_tile_end_q;
-      s3_half_q <= s2_half_q;
+      s4_valid_q <= s3_valid_q;
+      s4_en_q <= s3_en_q;
+      s4_coef_q <= coef;
+      s4_slot_q <= s3_slot_q;
+      s4_commit_q <= s3_commit_q;
+      s4_drop_q <= s3_drop_q;
+      s4_tile_end_q <= s3_tile_end_q;
+      s4_half_q <= s3_half_q;
     end
   end
 
@@ -319,17 +383,17 @@ module scp_deq
   logic out_half;
 
   always_comb begin
-    new_group = s3_valid_q && (|s3_en_q) &&
-        (!asm_valid_q || asm_gx_q != s3_slot_q[0].gx || asm_gy_q != s3_slot_q[0].gy ||
-         asm_half_q != s3_half_q);
-    flush_group = asm_valid_q && (new_group || (s3_valid_q && s3_commit_q));
+    new_group = s4_valid_q && (|s4_en_q) &&
+        (!asm_valid_q || asm_gx_q != s4_slot_q[0].gx || asm_gy_q != s4_slot_q[0].gy ||
+         asm_half_q != s4_half_q);
+    flush_group = asm_valid_q && (new_group || (s4_valid_q && s4_commit_q));
     buf_we = flush_group;
     buf_waddr = {asm_half_q, asm_gy_q, asm_gx_q};
     buf_wdata = asm_word_q;
     asm_base = new_group ? '0 : asm_word_q;
     for (int i = 0; i < Lanes; i++) begin
-      if (s3_valid_q && s3_en_q[i]) begin
-        asm_base[COEF_W*s3_slot_q[i].pos+:COEF_W] = s3_coef_q[i];
+      if (s4_valid_q && s4_en_q[i]) begin
+        asm_base[COEF_W*s4_slot_q[i].pos+:COEF_W] = s4_coef_q[i];
       end
     end
   end
@@ -341,14 +405,14 @@ module scp_deq
       asm_gy_q <= '0;
       asm_half_q <= 1'b0;
       asm_word_q <= '0;
-    end else if (s3_valid_q) begin
-      if (s3_commit_q || s3_drop_q) begin
+    end else if (s4_valid_q) begin
+      if (s4_commit_q || s4_drop_q) begin
         asm_valid_q <= 1'b0;
-      end else if (|s3_en_q) begin
+      end else if (|s4_en_q) begin
         asm_valid_q <= 1'b1;
-        asm_gx_q <= s3_slot_q[0].gx;
-        asm_gy_q <= s3_slot_q[0].gy;
-        asm_half_q <= s3_half_q;
+        asm_gx_q <= s4_slot_q[0].gx;
+        asm_gy_q <= s4_slot_q[0].gy;
+        asm_half_q <= s4_half_q;
         asm_word_q <= asm_base;
       end
     end
@@ -379,8 +443,8 @@ module scp_deq
       if (take && in_hdr_en_i) begin
         half_busy_q[next_half_q] <= 1'b1;
       end
-      if (s3_valid_q && s3_drop_q) begin
-        half_busy_q[s3_half_q] <= 1'b0;
+      if (s4_valid_q && s4_drop_q) begin
+        half_busy_q[s4_half_q] <= 1'b0;
       end
       if (out_done) begin
         half_busy_q[out_half] <= 1'b0;
@@ -391,17 +455,17 @@ module scp_deq
         queue_valid_q <= {1'b0, queue_valid_q[1]};
         queue_half_q  <= {1'b0, queue_half_q[1]};
       end
-      if (s3_valid_q && s3_commit_q) begin
+      if (s4_valid_q && s4_commit_q) begin
         if (out_done) begin
           queue_valid_q[queue_valid_q[1]] <= 1'b1;
-          queue_half_q[queue_valid_q[1]]  <= s3_half_q;
+          queue_half_q[queue_valid_q[1]]  <= s4_half_q;
         end else begin
           queue_valid_q[queue_valid_q[0]] <= 1'b1;
-          queue_half_q[queue_valid_q[0]]  <= s3_half_q;
+          queue_half_q[queue_valid_q[0]]  <= s4_half_q;
         end
       end
 
-      if (s3_valid_q && s3_tile_end_q) begin
+      if (s4_valid_q && s4_tile_end_q) begin
         tile_end_q <= 1'b1;
       end else if (tile_done_o) begin
         tile_end_q <= 1'b0;
@@ -482,7 +546,7 @@ module scp_deq
         if (room && queue_valid_q[0]) begin
           issue = 1'b1;
           issue_hdr = 1'b1;
-        end else if (room && tile_end_q && !queue_valid_q[0] && !s3_valid_q && !asm_valid_q) begin
+        end else if (room && tile_end_q && !queue_valid_q[0] && !s4_valid_q && !asm_valid_q) begin
           issue = 1'b1;
           issue_end = 1'b1;
         end
@@ -626,10 +690,10 @@ module scp_deq
   `SCP_ASSERT(levels_apart_from_end,
               in_valid_i && |in_lvl_en_i |-> !in_commit_i && !in_drop_i && !in_tile_end_i)
   `SCP_ASSERT(lane_zero_first, in_valid_i && in_lvl_en_i[1] |-> in_lvl_en_i[0])
-  `SCP_ASSERT(queue_bound, !(s3_valid_q && s3_commit_q && queue_valid_q == 2'b11 && !out_done))
+  `SCP_ASSERT(queue_bound, !(s4_valid_q && s4_commit_q && queue_valid_q == 2'b11 && !out_done))
   `SCP_ASSERT_HANDSHAKE(bw_item_hs, bw_item_valid_o, bw_item_ready_i, bw_item_o)
   `SCP_ASSERT_KNOWN(bw_item_known, bw_item_valid_o ? bw_item_o : '0)
   `SCP_COVER(both_halves_busy, half_busy_q == 2'b11)
-  `SCP_COVER(clip_high, s3_valid_q && s3_en_q[0] && s3_coef_q[0] == 16'h7fff)
+  `SCP_COVER(clip_high, s4_valid_q && s4_en_q[0] && s4_coef_q[0] == 16'h7fff)
 
 endmodule

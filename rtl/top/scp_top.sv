@@ -153,6 +153,7 @@ module scp_top #(
   logic [NUM_LANES-1:0] perf_c_eligible;
   logic [NUM_LANES-1:0][2:0] perf_d_bins;
   logic [NUM_LANES-1:0] perf_d_eligible;
+  logic [NUM_LANES-1:0] perf_d_counted;
   /* verilator lint_on UNUSEDSIGNAL */
 
   scp_reset_sync u_reset_sync (
@@ -421,7 +422,8 @@ module scp_top #(
         .bw_idle_i        (bw_idle[i]),
         .bw_err_i         (bw_err[i]),
         .perf_d_bins_o    (perf_d_bins[i]),
-        .perf_d_eligible_o(perf_d_eligible[i])
+        .perf_d_eligible_o(perf_d_eligible[i]),
+        .perf_d_counted_o (perf_d_counted[i])
     );
   end
 
