@@ -169,8 +169,8 @@ module scp_bacd
 
   // Block geometry and positions
   logic chroma;
-  logic tcq_on;
-  logic sdh_on;
+  logic tcq_on_q;
+  logic sdh_on_q;
   logic [2:0] width_log;
   logic [2:0] height_log;
   logic [2:0] wg_last;
@@ -184,8 +184,17 @@ module scp_bacd
   logic group_origin;
 
   assign chroma = (comp_q != COMP_Y);
-  assign tcq_on = (cfg_i.quant == QUANT_TCQ);
-  assign sdh_on = (cfg_i.quant == QUANT_SDH);
+  // Register the quantizer mode, which holds for the whole frame, to keep the frame
+  // configuration off the context read path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tcq_on_q <= 1'b0;
+      sdh_on_q <= 1'b0;
+    end else begin
+      tcq_on_q <= (cfg_i.quant == QUANT_TCQ);
+      sdh_on_q <= (cfg_i.quant == QUANT_SDH);
+    end
+  end
   assign width_log = (lw_q > 3'd5) ? 3'd5 : lw_q;
   assign height_log = (lh_q > 3'd5) ? 3'd5 : lh_q;
   assign wg_last = 3'((4'd1 << (width_log - 3'd2)) - 4'd1);
@@ -213,7 +222,8 @@ module scp_bacd
   logic sums_valid;
   logic [4:0] cur_psum, cur_excess;
   logic [4:0] here_psum, here_excess, ahead_psum, ahead_excess;
-  logic [9:0] cur_abs_sum;
+  logic [1:0] cur_rice_rem;
+  logic [1:0] cur_rice_abs;
 
   scp_bacd_tmpl u_tmpl (
       .clk_i              (clk_i),
@@ -230,7 +240,8 @@ module scp_bacd
       .cur_n_i            (n_q),
       .cur_partial_sum_o  (cur_psum),
       .cur_excess_sum_o   (cur_excess),
-      .cur_abs_sum_o      (cur_abs_sum),
+      .cur_rice_rem_o     (cur_rice_rem),
+      .cur_rice_abs_o     (cur_rice_abs),
       .close_i            (tmpl_close),
       .keep_i             (tmpl_keep),
       .ahead_valid_o      (sums_valid),
@@ -259,7 +270,7 @@ module scp_bacd
       .rst_ni        (rst_ni),
       .state_i       (state_q),
       .chroma_i      (chroma),
-      .tcq_on_i      (tcq_on),
+      .tcq_on_i      (tcq_on_q),
       .lw_i          (lw_q),
       .lh_i          (lh_q),
       .cmax_x_i      (cmax_x),
@@ -315,7 +326,8 @@ module scp_bacd
       .state_i      (state_q),
       .field_i      (field_q),
       .byp_bins_i   (byp_bins),
-      .abs_sum_i    (cur_abs_sum),
+      .rice_rem_i   (cur_rice_rem),
+      .rice_abs_i   (cur_rice_abs),
       .tcq_i        (tcq_q),
       .partial_abs_i(grp_abs_q[n_q]),
       .field_next_o (field_next),
@@ -414,8 +426,8 @@ module scp_bacd
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .state_i          (state_q),
-      .tcq_on_i         (tcq_on),
-      .sdh_on_i         (sdh_on),
+      .tcq_on_i         (tcq_on_q),
+      .sdh_on_i         (sdh_on_q),
       .wg_last_i        (wg_last),
       .hg_last_i        (hg_last),
       .stored_i         (stored),
@@ -753,6 +765,7 @@ module scp_bacd
   assign perf_eligible_o = perf_eligible_q;
   assign perf_counted_o = perf_counted_q;
 
+  `SCP_ASSERT(eligible_counted, perf_eligible_q |-> perf_counted_q)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
   `SCP_ASSERT(range_normalized, (state_q inside {[StTail : StRaw]}) |-> range_q[RANGE_W-1])
   `SCP_ASSERT(

@@ -7,7 +7,8 @@ module scp_bacd_field
     input  bacd_state_e                  state_i,
     input  field_t                       field_i,
     input  logic        [BYPASS_MAX-1:0] byp_bins_i,
-    input  logic        [           9:0] abs_sum_i,
+    input  logic        [           1:0] rice_rem_i,
+    input  logic        [           1:0] rice_abs_i,
     input  logic        [           1:0] tcq_i,
     input  logic        [          15:0] partial_abs_i,
     output field_t                       field_next_o,
@@ -33,9 +34,9 @@ module scp_bacd_field
     endcase
     field_param = '0;
     if (state_i == StRemainder) begin
-      field_param = (abs_sum_i < 10'd20) ? 2'd0 : rice_param(abs_sum_i - 10'd20);
+      field_param = rice_rem_i;
     end else if (state_i == StAbs) begin
-      field_param = rice_param(abs_sum_i);
+      field_param = rice_abs_i;
     end
   end
 

@@ -319,12 +319,29 @@ module scp_bacd_plan
     end
   end
 
-  // Update the entry for both outcomes and pick one with the bin
+  // Update the entry for both outcomes of every source, then pick the source and the bin. The
+  // source select is registered, so only the bin select follows the arithmetic.
+  ctx_entry_t [1:0] port_zero;
+  ctx_entry_t [1:0] port_one;
   ctx_entry_t entry_zero;
   ctx_entry_t entry_one;
 
-  assign entry_zero = ctx_update(entry, 1'b0);
-  assign entry_one  = ctx_update(entry, 1'b1);
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      port_zero[k] = ctx_update(ctx_rd_entry_i[k], 1'b0);
+      port_one[k]  = ctx_update(ctx_rd_entry_i[k], 1'b1);
+    end
+    if (hold_q) begin
+      entry_zero = ctx_update(hold_entry_q, 1'b0);
+      entry_one  = ctx_update(hold_entry_q, 1'b1);
+    end else if (fwd_q[bin_q]) begin
+      entry_zero = ctx_update(upd_entry_q, 1'b0);
+      entry_one  = ctx_update(upd_entry_q, 1'b1);
+    end else begin
+      entry_zero = port_zero[plan_port_q[bin_q]];
+      entry_one  = port_one[plan_port_q[bin_q]];
+    end
+  end
 
   // Plan the next bin
   always_comb begin

@@ -18,7 +18,8 @@ module scp_bacd_tmpl
     input  logic [      3:0] cur_n_i,
     output logic [      4:0] cur_partial_sum_o,
     output logic [      4:0] cur_excess_sum_o,
-    output logic [      9:0] cur_abs_sum_o,
+    output logic [      1:0] cur_rice_rem_o,
+    output logic [      1:0] cur_rice_abs_o,
     input  logic             close_i,
     input  logic             keep_i,
     output logic             ahead_valid_o,
@@ -234,8 +235,23 @@ module scp_bacd_tmpl
 
   // Pick the current position
   assign cur_partial_sum_o = partial_sum[cur_n_i];
-  assign cur_excess_sum_o = excess_sum[cur_n_i];
-  assign cur_abs_sum_o = abs_sum[cur_n_i];
+  assign cur_excess_sum_o  = excess_sum[cur_n_i];
+
+  // Rice parameters of every position, ahead of the position select. A remainder takes the
+  // parameter of its sum less 20, so its thresholds are those of the absolute level plus 20.
+  logic [GroupPos-1:0][1:0] rice_rem;
+  logic [GroupPos-1:0][1:0] rice_abs;
+
+  always_comb begin
+    for (int n = 0; n < GroupPos; n++) begin
+      rice_abs[n] = rice_param(abs_sum[n]);
+      rice_rem[n] = (abs_sum[n] < 10'd27) ? 2'd0 : (abs_sum[n] < 10'd34) ? 2'd1 :
+          (abs_sum[n] < 10'd48) ? 2'd2 : 2'd3;
+    end
+  end
+
+  assign cur_rice_rem_o = rice_rem[cur_n_i];
+  assign cur_rice_abs_o = rice_abs[cur_n_i];
 
   logic [GroupPos-1:0] skip_in_template;
   logic [GroupPos-1:0] prev_in_template;
