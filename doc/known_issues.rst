@@ -38,20 +38,27 @@ because neither is built.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
   only after many minutes, so CI runs the two proofs of ``scp_pack`` and
   ``scp_sched`` and leaves the cover run out.
-- The whole design misses the 2.78 ns clock in synthesis by about 0.35 ns at
-  the slow corner in both builds (layout estimate of ``make synth``). Every
-  failing path starts at the position counter of the decoder's residual walk
-  (``scp_bacd``) and runs through the template sums and context selection into
-  the bit window, the template registers and the context read registers. The
-  one-bin-a-cycle loop needs a pipeline cut there. ``scp_deq`` also missed in
-  one run of the small build.
+- The whole design missed the 2.78 ns clock in synthesis by about 0.35 ns at
+  the slow corner in both builds (layout estimate of ``make synth``), on paths
+  from the decoder's residual walk through the template sums and context
+  selection. The decoder's bin loop has since been pipelined, and
+  ``scp_dec_lane``, ``scp_bacd`` and ``scp_deq`` each meet the clock when
+  synthesized alone (``make synth-unit``, figures in the README). The whole
+  design has not been synthesized again since that change.
+- ``scp_bacd`` and ``scp_dec_lane`` meet the clock alone by only 9 ps and
+  49 ps in the layout estimate, and the figure has moved by about 50 ps
+  between runs after small changes of the RTL. With ideal clocks before repair
+  their worst slack is about -0.17 ns and -0.23 ns. The latest paths run from the context entry, and from the
+  template window, through the bin decode into the bit window, the residual
+  walk's registers and the template window. ``scp_bacd`` alone takes its
+  context entry at a port with 40% of the cycle spent outside it.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no equivalence check has been run.
-- Synthesis warns of 14 indexed reads that can pass the end of an array (in
-  ``scp_bin``, ``scp_deq`` and ``scp_pack_ctl``). The index values are bounded
-  by the syntax, but the code does not show it, so simulation and the netlist
-  could differ if they were not.
+- Synthesis warns of indexed reads that can pass the end of an array in
+  ``scp_bin`` and ``scp_pack_ctl`` (14 with ``scp_deq``'s, which is fixed). The
+  index values are bounded by the syntax, but the code does not show it, so
+  simulation and the netlist could differ if they were not.
 - The RAM wrappers keep a pending-write register and a read-hold register in
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
@@ -83,6 +90,11 @@ alive. None is waived yet.
 
 Review weaknesses
 -----------------
+
+- The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
+  error in place of the fourth data word, so a tile of four words or fewer ends
+  normally and the case fails. Seed 3 draws such a tile. The regression runs
+  seed 1, which passes.
 
 - The testbench's reference for a test is the C model, and the model and the
   RTL were written from the same specification. A shared misreading of the

@@ -117,6 +117,56 @@ each block with its header through the block writer. ``scp_bacd`` uses the
 decoder ports of ``scp_ctx``: two reads from different banks a cycle, one write,
 and forwarding of a write to a read of the same context in the next cycle.
 
+``scp_bacd`` is built from these parts:
+
+==================== ==========================================================
+Module               Contents
+==================== ==========================================================
+``scp_bacd_bits``    bit window over the substream and its read request
+``scp_bacd_engine``  arithmetic decoding of a context, bypass or terminate bin
+``scp_bacd_hdr``     tile start, block header, last position and raw headers
+``scp_bacd_walk``    residual walk over groups and passes 1 to 4
+``scp_bacd_tmpl``    template window and the template sums
+``scp_bacd_plan``    context reads, selection and write-back
+``scp_bacd_field``   Rice, Exp-Golomb and fixed-length bypass fields
+``scp_bacd_emit``    output register towards ``scp_deq``
+==================== ==========================================================
+
+The bin loop decodes one context-coded bin a cycle. While a bin is decoded,
+``scp_bacd_plan`` reads the context of the next bin for each of its two
+outcomes, one from each bank, and the decoded bin selects between the two
+entries in the next cycle. The read addresses come from registers alone. The
+choice between the RAM entry and the update of the previous bin (forwarding) is
+decided when the reads are planned, and a bin that waits for substream bits or
+for room at the output keeps its entry in a hold register, so no select waits
+for a compare of context indexes.
+
+The candidates of the next position need its template sums. ``scp_bacd_tmpl``
+keeps the partial and excess sums of the current scan position and of the next
+one in registers. When position ``n`` closes, the sums of ``n - 1`` and
+``n - 2`` are formed from the window before the write, and the level being
+written is added where ``n`` lies in their template. The template of ``n - 1``
+holds ``n`` only at ``n`` equal to 1 and 15, and the planner adds the final
+level of ``n`` there as well. After a group is entered, the sums are rebuilt in
+the first cycle, which is also the cycle in which the group's first context is
+read. For the bypass-coded remainders and absolute levels, the Rice parameter of
+every position of the group is formed from the window, and the current position
+only selects one of them.
+
+The loop takes a cycle without a bin (a fetch cycle) in these cases:
+
+- the first context-coded bin of a group, and the first bin after a
+  bypass-coded field whose next context is not known ahead;
+- both candidates in one bank, where only the candidate for a bin of 1 is read
+  (the top-left position of a group, the inferred last significance flag of a
+  group and the last-position prefix).
+
+``scp_deq`` works in four stages: the scaling weight and the TCQ level, the
+product with the weight, the product with the level scale of equation (4)
+together with the rounding term, and one shift with the clip to signed 16 bits.
+The two shifts of equation (4) are merged per block into a single left or right
+shift.
+
 Context memory ports
 --------------------
 
@@ -134,5 +184,20 @@ Performance ports
 
 ``scp_tcq`` drives ``perf_coefs_o`` (coefficients taken this cycle) and
 ``perf_eligible_o``; ``scp_bace`` drives ``perf_bins_o`` and ``perf_eligible_o``;
-``scp_bacd`` drives ``perf_bins_o`` and ``perf_eligible_o``. The lanes bring them to
-their own ports. The testbench sums them.
+``scp_bacd`` drives ``perf_bins_o``, ``perf_eligible_o`` and ``perf_counted_o``.
+The lanes bring them to their own ports. The testbench sums them. Every
+performance output is registered, so it follows the cycle it counts by one.
+
+==================== ======================================================================
+Port of scp_bacd     Asserted
+==================== ======================================================================
+``perf_bins_o``      bins decoded this cycle (0 to 4)
+``perf_eligible_o``  parsing, with substream bits in the window and room at the output
+``perf_counted_o``   every cycle from the tile's first substream read request to its last
+                     bin, except the cycles in which the output to ``scp_deq`` is full
+==================== ======================================================================
+
+``scp_dec_lane`` brings these out as ``perf_d_bins_o``, ``perf_d_eligible_o``
+and ``perf_d_counted_o``, and ``scp_top`` collects them in ``perf_d_bins``,
+``perf_d_eligible`` and ``perf_d_counted`` (``NUM_LANES`` wide), which the
+testbench reads hierarchically.
