@@ -22,10 +22,15 @@ rtl/dma/scp_dma_wr.sv
 rtl/dma/scp_rr_arb.sv
 rtl/enc/scp_bace.sv
 rtl/enc/scp_bin.sv
+rtl/enc/scp_bin_cap.sv
 rtl/enc/scp_bin_emit.sv
+rtl/enc/scp_bin_header.sv
+rtl/enc/scp_bin_pass.sv
 rtl/enc/scp_bin_prep.sv
 rtl/enc/scp_bin_report.sv
 rtl/enc/scp_ctx.sv
+rtl/enc/scp_rc.sv
+rtl/enc/scp_rc_mul.sv
 rtl/enc/scp_sdh.sv
 rtl/enc/scp_tcq.sv
 rtl/enc/scp_tcq_ingest.sv

@@ -305,9 +305,9 @@ module tb;
     $display("[tb] %s seed %0d, %0d lanes, %0d-bit AXI", test_name, seed, NUM_LANES, AXI_DATA_W);
     env = new(bus, test_name, seed, NUM_LANES, BeatBytes);
 
-    // Check what is built: no rate control, and a tile that meets its cap is clipped
-    scp_model_set_option(OPT_RATE_CONTROL, 0);
-    scp_model_set_option(OPT_CAP_CHECK, 0);
+    // Check with rate control and the cap check on
+    scp_model_set_option(OPT_RATE_CONTROL, 1);
+    scp_model_set_option(OPT_CAP_CHECK, 1);
     scp_model_set_option(OPT_MAX_PRINT, 8);
     scp_mem_reset();
     scp_model_reset_tables();

@@ -11,10 +11,16 @@ module scp_bace
     output logic             sub_valid_o,
     input  logic             sub_ready_i,
     output sub_bytes_t       sub_o,
+    input  logic             escape_i,
+    input  logic             raw_valid_i,
+    output logic             raw_ready_o,
+    input  logic       [7:0] raw_byte_i,
+    input  logic             raw_last_i,
     output logic             retire_valid_o,
     output retire_t          retire_o,
     output logic       [2:0] perf_bins_o,
-    output logic             perf_eligible_o
+    output logic             perf_eligible_o,
+    output logic             perf_counted_o
 );
 
   `include "scp_assert.svh"
@@ -39,6 +45,7 @@ module scp_bace
     logic [1:0]      leads;
     logic [1:0][7:0] lead;
     logic            flush;
+    logic            escape;
     logic [1:0]      tail_count;
     logic [1:0][7:0] tail;
   } chunk_t;
@@ -139,18 +146,21 @@ module scp_bace
     end
   end
 
-  // Retire blocks
+  // Retire coded blocks, and every escaped block with its raw header
   logic retire_valid_q;
   retire_t retire_q;
+  logic raw_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_valid_q <= 1'b0;
       retire_q <= '0;
     end else begin
-      retire_valid_q <= take && pkt_i.block_end;
+      retire_valid_q <= (take && pkt_i.block_end) || raw_take;
       if (take && pkt_i.block_end) begin
         retire_q.bitpos <= bitpos_q + BITPOS_W'(shift_total);
+      end else if (raw_take) begin
+        retire_q.bitpos <= bitpos_q;
       end
     end
   end
@@ -165,6 +175,7 @@ module scp_bace
   logic [ShiftW-1:0] s2_shift_q;
   logic [BYPASS_MAX-1:0] s2_byp_value_q;
   logic s2_flush_q;
+  logic s2_escape_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +185,7 @@ module scp_bace
       s2_shift_q <= '0;
       s2_byp_value_q <= '0;
       s2_flush_q <= 1'b0;
+      s2_escape_q <= 1'b0;
     end else if (enable) begin
       s2_valid_q <= pkt_valid_i;
       s2_addend_q <= addend_bin;
@@ -181,6 +193,7 @@ module scp_bace
       s2_shift_q <= shift_total;
       s2_byp_value_q <= byp_value;
       s2_flush_q <= pkt_i.flush;
+      s2_escape_q <= pkt_i.flush && escape_i;
     end
   end
 
@@ -194,6 +207,7 @@ module scp_bace
   logic [AddendW-1:0] s3_addend_q;
   logic [ShiftW-1:0] s3_shift_q;
   logic s3_flush_q;
+  logic s3_escape_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,11 +215,13 @@ module scp_bace
       s3_addend_q <= '0;
       s3_shift_q  <= '0;
       s3_flush_q  <= 1'b0;
+      s3_escape_q <= 1'b0;
     end else if (enable) begin
       s3_valid_q  <= s2_valid_q;
       s3_addend_q <= addend;
       s3_shift_q  <= s2_shift_q;
       s3_flush_q  <= s2_flush_q;
+      s3_escape_q <= s2_escape_q;
     end
   end
 
@@ -239,6 +255,7 @@ module scp_bace
     chunk.lead[0] = aligned[WideW-2-:8];
     chunk.lead[1] = aligned[WideW-10-:8];
     chunk.flush = s3_flush_q;
+    chunk.escape = s3_escape_q;
     chunk.tail_count = (pending_rest == 3'd7) ? 2'd2 : 2'd1;
     chunk.tail = {tail_bits[15:8], tail_bits[7:0]};
   end
@@ -362,7 +379,7 @@ module scp_bace
           end
         end
       end
-      drain_new.tile_end = 1'b1;
+      drain_new.tile_end = !queue_chunk.escape;
       buffered_valid_d = 1'b0;
       run_d = '0;
     end
@@ -401,10 +418,34 @@ module scp_bace
     end
   end
 
-  assign sub_valid_o = drain_busy_q;
-  assign sub_o = sub;
   assign drain_free = !drain_busy_q || (sub_ready_i && drain_last);
   assign queue_pop = queue_valid && (drain_free || !drain_new.head_valid);
+
+  // Raw header bytes follow the flush of a tail escape, one a cycle
+  logic raw_armed_q;
+  sub_bytes_t raw_sub;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_armed_q <= 1'b0;
+    end else if (queue_pop && queue_chunk.flush && queue_chunk.escape) begin
+      raw_armed_q <= 1'b1;
+    end else if (raw_take && raw_last_i) begin
+      raw_armed_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    raw_sub = '0;
+    raw_sub.data[7:0] = raw_byte_i;
+    raw_sub.count = 3'd1;
+    raw_sub.tile_end = raw_last_i;
+  end
+
+  assign raw_ready_o = raw_armed_q && !drain_busy_q && sub_ready_i;
+  assign raw_take = raw_valid_i && raw_ready_o;
+  assign sub_valid_o = drain_busy_q || (raw_armed_q && raw_valid_i);
+  assign sub_o = drain_busy_q ? sub : raw_sub;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,8 +476,21 @@ module scp_bace
   end
 
   // Performance counts
+  logic perf_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_window_q <= 1'b0;
+    end else if (take && pkt_i.flush) begin
+      perf_window_q <= 1'b0;
+    end else if (pkt_valid_i) begin
+      perf_window_q <= 1'b1;
+    end
+  end
+
   assign perf_eligible_o = pkt_valid_i;
   assign perf_bins_o = take ? (3'(pkt_i.ctx_valid) + byp_count + 3'(pkt_i.term_valid)) : '0;
+  assign perf_counted_o = (perf_window_q || pkt_valid_i) && !(sub_valid_o && !sub_ready_i && !take);
 
   `SCP_ASSERT_HANDSHAKE(pkt_hs, pkt_valid_i, pkt_ready_o, pkt_i)
   `SCP_ASSERT_HANDSHAKE(sub_hs, sub_valid_o, sub_ready_i, sub_o)
@@ -448,9 +502,12 @@ module scp_bace
   `SCP_ASSERT(carry_has_buffer, queue_valid && queue_chunk.carry |-> buffered_valid_q)
   `SCP_ASSERT(tail_short, queue_pop |-> !long_tail && (drain_new.tail_count <= 3'(SubBytes)))
   `SCP_ASSERT(sub_count_legal, sub_valid_o |-> (sub_o.count != '0))
+  `SCP_ASSERT_HANDSHAKE(raw_hs, raw_valid_i, raw_ready_o, {raw_byte_i, raw_last_i})
+  `SCP_ASSERT(quiet_while_raw, raw_armed_q |-> !pkt_valid_i && !queue_valid)
   `SCP_ASSERT_KNOWN(sub_known, sub_valid_o ? sub_o : '0)
   `SCP_COVER(carry_through_run, queue_pop && queue_chunk.carry && (run_q > RunW'(SubBytes)))
   `SCP_COVER(two_leads, chunk_push && (chunk.leads == 2'd2))
   `SCP_COVER(tile_end_seen, sub_valid_o && sub_ready_i && sub_o.tile_end)
+  `SCP_COVER(escape_flush, queue_pop && queue_chunk.flush && queue_chunk.escape)
 
 endmodule

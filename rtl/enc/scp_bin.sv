@@ -20,6 +20,12 @@ module scp_bin
     input  logic                         pkt_ready_i,
     output bin_pkt_t                     pkt_o,
     input  logic                         retire_valid_i,
+    input  retire_t                      retire_i,
+    output logic                         escape_o,
+    output logic                         raw_valid_o,
+    input  logic                         raw_ready_i,
+    output logic         [          7:0] raw_byte_o,
+    output logic                         raw_last_o,
     input  logic                         sub_done_i,
     input  logic         [         31:0] sub_len_i,
     input  logic                         sub_overflow_i,
@@ -50,89 +56,18 @@ module scp_bin
     StPass3,
     StSigns,
     StBlockEnd,
-    StTileEnd
+    StTileEnd,
+    StEscape,
+    StRawDrain,
+    StRaw,
+    StRawMeta
   } state_e;
-
-  localparam logic [3:0] GroupIdx[32] = '{
-      4'd0,
-      4'd1,
-      4'd2,
-      4'd3,
-      4'd4,
-      4'd4,
-      4'd5,
-      4'd5,
-      4'd6,
-      4'd6,
-      4'd6,
-      4'd6,
-      4'd7,
-      4'd7,
-      4'd7,
-      4'd7,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd8,
-      4'd9,
-      4'd9,
-      4'd9,
-      4'd9,
-      4'd9,
-      4'd9,
-      4'd9,
-      4'd9
-  };
-  localparam logic [4:0] MinInGroup[10] = '{
-      5'd0,
-      5'd1,
-      5'd2,
-      5'd3,
-      5'd4,
-      5'd6,
-      5'd8,
-      5'd12,
-      5'd16,
-      5'd24
-  };
-  localparam logic [4:0] LastLumaOff[5] = '{5'd0, 5'd3, 5'd6, 5'd10, 5'd15};
 
   function automatic logic [2:0] min_stored(input logic [2:0] log2_dim);
     return (log2_dim > 3'd5) ? 3'd5 : log2_dim;
   endfunction
 
-  function automatic logic [1:0] tcq_next(input logic [1:0] state, input logic parity);
-    case (state)
-      2'd0: return parity ? 2'd2 : 2'd0;
-      2'd1: return parity ? 2'd0 : 2'd2;
-      2'd2: return parity ? 2'd3 : 2'd1;
-      default: return parity ? 2'd1 : 2'd3;
-    endcase
-  endfunction
-
-  // Context of prefix bin i of one last-position coordinate
-  function automatic logic [CTX_IDX_W-1:0] last_ctx(input logic [CTX_IDX_W-1:0] base,
-                                                    input logic chroma, input logic [2:0] log2_dim,
-                                                    input logic [3:0] bin);
-    logic [4:0] off;
-    logic [1:0] shift;
-    if (chroma) begin
-      off   = 5'(CTX_LAST_CHROMA);
-      shift = (log2_dim >= 3'd4) ? 2'd2 : 2'(log2_dim - 3'd2);
-    end else begin
-      off   = LastLumaOff[log2_dim-3'd2];
-      shift = (log2_dim == 3'd2) ? 2'd0 : 2'd1;
-    end
-    return base + CTX_IDX_W'(off) + CTX_IDX_W'(bin >> shift);
-  endfunction
-
   // Raw item towards the binarizer
-  logic item_valid_q;
-  logic item_ready;
   logic item_free;
   logic emit;
   logic item_ctx_valid_d;
@@ -146,19 +81,6 @@ module scp_bin
   logic [15:0] item_value_d;
   logic [4:0] item_length_d;
   logic [1:0] item_rice_m_d;
-  logic item_ctx_valid_q;
-  logic [CTX_IDX_W-1:0] item_ctx_idx_q;
-  logic item_ctx_bin_q;
-  logic item_term_valid_q;
-  logic item_term_bin_q;
-  logic item_flush_q;
-  logic item_end_block_q;
-  logic item_rice_q;
-  logic [15:0] item_value_q;
-  logic [4:0] item_length_q;
-  logic [1:0] item_rice_m_q;
-
-  assign item_free = !item_valid_q || item_ready;
 
   // Block metadata queue
   block_meta_t meta;
@@ -203,46 +125,26 @@ module scp_bin
   assign chroma = (block_q.hdr.comp != COMP_Y);
   assign budget = BudgetW'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
 
-  // Header fields
-  logic signed [QP_W:0] qp_delta;
-  logic [QP_W-1:0] qp_mag_m1;
-  logic [2:0] eg_ones;
-  logic [QP_W-1:0] eg_rest;
-  logic [3:0] prefix_x;
-  logic [3:0] prefix_y;
-  logic [3:0] bins_x;
-  logic [3:0] bins_y;
-  logic [2:0] suffix_len_x;
-  logic [2:0] suffix_len_y;
-  logic [4:0] suffix_x;
-  logic [4:0] suffix_y;
+  // Cap check of the block at the head of the queue
+  logic cap_pop;
+  logic cap_check_valid;
+  logic cap_fits;
 
-  always_comb begin
-    logic [3:0] cmax_x;
-    logic [3:0] cmax_y;
-    logic [QP_W:0] qp_plus;
-    qp_delta  = signed'({1'b0, block_q.qp}) - signed'({1'b0, prev_qp_q});
-    qp_mag_m1 = QP_W'((qp_delta < 0) ? -qp_delta : qp_delta) - 1'b1;
-    qp_plus   = (QP_W + 1)'(qp_mag_m1) + 1'b1;
-    eg_ones   = '0;
-    for (int b = 1; b <= QP_W; b++) begin
-      if (qp_plus[b]) begin
-        eg_ones = 3'(b);
-      end
-    end
-    eg_rest = qp_mag_m1 - ((QP_W'(1) << eg_ones) - 1'b1);
-
-    prefix_x = GroupIdx[block_q.last_x];
-    prefix_y = GroupIdx[block_q.last_y];
-    cmax_x = GroupIdx[(5'd1<<stored_w_log2)-5'd1];
-    cmax_y = GroupIdx[(5'd1<<stored_h_log2)-5'd1];
-    bins_x = prefix_x + 4'(prefix_x < cmax_x);
-    bins_y = prefix_y + 4'(prefix_y < cmax_y);
-    suffix_len_x = (prefix_x > 4'd3) ? 3'((prefix_x >> 1) - 4'd1) : 3'd0;
-    suffix_len_y = (prefix_y > 4'd3) ? 3'((prefix_y >> 1) - 4'd1) : 3'd0;
-    suffix_x = block_q.last_x - MinInGroup[prefix_x];
-    suffix_y = block_q.last_y - MinInGroup[prefix_y];
-  end
+  scp_bin_cap u_cap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_start_i  (tile_start_i),
+      .tile_job_i    (tile_job_i),
+      .head_valid_i  (meta_valid && !meta.no_block),
+      .head_wbound_i (meta.wbound),
+      .pop_i         (cap_pop),
+      .escape_start_i(state_q == StEscape && emit),
+      .escaped_o     (escape_o),
+      .retire_valid_i(retire_valid_i),
+      .retire_i      (retire_i),
+      .check_valid_o (cap_check_valid),
+      .fits_o        (cap_fits)
+  );
 
   // Group records
   logic record_valid;
@@ -321,40 +223,81 @@ module scp_bin
   logic tcq_on;
   logic middle_group;
   logic [LEVEL_W-1:0] level;
-  logic [1:0] tcq_band;
-  logic [3:0] pass2_pos;
+  logic [CTX_IDX_W-1:0] pass1_ctx;
+  logic [1:0] pass1_tcq;
   logic [15:0] pass2_rest;
-  logic [LEVEL_W-1:0] pass3_level;
-  logic [LEVEL_W:0] pos0;
+  logic [15:0] pass2_value;
+  logic [1:0] pass2_rice;
   logic [LEVEL_W-1:0] pass3_value;
+  logic [1:0] pass3_rice;
+  logic [1:0] pass3_tcq;
 
   assign tcq_on = (cfg_i.quant == QUANT_TCQ);
   assign middle_group = (record_group != '0) && !record_last_group;
-  assign level = record_abs[pos_q];
-  assign tcq_band = (tcq_q == 2'd0) ? 2'd0 : tcq_q - 2'd1;
 
-  always_comb begin
-    pass2_pos = '0;
-    for (int n = 0; n < 16; n++) begin
-      if (pass2_mask_q[n]) begin
-        pass2_pos = 4'(n);
-      end
-    end
-    pass2_rest = pass2_mask_q & ~(16'd1 << pass2_pos);
+  scp_bin_pass u_pass (
+      .abs_i        (record_abs),
+      .rice_pass2_i (record_rice_pass2),
+      .rice_pass3_i (record_rice_pass3),
+      .sig_off_i    (record_sig_off),
+      .gtx_off_i    (record_gtx_off),
+      .chroma_i     (chroma),
+      .tcq_i        (tcq_q),
+      .pos_i        (pos_q),
+      .step_i       (step_q),
+      .pass2_mask_i (pass2_mask_q),
+      .pass3_pos_i  (pass3_pos_q),
+      .level_o      (level),
+      .pass1_ctx_o  (pass1_ctx),
+      .pass1_tcq_o  (pass1_tcq),
+      .pass2_rest_o (pass2_rest),
+      .pass2_value_o(pass2_value),
+      .pass2_rice_o (pass2_rice),
+      .pass3_value_o(pass3_value),
+      .pass3_rice_o (pass3_rice),
+      .pass3_tcq_o  (pass3_tcq)
+  );
 
-    pass3_level = record_abs[pass3_pos_q];
-    pos0 = ((tcq_q < 2'd2) ? (LEVEL_W + 1)'(1) : (LEVEL_W + 1)'(2)) << record_rice_pass3[pass3_pos_q];
-    if (pass3_level == '0) begin
-      pass3_value = LEVEL_W'(pos0);
-    end else if ((LEVEL_W + 1)'(pass3_level) <= pos0) begin
-      pass3_value = pass3_level - 1'b1;
-    end else begin
-      pass3_value = pass3_level;
-    end
-  end
+  // Header fields
+  logic qp_change;
+  logic [15:0] qp_code;
+  logic [4:0] qp_code_len;
+  logic [3:0] prefix_x;
+  logic [3:0] prefix_y;
+  logic [3:0] bins_x;
+  logic [3:0] bins_y;
+  logic [CTX_IDX_W-1:0] last_ctx_x;
+  logic [CTX_IDX_W-1:0] last_ctx_y;
+  logic [15:0] suffix_code;
+  logic [4:0] suffix_len;
+
+  scp_bin_header u_header (
+      .qp_i         (block_q.qp),
+      .prev_qp_i    (prev_qp_q),
+      .log2w_i      (width_log2),
+      .log2h_i      (height_log2),
+      .chroma_i     (chroma),
+      .last_x_i     (block_q.last_x),
+      .last_y_i     (block_q.last_y),
+      .prefix_bin_i (prefix_bin_q),
+      .qp_change_o  (qp_change),
+      .qp_code_o    (qp_code),
+      .qp_code_len_o(qp_code_len),
+      .prefix_x_o   (prefix_x),
+      .prefix_y_o   (prefix_y),
+      .bins_x_o     (bins_x),
+      .bins_y_o     (bins_y),
+      .ctx_x_o      (last_ctx_x),
+      .ctx_y_o      (last_ctx_y),
+      .suffix_code_o(suffix_code),
+      .suffix_len_o (suffix_len)
+  );
 
   // Sequencer
   logic block_start;
+  logic block_escaped;
+  logic raw_valid;
+  logic raw_last;
 
   always_comb begin
     state_d = state_q;
@@ -373,6 +316,10 @@ module scp_bin
     meta_pop = 1'b0;
     record_pop = 1'b0;
     block_start = 1'b0;
+    block_escaped = 1'b0;
+    cap_pop = 1'b0;
+    raw_valid = 1'b0;
+    raw_last = 1'b0;
     rem_d = rem_q;
     tcq_d = tcq_q;
     pass3_d = pass3_q;
@@ -392,14 +339,17 @@ module scp_bin
 
       StMeta: begin
         if (meta_valid && ctx_ready_i && item_free) begin
-          meta_pop = 1'b1;
           if (meta.no_block) begin
+            meta_pop = 1'b1;
             if (meta.tile_last) begin
               state_d = StTileEnd;
             end
-          end else begin
+          end else if (cap_check_valid) begin
+            meta_pop = 1'b1;
+            cap_pop = 1'b1;
             block_start = 1'b1;
-            state_d = StTail;
+            block_escaped = !cap_fits;
+            state_d = cap_fits ? StTail : StEscape;
           end
         end
       end
@@ -429,11 +379,10 @@ module scp_bin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
         item_ctx_idx_d = CTX_IDX_W'(CTX_QP_DELTA);
-        item_ctx_bin_d = (qp_delta != 0);
-        if (qp_delta != 0) begin
-          item_value_d = (16'(qp_delta < 0) << (2 * eg_ones + 1)) |
-              (((16'd1 << eg_ones) - 16'd1) << (eg_ones + 1)) | 16'(eg_rest);
-          item_length_d = 5'(2 * eg_ones) + 5'd2;
+        item_ctx_bin_d = qp_change;
+        if (qp_change) begin
+          item_value_d  = qp_code;
+          item_length_d = qp_code_len;
         end
         if (emit) begin
           state_d = StCbf;
@@ -455,7 +404,7 @@ module scp_bin
       StLastX: begin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx(CTX_IDX_W'(CTX_LAST_X), chroma, width_log2, prefix_bin_q);
+        item_ctx_idx_d = last_ctx_x;
         item_ctx_bin_d = (prefix_bin_q < prefix_x);
         if (emit) begin
           prefix_bin_d = prefix_bin_q + 1'b1;
@@ -469,11 +418,11 @@ module scp_bin
       StLastY: begin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx(CTX_IDX_W'(CTX_LAST_Y), chroma, height_log2, prefix_bin_q);
+        item_ctx_idx_d = last_ctx_y;
         item_ctx_bin_d = (prefix_bin_q < prefix_y);
         if (prefix_bin_q + 1'b1 == bins_y) begin
-          item_value_d  = (16'(suffix_x) << suffix_len_y) | 16'(suffix_y);
-          item_length_d = 5'(suffix_len_x) + 5'(suffix_len_y);
+          item_value_d  = suffix_code;
+          item_length_d = suffix_len;
         end
         if (emit) begin
           prefix_bin_d = prefix_bin_q + 1'b1;
@@ -513,26 +462,18 @@ module scp_bin
       StPass1: begin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
+        item_ctx_idx_d = pass1_ctx;
         unique case (step_q)
           2'd0: begin
-            item_ctx_idx_d = chroma ?
-                CTX_IDX_W'(CTX_SIG_CHROMA) + CTX_IDX_W'(tcq_band) * CTX_IDX_W'(8) + CTX_IDX_W'(record_sig_off[pos_q]) :
-                CTX_IDX_W'(CTX_SIG_LUMA) + CTX_IDX_W'(tcq_band) * CTX_IDX_W'(12) + CTX_IDX_W'(record_sig_off[pos_q]);
             item_ctx_bin_d = (level != '0);
           end
           2'd1: begin
-            item_ctx_idx_d = CTX_IDX_W'(CTX_GT1) + CTX_IDX_W'(record_gtx_off[pos_q]) +
-                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
             item_ctx_bin_d = (level > LEVEL_W'(1));
           end
           2'd2: begin
-            item_ctx_idx_d = CTX_IDX_W'(CTX_PAR) + CTX_IDX_W'(record_gtx_off[pos_q]) +
-                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
             item_ctx_bin_d = level[0];
           end
           default: begin
-            item_ctx_idx_d = CTX_IDX_W'(CTX_GT3) + CTX_IDX_W'(record_gtx_off[pos_q]) +
-                (chroma ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
             item_ctx_bin_d = (level > LEVEL_W'(3));
           end
         endcase
@@ -543,7 +484,7 @@ module scp_bin
             rem_d = rem_q - 1'b1;
           end else begin
             if (tcq_on) begin
-              tcq_d = tcq_next(tcq_q, level[0]);
+              tcq_d = pass1_tcq;
             end
             if (level > LEVEL_W'(3)) begin
               pass2_mask_d = pass2_mask_q | (16'd1 << pos_q);
@@ -568,8 +509,8 @@ module scp_bin
       StPass2: begin
         emit = item_free;
         item_rice_d = 1'b1;
-        item_value_d = 16'((record_abs[pass2_pos] - LEVEL_W'(4)) >> 1);
-        item_rice_m_d = record_rice_pass2[pass2_pos];
+        item_value_d = pass2_value;
+        item_rice_m_d = pass2_rice;
         if (emit) begin
           pass2_mask_d = pass2_rest;
           if (pass2_rest == '0) begin
@@ -584,10 +525,10 @@ module scp_bin
         emit = item_free;
         item_rice_d = 1'b1;
         item_value_d = 16'(pass3_value);
-        item_rice_m_d = record_rice_pass3[pass3_pos_q];
+        item_rice_m_d = pass3_rice;
         if (emit) begin
           if (tcq_on) begin
-            tcq_d = tcq_next(tcq_q, pass3_level[0]);
+            tcq_d = pass3_tcq;
           end
           pass3_pos_d = pass3_pos_q - 1'b1;
           if (pass3_pos_q == '0) begin
@@ -626,13 +567,55 @@ module scp_bin
         end
       end
 
+      // Tail escape: a tail flag of 1 ends the coded part, then raw headers
+      StEscape: begin
+        emit = item_free;
+        item_term_valid_d = 1'b1;
+        item_term_bin_d = 1'b1;
+        item_flush_d = 1'b1;
+        if (emit) begin
+          state_d = block_q.cbf ? StRawDrain : StRaw;
+        end
+      end
+
+      // Drop the levels of an escaped block so that its pool words are freed
+      StRawDrain: begin
+        record_pop = record_valid;
+        if (record_valid && record_group == '0) begin
+          state_d = StRaw;
+        end
+      end
+
+      // Send the header once it is known whether a later block follows
+      StRaw: begin
+        raw_valid = block_q.tile_last || meta_valid;
+        raw_last = block_q.tile_last || (meta_valid && meta.no_block);
+        if (raw_valid && raw_ready_i) begin
+          if (raw_last) begin
+            meta_pop = !block_q.tile_last;
+            state_d = StIdle;
+          end else begin
+            state_d = StRawMeta;
+          end
+        end
+      end
+
+      StRawMeta: begin
+        if (meta_valid) begin
+          meta_pop = 1'b1;
+          block_start = 1'b1;
+          block_escaped = 1'b1;
+          state_d = meta.cbf ? StRawDrain : StRaw;
+        end
+      end
+
       default: begin
         state_d = StIdle;
       end
     endcase
 
-    // The last group of a block closes it
-    if (record_pop && record_group == '0) begin
+    // The last group of a coded block closes it
+    if (record_pop && record_group == '0 && state_q != StRawDrain) begin
       state_d = StBlockEnd;
     end
   end
@@ -688,6 +671,15 @@ module scp_bin
     end
   end
 
+  // Raw header of an escaped block
+  assign raw_valid_o = raw_valid;
+  assign raw_last_o = raw_last;
+  assign raw_byte_o = {
+    block_q.hdr.row_start,
+    block_q.hdr.comp,
+    5'd5 * 5'(width_log2 - 3'd2) + 5'(height_log2 - 3'd2)
+  };
+
   // Tile report
   scp_bin_report u_report (
       .clk_i         (clk_i),
@@ -696,7 +688,8 @@ module scp_bin
       .tile_job_i    (tile_job_i),
       .meta_pop_i    (meta_pop),
       .meta_i        (meta),
-      .tile_end_i    (state_q == StTileEnd && emit),
+      .escaped_i     (block_escaped),
+      .tile_end_i    ((state_q == StTileEnd && emit) || (raw_valid && raw_ready_i && raw_last)),
       .retire_valid_i(retire_valid_i),
       .sub_done_i    (sub_done_i),
       .sub_len_i     (sub_len_i),
@@ -707,62 +700,32 @@ module scp_bin
       .tile_done_o   (tile_done_o)
   );
 
-  // Item register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      item_valid_q <= 1'b0;
-      item_ctx_valid_q <= 1'b0;
-      item_ctx_idx_q <= '0;
-      item_ctx_bin_q <= 1'b0;
-      item_term_valid_q <= 1'b0;
-      item_term_bin_q <= 1'b0;
-      item_flush_q <= 1'b0;
-      item_end_block_q <= 1'b0;
-      item_rice_q <= 1'b0;
-      item_value_q <= '0;
-      item_length_q <= '0;
-      item_rice_m_q <= '0;
-    end else if (item_free) begin
-      item_valid_q <= emit;
-      item_ctx_valid_q <= item_ctx_valid_d;
-      item_ctx_idx_q <= item_ctx_idx_d;
-      item_ctx_bin_q <= item_ctx_bin_d;
-      item_term_valid_q <= item_term_valid_d;
-      item_term_bin_q <= item_term_bin_d;
-      item_flush_q <= item_flush_d;
-      item_end_block_q <= item_end_block_d;
-      item_rice_q <= item_rice_d;
-      item_value_q <= item_value_d;
-      item_length_q <= item_length_d;
-      item_rice_m_q <= item_rice_m_d;
-    end
-  end
-
+  // Binarize and cut into packets
   scp_bin_emit u_emit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .item_valid_i     (item_valid_q),
-      .item_ready_o     (item_ready),
-      .item_ctx_valid_i (item_ctx_valid_q),
-      .item_ctx_idx_i   (item_ctx_idx_q),
-      .item_ctx_bin_i   (item_ctx_bin_q),
-      .item_term_valid_i(item_term_valid_q),
-      .item_term_bin_i  (item_term_bin_q),
-      .item_flush_i     (item_flush_q),
-      .item_end_block_i (item_end_block_q),
-      .item_rice_i      (item_rice_q),
-      .item_value_i     (item_value_q),
-      .item_length_i    (item_length_q),
-      .item_rice_m_i    (item_rice_m_q),
+      .item_valid_i     (emit),
+      .item_ready_o     (item_free),
+      .item_ctx_valid_i (item_ctx_valid_d),
+      .item_ctx_idx_i   (item_ctx_idx_d),
+      .item_ctx_bin_i   (item_ctx_bin_d),
+      .item_term_valid_i(item_term_valid_d),
+      .item_term_bin_i  (item_term_bin_d),
+      .item_flush_i     (item_flush_d),
+      .item_end_block_i (item_end_block_d),
+      .item_rice_i      (item_rice_d),
+      .item_value_i     (item_value_d),
+      .item_length_i    (item_length_d),
+      .item_rice_m_i    (item_rice_m_d),
       .pkt_valid_o      (pkt_valid_o),
       .pkt_ready_i      (pkt_ready_i),
       .pkt_o            (pkt_o)
   );
 
-  // Only the quantizer mode is read here, and the bit bound serves the cap check
+  // Only the quantizer mode is read here, and the cap check reads the bound at the head
   logic unused_fields;
   assign unused_fields = ^{cfg_i, record_nonzero, block_q.wbound, block_q.no_block, block_q.status,
-                           block_q.hdr.stored, tile_job_i};
+                           block_q.hdr.stored};
 
   `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
@@ -770,5 +733,10 @@ module scp_bin
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_COVER(budget_mid_group, state_q == StPass1 && emit && state_d == StPass2 && pass3_here_d)
   `SCP_COVER(pass3_entered, state_q == StPass3 && emit)
+  `SCP_COVER(escape_started, state_q == StEscape && emit)
+  `SCP_COVER(escape_with_error_end, state_q == StRaw && raw_valid && raw_ready_i && meta_pop)
+  `SCP_ASSERT_HANDSHAKE(raw_hs, raw_valid_o, raw_ready_i, {raw_byte_o, raw_last_o})
+  `SCP_ASSERT(raw_after_escape, raw_valid_o |-> escape_o)
+  `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
 
 endmodule

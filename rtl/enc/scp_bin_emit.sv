@@ -56,6 +56,53 @@ module scp_bin_emit
     logic [CodeLenW-1:0]  suffix_len;
   } split_t;
 
+  // Item register
+  logic item_valid_q;
+  logic item_ctx_valid_q;
+  logic [CTX_IDX_W-1:0] item_ctx_idx_q;
+  logic item_ctx_bin_q;
+  logic item_term_valid_q;
+  logic item_term_bin_q;
+  logic item_flush_q;
+  logic item_end_block_q;
+  logic item_rice_q;
+  logic [15:0] item_value_q;
+  logic [4:0] item_length_q;
+  logic [1:0] item_rice_m_q;
+  logic split_ready;
+
+  assign item_ready_o = !item_valid_q || split_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+      item_ctx_valid_q <= 1'b0;
+      item_ctx_idx_q <= '0;
+      item_ctx_bin_q <= 1'b0;
+      item_term_valid_q <= 1'b0;
+      item_term_bin_q <= 1'b0;
+      item_flush_q <= 1'b0;
+      item_end_block_q <= 1'b0;
+      item_rice_q <= 1'b0;
+      item_value_q <= '0;
+      item_length_q <= '0;
+      item_rice_m_q <= '0;
+    end else if (item_ready_o) begin
+      item_valid_q <= item_valid_i;
+      item_ctx_valid_q <= item_ctx_valid_i;
+      item_ctx_idx_q <= item_ctx_idx_i;
+      item_ctx_bin_q <= item_ctx_bin_i;
+      item_term_valid_q <= item_term_valid_i;
+      item_term_bin_q <= item_term_bin_i;
+      item_flush_q <= item_flush_i;
+      item_end_block_q <= item_end_block_i;
+      item_rice_q <= item_rice_i;
+      item_value_q <= item_value_i;
+      item_length_q <= item_length_i;
+      item_rice_m_q <= item_rice_m_i;
+    end
+  end
+
   split_t split;
   logic [16:0] rice_prefix;
   logic [16:0] escape;
@@ -65,9 +112,9 @@ module scp_bin_emit
   logic [2:0] rice_k;
 
   always_comb begin
-    rice_prefix = 17'(item_value_i) >> item_rice_m_i;
-    rice_k = 3'(item_rice_m_i) + 3'd1;
-    escape = 17'(item_value_i) - (17'd6 << item_rice_m_i);
+    rice_prefix = 17'(item_value_q) >> item_rice_m_q;
+    rice_k = 3'(item_rice_m_q) + 3'd1;
+    escape = 17'(item_value_q) - (17'd6 << item_rice_m_q);
     escape_top = (escape >> rice_k) + 17'd1;
     escape_ones = '0;
     for (int b = 1; b < 17; b++) begin
@@ -78,21 +125,21 @@ module scp_bin_emit
     escape_rest = escape - (((17'd1 << escape_ones) - 17'd1) << rice_k);
 
     split = '0;
-    split.ctx_valid = item_ctx_valid_i;
-    split.ctx_idx = item_ctx_idx_i;
-    split.ctx_bin = item_ctx_bin_i;
-    split.term_valid = item_term_valid_i;
-    split.term_bin = item_term_bin_i;
-    split.flush = item_flush_i;
-    split.end_block = item_end_block_i;
-    if (!item_rice_i) begin
-      split.suffix = 17'(item_value_i);
-      split.suffix_len = CodeLenW'(item_length_i);
+    split.ctx_valid = item_ctx_valid_q;
+    split.ctx_idx = item_ctx_idx_q;
+    split.ctx_bin = item_ctx_bin_q;
+    split.term_valid = item_term_valid_q;
+    split.term_bin = item_term_bin_q;
+    split.flush = item_flush_q;
+    split.end_block = item_end_block_q;
+    if (!item_rice_q) begin
+      split.suffix = 17'(item_value_q);
+      split.suffix_len = CodeLenW'(item_length_q);
     end else if (rice_prefix < 17'd6) begin
       split.ones = CodeLenW'(rice_prefix);
       split.zero = 1'b1;
-      split.suffix = 17'(item_value_i) & ((17'd1 << item_rice_m_i) - 17'd1);
-      split.suffix_len = CodeLenW'(item_rice_m_i);
+      split.suffix = 17'(item_value_q) & ((17'd1 << item_rice_m_q) - 17'd1);
+      split.suffix_len = CodeLenW'(item_rice_m_q);
     end else begin
       split.ones = CodeLenW'(6) + CodeLenW'(escape_ones);
       split.zero = 1'b1;
@@ -103,18 +150,16 @@ module scp_bin_emit
 
   logic   split_valid_q;
   split_t split_q;
-  logic   split_ready;
   logic   built_ready;
 
-  assign split_ready  = !split_valid_q || built_ready;
-  assign item_ready_o = split_ready;
+  assign split_ready = !split_valid_q || built_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_valid_q <= 1'b0;
       split_q <= '0;
     end else if (split_ready) begin
-      split_valid_q <= item_valid_i;
+      split_valid_q <= item_valid_q;
       split_q <= split;
     end
   end

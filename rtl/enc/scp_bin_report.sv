@@ -9,6 +9,7 @@ module scp_bin_report
     input  tile_job_t           tile_job_i,
     input  logic                meta_pop_i,
     input  block_meta_t         meta_i,
+    input  logic                escaped_i,
     input  logic                tile_end_i,
     input  logic                retire_valid_i,
     input  logic                sub_done_i,
@@ -41,6 +42,7 @@ module scp_bin_report
   logic [31:0] sub_len_q;
   logic sub_overflow_q;
   logic [31:0] retired_q;
+  logic [31:0] escaped_q;
   logic block_taken;
   logic [2:0] stored_w_log2;
   logic [2:0] stored_h_log2;
@@ -95,6 +97,7 @@ module scp_bin_report
       sub_len_q <= '0;
       sub_overflow_q <= 1'b0;
       retired_q <= '0;
+      escaped_q <= '0;
     end else begin
       if (state_q == StIdle && tile_start_i) begin
         tile_q <= tile_job_i.tile;
@@ -106,6 +109,7 @@ module scp_bin_report
         status_q <= '0;
         sub_done_q <= 1'b0;
         retired_q <= '0;
+        escaped_q <= '0;
       end
       if (meta_pop_i) begin
         status_q <= status_q | meta_i.status;
@@ -114,7 +118,12 @@ module scp_bin_report
         blocks_q <= blocks_q + 1'b1;
         coefs_q <= coefs_q + 32'(coef_count);
         decoded_q <= decoded_q + 32'(BLOCK_HDR_BYTES) + 32'({coef_count, 1'b0});
-        final_qp_q <= meta_i.qp;
+        if (escaped_i) begin
+          escaped_q <= escaped_q + 1'b1;
+          status_q[TS_ESCAPED] <= 1'b1;
+        end else begin
+          final_qp_q <= meta_i.qp;
+        end
       end
       if (sub_done_i) begin
         sub_done_q <= 1'b1;
@@ -136,7 +145,7 @@ module scp_bin_report
     rpt_o.blocks = blocks_q;
     rpt_o.decoded_bytes = decoded_q;
     rpt_o.coef_count = coefs_q;
-    rpt_o.escaped = '0;
+    rpt_o.escaped = escaped_q;
     rpt_o.first_qp = first_qp_q;
     rpt_o.final_qp = final_qp_q;
   end
@@ -151,6 +160,7 @@ module scp_bin_report
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
   `SCP_ASSERT(blocks_retired, rpt_valid_o |-> (retired_q == blocks_q))
   `SCP_ASSERT(meta_in_tile, meta_pop_i |-> state_q == StCoding)
+  `SCP_ASSERT(escape_on_block, escaped_i |-> block_taken)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
 
 endmodule

@@ -39,17 +39,26 @@ module scp_enc_lane
     output logic         [ 1:0] perf_q_coefs_o,
     output logic                perf_q_eligible_o,
     output logic         [ 2:0] perf_c_bins_o,
-    output logic                perf_c_eligible_o
+    output logic                perf_c_eligible_o,
+    output logic                perf_q_counted_o,
+    output logic                perf_c_counted_o
 );
 
   logic tile_start;
   tile_job_t tile_job;
   logic retire_valid;
-  // The bit position of a retirement is not used until the cap check exists
-  /* verilator lint_off UNUSEDSIGNAL */
   retire_t retire;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic tile_done;
+  logic block_valid;
+  block_hdr_t block_hdr;
+  logic block_take;
+  logic qp_valid;
+  logic [QP_W-1:0] qp;
+  logic escape;
+  logic raw_valid;
+  logic raw_ready;
+  logic [7:0] raw_byte;
+  logic raw_last;
   logic item_valid;
   logic item_ready;
   tq_item_t item;
@@ -89,11 +98,33 @@ module scp_enc_lane
       .tile_job_o      (tile_job),
       .retire_valid_i  (retire_valid),
       .tile_done_i     (tile_done),
+      .block_valid_o   (block_valid),
+      .block_hdr_o     (block_hdr),
+      .block_take_o    (block_take),
+      .qp_valid_i      (qp_valid),
+      .qp_i            (qp),
       .item_valid_o    (item_valid),
       .item_ready_i    (item_ready),
       .item_o          (item),
       .perf_coefs_o    (perf_q_coefs_o),
-      .perf_eligible_o (perf_q_eligible_o)
+      .perf_eligible_o (perf_q_eligible_o),
+      .perf_counted_o  (perf_q_counted_o)
+  );
+
+  scp_rc u_rc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_start_i  (tile_start),
+      .tile_job_i    (tile_job),
+      .block_valid_i (block_valid),
+      .block_hdr_i   (block_hdr),
+      .block_take_i  (block_take),
+      .qp_valid_o    (qp_valid),
+      .qp_o          (qp),
+      .retire_valid_i(retire_valid),
+      .retire_i      (retire),
+      .wbound_valid_i(meta_valid && meta_ready && !meta.no_block),
+      .wbound_i      (meta.wbound)
   );
 
   scp_sdh u_sdh (
@@ -130,6 +161,12 @@ module scp_enc_lane
       .pkt_ready_i         (bin_pkt_ready),
       .pkt_o               (bin_pkt),
       .retire_valid_i      (retire_valid),
+      .retire_i            (retire),
+      .escape_o            (escape),
+      .raw_valid_o         (raw_valid),
+      .raw_ready_i         (raw_ready),
+      .raw_byte_o          (raw_byte),
+      .raw_last_o          (raw_last),
       .sub_done_i          (sub_done_i),
       .sub_len_i           (sub_len_i),
       .sub_overflow_i      (sub_overflow_i),
@@ -174,10 +211,16 @@ module scp_enc_lane
       .sub_valid_o    (sub_valid_o),
       .sub_ready_i    (sub_ready_i),
       .sub_o          (sub_o),
+      .escape_i       (escape),
+      .raw_valid_i    (raw_valid),
+      .raw_ready_o    (raw_ready),
+      .raw_byte_i     (raw_byte),
+      .raw_last_i     (raw_last),
       .retire_valid_o (retire_valid),
       .retire_o       (retire),
       .perf_bins_o    (perf_c_bins_o),
-      .perf_eligible_o(perf_c_eligible_o)
+      .perf_eligible_o(perf_c_eligible_o),
+      .perf_counted_o (perf_c_counted_o)
   );
 
 endmodule

@@ -22,11 +22,17 @@ module scp_tcq
     output tile_job_t        tile_job_o,
     input  logic             retire_valid_i,
     input  logic             tile_done_i,
+    output logic             block_valid_o,
+    output block_hdr_t       block_hdr_o,
+    output logic             block_take_o,
+    input  logic             qp_valid_i,
+    input  logic [QP_W-1:0]  qp_i,
     output logic             item_valid_o,
     input  logic             item_ready_i,
     output tq_item_t         item_o,
     output logic       [1:0] perf_coefs_o,
-    output logic             perf_eligible_o
+    output logic             perf_eligible_o,
+    output logic             perf_counted_o
 );
 
   `include "scp_assert.svh"
@@ -218,11 +224,30 @@ module scp_tcq
     end
   end
 
-  // Start block k once it has landed and block k-4 has retired
+  // Start block k once it has landed, block k-4 has retired and its QP is known
+  logic retire_wait;
+
+  assign retire_wait = (prep_index_q > retired_q + 32'(RETIRE_LAG - 1));
   assign block_ready = (state_q == TILE_RUN) && !start_q && block_valid
-      && (landed > prep_index_q)
-      && (prep_index_q <= retired_q + 32'(RETIRE_LAG - 1))
+      && (landed > prep_index_q) && !retire_wait && qp_valid_i
       && ((prep_index_q + 32'd1 != job_q.block_count) || ingest_done);
+
+  // Offer the next block's header to the rate controller
+  assign block_valid_o = (state_q == TILE_RUN) && !start_q && block_valid;
+  assign block_hdr_o = block_hdr;
+  assign block_take_o = block_take;
+
+  // Keep the QP of the block being prepared for its metadata. The next block
+  // can start only after this one has been taken by the quantizer.
+  logic [QP_W-1:0] block_qp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_qp_q <= '0;
+    end else if (block_take) begin
+      block_qp_q <= qp_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,7 +286,7 @@ module scp_tcq
       .rst_ni       (rst_ni),
       .tile_start_i (start_q),
       .bit_depth_i  (cfg_i.bit_depth),
-      .qp_i         (job_q.qp),
+      .qp_i         (qp_i),
       .block_ready_i(block_ready),
       .block_hdr_i  (block_hdr),
       .block_base_i (block_base),
@@ -293,7 +318,7 @@ module scp_tcq
       .rst_ni         (rst_ni),
       .tile_start_i   (start_q),
       .weights_i      (weights_q),
-      .qp_i           (job_q.qp),
+      .qp_i           (block_qp_q),
       .block_held_i   (block_held),
       .rec_valid_i    (rec_valid),
       .rec_done_i     (rec_done),
@@ -326,6 +351,26 @@ module scp_tcq
       .perf_eligible_o(perf_eligible_o)
   );
 
+  // Count the tile's cycles from its read request to its last coefficient,
+  // leaving out cycles with nothing issued while the output is full or the
+  // retirement wait holds the next block
+  logic perf_window_q;
+  logic perf_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_window_q <= 1'b0;
+    end else if (tile_last) begin
+      perf_window_q <= 1'b0;
+    end else if (rd_req_valid_o) begin
+      perf_window_q <= 1'b1;
+    end
+  end
+
+  assign perf_held = (item_valid_o && !item_ready_i) ||
+      ((state_q == TILE_RUN) && block_valid && (landed > prep_index_q) && retire_wait);
+  assign perf_counted_o = (perf_window_q || rd_req_valid_o) && !(perf_held && perf_coefs_o == '0);
+
   // Only the bit depth of the frame parameters matters here
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i, final_take};
@@ -341,7 +386,10 @@ module scp_tcq
   `SCP_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
   `SCP_ASSERT_KNOWN(rd_item_ready_known, rd_item_ready_o)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
-  `SCP_COVER(retire_wait,
-             block_valid && landed > prep_index_q && prep_index_q > retired_q + 32'(RETIRE_LAG - 1))
+  `SCP_ASSERT(retirement_wait_holds,
+              block_take |-> (prep_index_q <= retired_q + 32'(RETIRE_LAG - 1)))
+  `SCP_ASSERT(qp_known_at_take, block_take |-> qp_valid_i)
+  `SCP_COVER(retire_wait_seen, block_valid && landed > prep_index_q && retire_wait)
+  `SCP_COVER(qp_wait_seen, block_valid && landed > prep_index_q && !retire_wait && !qp_valid_i)
 
 endmodule

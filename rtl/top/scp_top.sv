@@ -151,6 +151,8 @@ module scp_top #(
   logic [NUM_LANES-1:0] perf_q_eligible;
   logic [NUM_LANES-1:0][2:0] perf_c_bins;
   logic [NUM_LANES-1:0] perf_c_eligible;
+  logic [NUM_LANES-1:0] perf_q_counted;
+  logic [NUM_LANES-1:0] perf_c_counted;
   logic [NUM_LANES-1:0][2:0] perf_d_bins;
   logic [NUM_LANES-1:0] perf_d_eligible;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -383,7 +385,9 @@ module scp_top #(
         .perf_q_coefs_o   (perf_q_coefs[i]),
         .perf_q_eligible_o(perf_q_eligible[i]),
         .perf_c_bins_o    (perf_c_bins[i]),
-        .perf_c_eligible_o(perf_c_eligible[i])
+        .perf_c_eligible_o(perf_c_eligible[i]),
+        .perf_q_counted_o (perf_q_counted[i]),
+        .perf_c_counted_o (perf_c_counted[i])
     );
   end
 

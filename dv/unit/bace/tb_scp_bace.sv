@@ -29,10 +29,16 @@ module tb_scp_bace;
       .sub_valid_o    (sub_valid),
       .sub_ready_i    (sub_ready),
       .sub_o          (sub),
+      .escape_i       (1'b0),
+      .raw_valid_i    (1'b0),
+      .raw_ready_o    (),
+      .raw_byte_i     ('0),
+      .raw_last_i     (1'b0),
       .retire_valid_o (retire_valid),
       .retire_o       (retire),
       .perf_bins_o    (perf_bins),
-      .perf_eligible_o(perf_eligible)
+      .perf_eligible_o(perf_eligible),
+      .perf_counted_o ()
   );
 
   initial clk = 1'b0;

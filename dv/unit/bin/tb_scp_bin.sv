@@ -459,6 +459,7 @@ module tb_scp_bin;
   logic pkt_ready;
   bin_pkt_t pkt;
   logic retire_valid;
+  retire_t retire;
   logic sub_done;
   logic [31:0] sub_len;
   logic sub_overflow;
@@ -466,6 +467,11 @@ module tb_scp_bin;
   logic rpt_ready;
   tile_report_t rpt;
   logic tile_done;
+  logic escape;
+  logic raw_valid;
+  logic raw_ready;
+  logic [7:0] raw_byte;
+  logic raw_last;
 
   scp_bin u_dut (
       .clk_i               (clk),
@@ -485,6 +491,12 @@ module tb_scp_bin;
       .pkt_ready_i         (pkt_ready),
       .pkt_o               (pkt),
       .retire_valid_i      (retire_valid),
+      .retire_i            (retire),
+      .escape_o            (escape),
+      .raw_valid_o         (raw_valid),
+      .raw_ready_i         (raw_ready),
+      .raw_byte_o          (raw_byte),
+      .raw_last_o          (raw_last),
       .sub_done_i          (sub_done),
       .sub_len_i           (sub_len),
       .sub_overflow_i      (sub_overflow),
@@ -504,7 +516,6 @@ module tb_scp_bin;
   logic sub_valid;
   logic sub_ready;
   sub_bytes_t sub;
-  retire_t retire;
   logic [2:0] perf_bins;
   logic perf_eligible;
   ctx_entry_t [1:0] dec_entry;
@@ -544,10 +555,16 @@ module tb_scp_bin;
       .sub_valid_o    (sub_valid),
       .sub_ready_i    (sub_ready),
       .sub_o          (sub),
+      .escape_i       (escape),
+      .raw_valid_i    (raw_valid),
+      .raw_ready_o    (raw_ready),
+      .raw_byte_i     (raw_byte),
+      .raw_last_i     (raw_last),
       .retire_valid_o (retire_valid),
       .retire_o       (retire),
       .perf_bins_o    (perf_bins),
-      .perf_eligible_o(perf_eligible)
+      .perf_eligible_o(perf_eligible),
+      .perf_counted_o ()
   );
 
   initial clk = 1'b0;

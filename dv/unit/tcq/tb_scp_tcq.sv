@@ -82,11 +82,17 @@ module tb_scp_tcq;
       .tile_job_o      (tile_job),
       .retire_valid_i  (retire_valid),
       .tile_done_i     (tile_done),
+      .block_valid_o   (),
+      .block_hdr_o     (),
+      .block_take_o    (),
+      .qp_valid_i      (1'b1),
+      .qp_i            (tile_job.qp),
       .item_valid_o    (tq_valid),
       .item_ready_i    (tq_ready),
       .item_o          (tq_item),
       .perf_coefs_o    (perf_coefs),
-      .perf_eligible_o (perf_eligible)
+      .perf_eligible_o (perf_eligible),
+      .perf_counted_o  ()
   );
 
   scp_sdh u_sdh (

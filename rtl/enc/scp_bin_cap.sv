@@ -1,0 +1,134 @@
+// Cap check before each block
+
+module scp_bin_cap
+  import scp_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                tile_start_i,
+    input  tile_job_t           tile_job_i,
+    input  logic                head_valid_i,
+    input  logic [WBOUND_W-1:0] head_wbound_i,
+    input  logic                pop_i,
+    input  logic                retire_valid_i,
+    input  retire_t             retire_i,
+    input  logic                escape_start_i,
+    output logic                check_valid_o,
+    output logic                fits_o,
+    output logic                escaped_o
+);
+
+  `include "scp_assert.svh"
+
+  // The capacity is below 2^32 bits, and the raw-header reserve of a 32-bit
+  // block count needs 35.
+  localparam int unsigned NeedW = 40;
+  localparam int unsigned CountW = 32;
+  localparam int unsigned SlotW = $clog2(RETIRE_LAG);
+  localparam int unsigned Stages = 3;
+  localparam int unsigned AgeW = $clog2(Stages + 1);
+
+  logic [NeedW-1:0] capacity_q;
+  logic [NeedW-1:0] reserve_q;
+  logic [CountW-1:0] popped_q;
+  logic [CountW-1:0] retired_q;
+  logic [RETIRE_LAG-2:0][WBOUND_W-1:0] wbound_q;
+  logic [RETIRE_LAG-1:0][BITPOS_W-1:0] bitpos_q;
+  logic [SlotW-1:0] head_slot;
+  logic [SlotW-1:0] retire_slot;
+  logic past_lag;
+  logic [BITPOS_W-1:0] position;
+
+  assign head_slot = popped_q[SlotW-1:0];
+  assign retire_slot = retired_q[SlotW-1:0];
+  assign past_lag = (popped_q >= CountW'(RETIRE_LAG));
+  assign position = past_lag ? bitpos_q[head_slot] : '0;
+
+  // Track the tile's blocks, bounds and retirements
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capacity_q <= '0;
+      reserve_q <= '0;
+      popped_q <= '0;
+      retired_q <= '0;
+      wbound_q <= '0;
+      bitpos_q <= '0;
+    end else if (tile_start_i) begin
+      capacity_q <= NeedW'({tile_job_i.dst_bytes, 3'b000}) - NeedW'(8 * SLOT_PREFIX_BYTES);
+      reserve_q <= NeedW'({tile_job_i.block_count, 3'b000}) +
+          NeedW'(ESCAPE_BITS - RAW_HEADER_BITS);
+      popped_q <= '0;
+      retired_q <= '0;
+      wbound_q <= '0;
+      bitpos_q <= '0;
+    end else begin
+      if (pop_i) begin
+        popped_q <= popped_q + 1'b1;
+        reserve_q <= reserve_q - NeedW'(RAW_HEADER_BITS);
+        wbound_q <= {wbound_q[RETIRE_LAG-3:0], head_wbound_i};
+      end
+      if (retire_valid_i) begin
+        retired_q <= retired_q + 1'b1;
+        bitpos_q[retire_slot] <= retire_i.bitpos;
+      end
+    end
+  end
+
+  // Sum the bound over three cycles while the block waits at the head
+  logic [AgeW-1:0] age_q;
+  logic [WBOUND_W:0] newer_q;
+  logic [WBOUND_W:0] older_q;
+  logic [NeedW-1:0] base_q;
+  logic [NeedW-1:0] need_q;
+  logic fits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+      newer_q <= '0;
+      older_q <= '0;
+      base_q <= '0;
+      need_q <= '0;
+      fits_q <= 1'b0;
+    end else begin
+      if (tile_start_i || pop_i || !head_valid_i) begin
+        age_q <= '0;
+      end else if (age_q != AgeW'(Stages)) begin
+        age_q <= age_q + 1'b1;
+      end
+      newer_q <= (WBOUND_W + 1)'(head_wbound_i) + (WBOUND_W + 1)'(wbound_q[0]);
+      older_q <= (WBOUND_W + 1)'(wbound_q[1]) + (WBOUND_W + 1)'(wbound_q[2]);
+      base_q <= NeedW'(position) + reserve_q;
+      need_q <= NeedW'(newer_q) + NeedW'(older_q) + base_q;
+      fits_q <= (need_q <= capacity_q);
+    end
+  end
+
+  assign check_valid_o = head_valid_i && (age_q == AgeW'(Stages));
+  assign fits_o = fits_q;
+
+  // Escape level for the coder, from the tail flag of 1 to the next tile
+  logic escaped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escaped_q <= 1'b0;
+    end else if (tile_start_i) begin
+      escaped_q <= 1'b0;
+    end else if (escape_start_i) begin
+      escaped_q <= 1'b1;
+    end
+  end
+
+  assign escaped_o = escaped_q;
+
+  // Other job fields belong to the quantizer
+  logic unused_job;
+  assign unused_job = ^tile_job_i;
+
+  `SCP_ASSERT(retired_before_check,
+              head_valid_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= popped_q))
+  `SCP_ASSERT(pop_after_check, pop_i |-> check_valid_o)
+  `SCP_COVER(cap_reached, check_valid_o && !fits_o)
+
+endmodule
