@@ -5,7 +5,7 @@ The block runs on one clock with one reset, synchronized on release by
 ``scp_reset_sync``. ``scp_top`` instantiates ``scp_regs``, ``scp_sched``, ``scp_dma``,
 ``scp_pack``, ``NUM_LANES`` encoder lanes (``gen_enc_lane[i].u_enc_lane``) and
 ``NUM_LANES`` decoder lanes (``gen_dec_lane[i].u_dec_lane``). An encoder lane is
-``u_tcq``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
+``u_tcq``, ``u_rc``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
 ``u_ctx`` and ``u_deq``. Lanes, ``scp_enc_lane``, ``scp_dec_lane`` and ``scp_top``
 contain wiring only. Types come from ``scp_pkg``.
 
@@ -76,10 +76,11 @@ Encoder lane
 ------------
 
 ``scp_tcq`` accepts the job, opens the block-mode read, and passes the tile start
-to ``scp_ctx`` (table copy) and ``scp_bin`` (block count, start QP). It stores
-each block's groups in its input pool with the weighted group maxima, waits for
-the retirement of block ``k - 4``, quantizes two coefficients a cycle in coding
-order, and sends groups with their residuals to ``scp_sdh``. A block starts as
+to ``scp_ctx`` (table copy), ``scp_rc`` and ``scp_bin`` (block count, cap, start
+QP). It stores each block's groups in its input pool with the weighted group
+maxima, waits for the retirement of block ``k - 4`` and for the block's QP from
+``scp_rc``, quantizes two coefficients a cycle in coding order, and sends groups
+with their residuals to ``scp_sdh``. A block starts as
 soon as the walk over its group maxima has found the last group that can be
 nonzero. The walk runs ahead of the quantizer in the same order, and the final
 coded-group flags are written into the block's metadata when its last group has
@@ -94,8 +95,9 @@ groups are written to the pool in coding order from ``meta.base``, so group
 ``last_group`` down to 0 is written, uncoded ones included. ``cg_flags[g]`` is
 set exactly when group ``g`` holds a nonzero level. Column ``j`` of a scaling
 matrix row is byte ``j`` of ``scale_wr_t.weights``. ``scp_bace`` gives one retire
-pulse for every block that is coded, including blocks with ``cbf`` 0, and
-``scp_tcq`` counts these pulses for the retirement wait.
+pulse for every block that is coded, including blocks with ``cbf`` 0, and one
+for every raw header of a tail escape, so every block of a tile retires exactly
+once. ``scp_tcq``, ``scp_rc`` and ``scp_bin`` count these pulses.
 
 ``scp_bin`` codes a block once its metadata is present and the context copy is
 done, and sends ``bin_pkt_t`` to ``scp_ctx``. ``scp_ctx`` reads the context, sends
@@ -104,7 +106,57 @@ back, forwarding it when the same context follows within the read latency.
 ``scp_bace`` codes the packet, emits substream bytes (``sub_bytes_t``) to
 ``scp_pack``, and raises ``retire_valid`` with the bit position when a packet
 marked ``block_end`` is coded. After ``scp_pack`` reports the slot's length
-(``sub_done``), ``scp_bin`` sends the tile report.
+(``sub_done``), ``scp_bin`` sends the tile report, whose final QP is that of the
+last block coded before any escape.
+
+Cap check and tail escape
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scp_bin_cap`` checks the block at the head of ``scp_bin``'s metadata queue
+while the block before it is coded. It keeps the bit positions of the last four
+retirements, the bounds ``W`` of the last three blocks taken and the raw-header
+reserve ``32 + 8 (K - 1 - k)``, and sums them with ``W(k)`` in three register
+stages. A block is taken only once its check is complete, which costs no cycle
+unless the block reaches the queue less than three cycles before it is needed.
+The bit position of block ``k - 4`` is always present by then, because the
+quantizer started block ``k`` only after that retirement.
+
+When the check fails, ``scp_bin`` sends a terminate bin of 1 with ``flush`` and
+raises ``escape_o`` for the rest of the tile. ``scp_bace`` takes the flush as a
+tail escape: the flush bytes carry no tile end, and the coder then passes raw
+header bytes from ``scp_bin`` (``raw_valid``/``raw_ready``, ``raw_byte``,
+``raw_last``) to ``scp_pack``, one a cycle, giving a retire pulse for each. The
+last raw byte carries the tile end. ``scp_bin`` sends a raw byte once the next
+block's metadata is present or the block is the tile's last, so that a tile cut
+short by an input error still marks its last byte. The levels of escaped blocks
+are read out of the level pool and dropped to free its words. The quantizer
+keeps quantizing the escaped blocks, whose levels are never coded.
+
+Rate controller
+~~~~~~~~~~~~~~~
+
+``scp_rc`` gives ``scp_tcq`` the QP of the next block (``qp_valid``/``qp``),
+taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once. For
+block ``k`` from 4 on, the controller waits until block ``k - 4`` has retired
+and the bounds of blocks 0 to ``k - 2`` are in, then runs one decision. It
+latches ``P(k-4)``, the coefficients done and ``Wmax``, forms ``T`` and the
+high-water mark, and forms ``P Ctile`` and ``T D`` in two digit-serial
+multipliers (``scp_rc_mul``, 36 by 32 bits, eight bits a cycle with the partial
+product registered ahead of the accumulator). The comparisons take two further
+cycles. The QP is valid 11 cycles after the retire pulse or metadata
+handshake that completes the decision's inputs.
+
+The bound of block ``k - 1`` arrives when ``scp_sdh`` hands the block's metadata
+to ``scp_bin``, usually after the decision has started. The result records the
+``Wmax`` it used and is valid only while that is still the tile's ``Wmax`` and
+the bound of block ``k - 1`` is in. When ``W(k-1)`` raises ``Wmax``, the
+decision runs again. The quantizer therefore waits for block ``k - 1`` to leave
+``scp_sdh`` before it starts block ``k``, and for 11 more cycles whenever
+``W(k-1)`` is a new maximum.
+
+The bit position is below ``2^32`` because the cap check keeps it within the
+tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
+32 bits, and both products are compared in 68 bits.
 
 Decoder lane
 ------------
@@ -136,3 +188,19 @@ Performance ports
 ``perf_eligible_o``; ``scp_bace`` drives ``perf_bins_o`` and ``perf_eligible_o``;
 ``scp_bacd`` drives ``perf_bins_o`` and ``perf_eligible_o``. The lanes bring them to
 their own ports. The testbench sums them.
+
+Both encoder units also drive ``perf_counted_o``, which an encoder lane brings
+out as ``perf_q_counted_o`` and ``perf_c_counted_o`` and ``scp_top`` gathers in
+``perf_q_counted`` and ``perf_c_counted``.
+
+============ ==================================================================
+Unit         ``perf_counted_o`` is high
+============ ==================================================================
+``scp_tcq``  from the tile's read request to the cycle of its last coefficient,
+             except cycles in which nothing is issued while the output is held
+             by its consumer or the next landed block waits for the retirement
+             of block ``k - 4``. Cycles spent waiting for ``scp_rc`` are counted.
+``scp_bace`` from the tile's first packet to the cycle in which its flush is
+             taken (tile end or tail escape), except cycles in which no packet
+             is taken while the byte output is held by ``scp_pack``
+============ ==================================================================

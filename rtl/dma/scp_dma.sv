@@ -74,6 +74,7 @@ module scp_dma
     input  logic    [NUM_WR-1:0][AXI_STRB_W-1:0] wr_strb_i,
     input  logic    [NUM_WR-1:0]                 wr_last_i,
     output logic    [NUM_WR-1:0]                 wr_err_o,
+    output logic    [NUM_WR-1:0]                 wr_resp_o,
 
     // Decoder block writers
     input  logic     [NUM_LANES-1:0] bw_base_valid_i,
@@ -312,6 +313,7 @@ module scp_dma
       .wr_strb_i      (wr_strb_i),
       .wr_last_i      (wr_last_i),
       .wr_err_o       (wr_err_o),
+      .wr_resp_o      (wr_resp_o),
       .bw_cmd_valid_i (bw_cmd_valid),
       .bw_cmd_ready_o (bw_cmd_ready),
       .bw_cmd_i       (bw_cmd),

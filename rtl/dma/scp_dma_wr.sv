@@ -22,6 +22,7 @@ module scp_dma_wr
     input  logic    [NUM_BURST-1:0][     StrbW-1:0] wr_strb_i,
     input  logic    [NUM_BURST-1:0]                 wr_last_i,
     output logic    [NUM_BURST-1:0]                 wr_err_o,
+    output logic    [NUM_BURST-1:0]                 wr_resp_o,
 
     // Block writers
     input  logic    [NUM_BLOCK-1:0]                 bw_cmd_valid_i,
@@ -109,6 +110,7 @@ module scp_dma_wr
   logic                                 b_take;
   logic     [           NumClients-1:0] err_q;
   logic     [            NUM_BLOCK-1:0] bw_resp_q;
+  logic     [            NUM_BURST-1:0] wr_resp_q;
 
   // Gather commands from both kinds of client
   assign req = {bw_cmd_valid_i, wr_cmd_valid_i};
@@ -274,19 +276,27 @@ module scp_dma_wr
     if (!rst_ni) begin
       err_q     <= '0;
       bw_resp_q <= '0;
+      wr_resp_q <= '0;
     end else begin
       err_q     <= '0;
       bw_resp_q <= '0;
+      wr_resp_q <= '0;
       if (b_take) begin
         err_q[resp_client] <= (axi_bresp_i != 2'b00);
         if (32'(resp_client) >= NUM_BURST) begin
           bw_resp_q[32'(resp_client)-NUM_BURST] <= 1'b1;
+        end
+        for (int c = 0; c < NUM_BURST; c++) begin
+          if (32'(resp_client) == c) begin
+            wr_resp_q[c] <= 1'b1;
+          end
         end
       end
     end
   end
 
   assign wr_err_o  = err_q[NUM_BURST-1:0];
+  assign wr_resp_o = wr_resp_q;
   assign bw_err_o  = err_q[NumClients-1:NUM_BURST];
   assign bw_resp_o = bw_resp_q;
 

@@ -53,7 +53,7 @@ module scp_enc_lane
   block_hdr_t block_hdr;
   logic block_take;
   logic qp_valid;
-  logic [QP_W-1:0] qp;
+  logic [QP_W-1:0] block_qp;
   logic escape;
   logic raw_valid;
   logic raw_ready;
@@ -102,7 +102,7 @@ module scp_enc_lane
       .block_hdr_o     (block_hdr),
       .block_take_o    (block_take),
       .qp_valid_i      (qp_valid),
-      .qp_i            (qp),
+      .qp_i            (block_qp),
       .item_valid_o    (item_valid),
       .item_ready_i    (item_ready),
       .item_o          (item),
@@ -120,7 +120,7 @@ module scp_enc_lane
       .block_hdr_i   (block_hdr),
       .block_take_i  (block_take),
       .qp_valid_o    (qp_valid),
-      .qp_o          (qp),
+      .qp_o          (block_qp),
       .retire_valid_i(retire_valid),
       .retire_i      (retire),
       .wbound_valid_i(meta_valid && meta_ready && !meta.no_block),

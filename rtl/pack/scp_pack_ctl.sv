@@ -23,6 +23,8 @@ module scp_pack_ctl #(
     output logic                                   done_o,
     output logic                  [          31:0] bytes_o,
     input  logic                                   wr_idle_i,
+    input  logic                                   werr_valid_i,
+    input  logic                  [scp_pkg::TILE_IDX_W-1:0] werr_tile_i,
     output logic                                   wr_cmd_valid_o,
     input  logic                                   wr_cmd_ready_i,
     output scp_pkg::wr_cmd_t                       wr_cmd_o,
@@ -75,6 +77,8 @@ module scp_pack_ctl #(
   logic [31:0] escaped_q;
   logic [INDEX_ENTRIES-1:0] kept_q;
   logic [INDEX_ENTRIES-1:0] seen_q;
+  logic [INDEX_ENTRIES-1:0] werr_q;
+  tile_status_t entry_status;
   logic [ScaleRows-1:0][63:0] scale_q;
   logic done_q;
 
@@ -171,14 +175,19 @@ module scp_pack_ctl #(
     if (!rst_ni) begin
       kept_q <= '0;
       seen_q <= '0;
+      werr_q <= '0;
       sum_q <= '0;
       escaped_q <= '0;
     end else if (frame_clear) begin
       kept_q <= '0;
       seen_q <= '0;
+      werr_q <= '0;
       sum_q <= '0;
       escaped_q <= '0;
     end else begin
+      if (werr_valid_i) begin
+        werr_q[werr_tile_i[TileW-1:0]] <= 1'b1;
+      end
       if (rpt_valid_q) begin
         kept_q[rpt_q.tile[TileW-1:0]] <= 1'b1;
         escaped_q <= escaped_q + rpt_q.escaped;
@@ -347,6 +356,7 @@ module scp_pack_ctl #(
   assign entry_live = kept_q[s2_tile_q] && !finish_q.setup_failed &&
       ((TILE_CNT_W + 1)'(s2_tile_q) < (TILE_CNT_W + 1)'(cfg_i.tile_count));
   assign tile_region = seen_q[s2_tile_q] ? region_bytes : entry.decoded_bytes;
+  assign entry_status = entry.status | (tile_status_t'(werr_q[s2_tile_q]) << TS_WRITE_ERR);
 
   always_comb begin
     word = '0;
@@ -383,7 +393,7 @@ module scp_pack_ctl #(
             2'd0: word = {entry.bytes, slot_off_q};
             2'd1: word = {entry.decoded_bytes, entry.blocks};
             2'd2:
-            word = {entry.escaped, 8'h0, entry.status, 2'b0, entry.final_qp, 2'b0, entry.first_qp};
+            word = {entry.escaped, 8'h0, entry_status, 2'b0, entry.final_qp, 2'b0, entry.first_qp};
             default: word = '0;
           endcase
         end
@@ -417,7 +427,7 @@ module scp_pack_ctl #(
         end else if ((32'(s2_word_q) >= RecordHdrWords) && entry_live) begin
           word = {
             16'h0,
-            entry.status,
+            entry_status,
             2'b0,
             entry.final_qp,
             (cfg_i.dir == DIR_ENCODE) ? entry.bytes : entry.decoded_bytes

@@ -53,7 +53,8 @@ module scp_sched
     input  logic                          pk_done_i,
     input  logic          [         31:0] pk_bytes_i,
     input  logic                          wr_idle_i,
-    input  logic                          wr_err_i
+    input  logic                          wr_err_i,
+    input  logic                          wr_tile_err_i
 );
 
   `include "scp_assert.svh"
@@ -102,6 +103,7 @@ module scp_sched
 
   // Frame result
   logic wr_err_q;
+  logic wr_tile_err_q;
   frame_status_t status;
   logic done_q;
   frame_status_t done_status_q;
@@ -218,14 +220,15 @@ module scp_sched
     status[FS_SETUP_READ_ERR] = setup_read_err;
     status[FS_SETUP_CHECK_ERR] = setup_check_err;
     status[FS_WRITE_ERR] = wr_err_q || wr_err_i;
-    status[FS_TILE_ERR] = |(status_or & TileErrMask);
-    status[15:8] = status_or;
+    status[15:8] = status_or | (tile_status_t'(wr_tile_err_q || wr_tile_err_i) << TS_WRITE_ERR);
+    status[FS_TILE_ERR] = |(status[15:8] & TileErrMask);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= FR_IDLE;
       wr_err_q <= 1'b0;
+      wr_tile_err_q <= 1'b0;
       done_q <= 1'b0;
       done_status_q <= '0;
       done_bytes_q <= '0;
@@ -235,8 +238,10 @@ module scp_sched
       done_q  <= (state_q == FR_WAIT) && pk_done_i;
       if (setup_start) begin
         wr_err_q <= 1'b0;
-      end else if (wr_err_i) begin
-        wr_err_q <= 1'b1;
+        wr_tile_err_q <= 1'b0;
+      end else begin
+        wr_err_q <= wr_err_q || wr_err_i;
+        wr_tile_err_q <= wr_tile_err_q || wr_tile_err_i;
       end
       // Freeze the summary that scp_pack records
       if ((state_q == FR_RUN) && (state_d == FR_FINISH)) begin

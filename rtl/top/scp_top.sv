@@ -103,6 +103,7 @@ module scp_top #(
   logic [NumWr-1:0][AxiStrbW-1:0] wr_strb;
   logic [NumWr-1:0] wr_last;
   logic [NumWr-1:0] wr_err;
+  logic [NumWr-1:0] wr_resp;
   logic wr_idle;
 
   // Decoder block writers
@@ -241,7 +242,8 @@ module scp_top #(
       .pk_done_i        (pk_done),
       .pk_bytes_i       (pk_bytes),
       .wr_idle_i        (wr_idle),
-      .wr_err_i         (|wr_err)
+      .wr_err_i         (|wr_err),
+      .wr_tile_err_i    (|wr_err[NUM_LANES-1:0])
   );
 
   scp_dma #(
@@ -305,6 +307,7 @@ module scp_top #(
       .wr_strb_i      (wr_strb),
       .wr_last_i      (wr_last),
       .wr_err_o       (wr_err),
+      .wr_resp_o      (wr_resp),
       .bw_base_valid_i(bw_base_valid),
       .bw_base_i      (bw_base),
       .bw_item_valid_i(bw_item_valid),
@@ -340,6 +343,8 @@ module scp_top #(
       .done_o          (pk_done),
       .bytes_o         (pk_bytes),
       .wr_idle_i       (wr_idle),
+      .wr_resp_i       (wr_resp),
+      .wr_err_i        (wr_err),
       .wr_cmd_valid_o  (wr_cmd_valid),
       .wr_cmd_ready_i  (wr_cmd_ready),
       .wr_cmd_o        (wr_cmd),

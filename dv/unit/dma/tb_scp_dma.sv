@@ -158,6 +158,7 @@ module tb_scp_dma;
       .wr_strb_i      (wr_strb_i),
       .wr_last_i      (wr_last_i),
       .wr_err_o       (wr_err_o),
+      .wr_resp_o      (),
       .bw_base_valid_i(bw_base_valid_i),
       .bw_base_i      (bw_base_i),
       .bw_item_valid_i(bw_item_valid_i),
