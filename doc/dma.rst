@@ -144,8 +144,12 @@ agree. The W channel leaves through a two-entry queue, so ``WREADY`` does not
 reach the clients' ready signals.
 
 Write responses come back in order because every burst uses ID 0. Each
-response is matched to the head of the response queue, and a ``BRESP`` other
-than OKAY pulses ``wr_err`` or ``bw_err`` of the owning client one cycle later.
+response is matched to the head of the response queue. One cycle later every
+response pulses ``wr_resp`` or ``bw_resp`` of the owning client, and a ``BRESP``
+other than OKAY also pulses its ``wr_err`` or ``bw_err``. ``scp_pack`` keeps the
+tile of each burst of a lane awaiting its response (at most 16), so that a
+lane's write error sets the write-error status of the tile that owns the
+burst even after the lane has moved on.
 
 ``wr_idle`` is high when the AW register is empty, no burst is waiting for its
 response and every block writer is idle. A command that a client offers but

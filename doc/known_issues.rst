@@ -11,24 +11,13 @@ Not built
 - The trellis quantizer is not built and not yet specified bit for bit, so an
   encode descriptor with the TCQ quantizer is refused with a descriptor error.
   TCQ streams are decoded.
-- The rate controller (``scp_rc``) is not built. Every block is coded at the
-  frame's initial QP, which the specification's rate control would change at
-  row starts.
-- The cap check and the tail escape are not built in the encoder. The tail flag
-  is always coded as 0, and a tile that outgrows its slot is cut at the cap
-  with the cap-overflow status. The decoder handles the escape.
 - The rate shadow in ``scp_ctx`` belongs to the trellis and is not built.
-- A write error is recorded in the frame status only. The tile status bit for
-  a write error is not set for encoder tiles, because the packer does not track
-  which tile a failed burst belonged to.
 
 Failing tests and missed targets
 --------------------------------
 
 The list of tests that fail and do not fail ``make test`` is
-``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
-``enc_rate`` and the ``rate_*`` tests, which run rate control and the cap check
-in the model and fail because neither is built in the RTL.
+``dv/tests/known_failing.txt``. Each entry there has its reason. It is empty.
 
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
@@ -48,10 +37,11 @@ in the model and fail because neither is built in the RTL.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no equivalence check has been run.
-- Synthesis warns of 14 indexed reads that can pass the end of an array (in
-  ``scp_bin``, ``scp_deq`` and ``scp_pack_ctl``). The index values are bounded
-  by the syntax, but the code does not show it, so simulation and the netlist
-  could differ if they were not.
+- ``make elab`` warns on each build of four indexed reads that can pass the
+  end of an array: one in ``scp_deq``, one in ``scp_pack_ctl`` and two in
+  ``scp_fifo`` instances of 6 and 12 entries. The index values are bounded by
+  the syntax or the FIFO pointers, but the code does not show it, so
+  simulation and the netlist could differ if they were not.
 - The RAM wrappers keep a pending-write register and a read-hold register in
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
@@ -83,6 +73,13 @@ alive. None is waived yet.
 
 Review weaknesses
 -----------------
+
+- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
+  quantizer can start block ``k`` only after block ``k - 1`` has left
+  ``scp_sdh``, and the search for its last coded group no longer overlaps the
+  previous block. On the dense test frame the quantizer's rate fell from 1.882
+  to 1.823 on the slowest lane of the small build (``throughput``), 0.023 above
+  the target. A ``Wmax`` over blocks 0 to ``k - 4`` would remove the wait.
 
 - The high-water rise of the rate controller only ever raises the QP. The mark
   ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,

@@ -14,6 +14,9 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
   "$root/rtl/common/scp_fifo.sv" \
   "$root/rtl/common/scp_ram_1r1w.sv" \
   "$root/rtl/enc/scp_bin_emit.sv" \
+  "$root/rtl/enc/scp_bin_header.sv" \
+  "$root/rtl/enc/scp_bin_pass.sv" \
+  "$root/rtl/enc/scp_bin_cap.sv" \
   "$root/rtl/enc/scp_bin_prep.sv" \
   "$root/rtl/enc/scp_bin_report.sv" \
   "$root/rtl/enc/scp_bin.sv" \
