@@ -129,6 +129,8 @@ module scp_bin_cap
   `SCP_ASSERT(retired_before_check,
               head_valid_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= popped_q))
   `SCP_ASSERT(pop_after_check, pop_i |-> check_valid_o)
+  `SCP_ASSERT(position_within_cap,
+              retire_valid_i |-> (NeedW'(retire_i.bitpos) + NeedW'(ESCAPE_BITS) <= capacity_q))
   `SCP_COVER(cap_reached, check_valid_o && !fits_o)
 
 endmodule

@@ -161,6 +161,7 @@ module scp_bin_report
   `SCP_ASSERT(blocks_retired, rpt_valid_o |-> (retired_q == blocks_q))
   `SCP_ASSERT(meta_in_tile, meta_pop_i |-> state_q == StCoding)
   `SCP_ASSERT(escape_on_block, escaped_i |-> block_taken)
+  `SCP_ASSERT(slot_never_overflows, sub_done_i |-> !sub_overflow_i)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
 
 endmodule
