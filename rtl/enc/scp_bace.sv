@@ -419,7 +419,7 @@ module scp_bace
   end
 
   assign drain_free = !drain_busy_q || (sub_ready_i && drain_last);
-  assign queue_pop = queue_valid && (drain_free || !drain_new.head_valid);
+  assign queue_pop  = queue_valid && (drain_free || !drain_new.head_valid);
 
   // Raw header bytes follow the flush of a tail escape, one a cycle
   logic raw_armed_q;

@@ -589,11 +589,11 @@ module scp_bin
       // Send the header once it is known whether a later block follows
       StRaw: begin
         raw_valid = block_q.tile_last || meta_valid;
-        raw_last = block_q.tile_last || (meta_valid && meta.no_block);
+        raw_last  = block_q.tile_last || (meta_valid && meta.no_block);
         if (raw_valid && raw_ready_i) begin
           if (raw_last) begin
             meta_pop = !block_q.tile_last;
-            state_d = StIdle;
+            state_d  = StIdle;
           end else begin
             state_d = StRawMeta;
           end
@@ -675,9 +675,7 @@ module scp_bin
   assign raw_valid_o = raw_valid;
   assign raw_last_o = raw_last;
   assign raw_byte_o = {
-    block_q.hdr.row_start,
-    block_q.hdr.comp,
-    5'd5 * 5'(width_log2 - 3'd2) + 5'(height_log2 - 3'd2)
+    block_q.hdr.row_start, block_q.hdr.comp, 5'd5 * 5'(width_log2 - 3'd2) + 5'(height_log2 - 3'd2)
   };
 
   // Tile report

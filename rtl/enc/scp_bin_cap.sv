@@ -3,19 +3,19 @@
 module scp_bin_cap
   import scp_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                tile_start_i,
-    input  tile_job_t           tile_job_i,
-    input  logic                head_valid_i,
-    input  logic [WBOUND_W-1:0] head_wbound_i,
-    input  logic                pop_i,
-    input  logic                retire_valid_i,
-    input  retire_t             retire_i,
-    input  logic                escape_start_i,
-    output logic                check_valid_o,
-    output logic                fits_o,
-    output logic                escaped_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     tile_start_i,
+    input  tile_job_t                tile_job_i,
+    input  logic                     head_valid_i,
+    input  logic      [WBOUND_W-1:0] head_wbound_i,
+    input  logic                     pop_i,
+    input  logic                     retire_valid_i,
+    input  retire_t                  retire_i,
+    input  logic                     escape_start_i,
+    output logic                     check_valid_o,
+    output logic                     fits_o,
+    output logic                     escaped_o
 );
 
   `include "scp_assert.svh"
@@ -48,24 +48,23 @@ module scp_bin_cap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capacity_q <= '0;
-      reserve_q <= '0;
-      popped_q <= '0;
-      retired_q <= '0;
-      wbound_q <= '0;
-      bitpos_q <= '0;
+      reserve_q  <= '0;
+      popped_q   <= '0;
+      retired_q  <= '0;
+      wbound_q   <= '0;
+      bitpos_q   <= '0;
     end else if (tile_start_i) begin
       capacity_q <= NeedW'({tile_job_i.dst_bytes, 3'b000}) - NeedW'(8 * SLOT_PREFIX_BYTES);
-      reserve_q <= NeedW'({tile_job_i.block_count, 3'b000}) +
-          NeedW'(ESCAPE_BITS - RAW_HEADER_BITS);
+      reserve_q <= NeedW'({tile_job_i.block_count, 3'b000}) + NeedW'(ESCAPE_BITS - RAW_HEADER_BITS);
       popped_q <= '0;
       retired_q <= '0;
       wbound_q <= '0;
       bitpos_q <= '0;
     end else begin
       if (pop_i) begin
-        popped_q <= popped_q + 1'b1;
+        popped_q  <= popped_q + 1'b1;
         reserve_q <= reserve_q - NeedW'(RAW_HEADER_BITS);
-        wbound_q <= {wbound_q[RETIRE_LAG-3:0], head_wbound_i};
+        wbound_q  <= {wbound_q[RETIRE_LAG-3:0], head_wbound_i};
       end
       if (retire_valid_i) begin
         retired_q <= retired_q + 1'b1;
@@ -84,12 +83,12 @@ module scp_bin_cap
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q <= '0;
+      age_q   <= '0;
       newer_q <= '0;
       older_q <= '0;
-      base_q <= '0;
-      need_q <= '0;
-      fits_q <= 1'b0;
+      base_q  <= '0;
+      need_q  <= '0;
+      fits_q  <= 1'b0;
     end else begin
       if (tile_start_i || pop_i || !head_valid_i) begin
         age_q <= '0;
@@ -98,9 +97,9 @@ module scp_bin_cap
       end
       newer_q <= (WBOUND_W + 1)'(head_wbound_i) + (WBOUND_W + 1)'(wbound_q[0]);
       older_q <= (WBOUND_W + 1)'(wbound_q[1]) + (WBOUND_W + 1)'(wbound_q[2]);
-      base_q <= NeedW'(position) + reserve_q;
-      need_q <= NeedW'(newer_q) + NeedW'(older_q) + base_q;
-      fits_q <= (need_q <= capacity_q);
+      base_q  <= NeedW'(position) + reserve_q;
+      need_q  <= NeedW'(newer_q) + NeedW'(older_q) + base_q;
+      fits_q  <= (need_q <= capacity_q);
     end
   end
 

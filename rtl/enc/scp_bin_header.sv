@@ -3,25 +3,25 @@
 module scp_bin_header
   import scp_pkg::*;
 (
-    input  logic       [     QP_W-1:0] qp_i,
-    input  logic       [     QP_W-1:0] prev_qp_i,
-    input  logic       [          2:0] log2w_i,
-    input  logic       [          2:0] log2h_i,
-    input  logic                       chroma_i,
-    input  logic       [    POS_W-1:0] last_x_i,
-    input  logic       [    POS_W-1:0] last_y_i,
-    input  logic       [          3:0] prefix_bin_i,
-    output logic                       qp_change_o,
-    output logic       [         15:0] qp_code_o,
-    output logic       [          4:0] qp_code_len_o,
-    output logic       [          3:0] prefix_x_o,
-    output logic       [          3:0] prefix_y_o,
-    output logic       [          3:0] bins_x_o,
-    output logic       [          3:0] bins_y_o,
-    output logic       [CTX_IDX_W-1:0] ctx_x_o,
-    output logic       [CTX_IDX_W-1:0] ctx_y_o,
-    output logic       [         15:0] suffix_code_o,
-    output logic       [          4:0] suffix_len_o
+    input  logic [     QP_W-1:0] qp_i,
+    input  logic [     QP_W-1:0] prev_qp_i,
+    input  logic [          2:0] log2w_i,
+    input  logic [          2:0] log2h_i,
+    input  logic                 chroma_i,
+    input  logic [    POS_W-1:0] last_x_i,
+    input  logic [    POS_W-1:0] last_y_i,
+    input  logic [          3:0] prefix_bin_i,
+    output logic                 qp_change_o,
+    output logic [         15:0] qp_code_o,
+    output logic [          4:0] qp_code_len_o,
+    output logic [          3:0] prefix_x_o,
+    output logic [          3:0] prefix_y_o,
+    output logic [          3:0] bins_x_o,
+    output logic [          3:0] bins_y_o,
+    output logic [CTX_IDX_W-1:0] ctx_x_o,
+    output logic [CTX_IDX_W-1:0] ctx_y_o,
+    output logic [         15:0] suffix_code_o,
+    output logic [          4:0] suffix_len_o
 );
 
   // Prefix of every last-position coordinate 0 to 31

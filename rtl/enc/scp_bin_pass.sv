@@ -3,26 +3,26 @@
 module scp_bin_pass
   import scp_pkg::*;
 (
-    input  logic [           15:0][LEVEL_W-1:0] abs_i,
-    input  logic [           15:0][        1:0] rice_pass2_i,
-    input  logic [           15:0][        1:0] rice_pass3_i,
-    input  logic [           15:0][        3:0] sig_off_i,
-    input  logic [           15:0][        4:0] gtx_off_i,
-    input  logic                                chroma_i,
-    input  logic [            1:0]              tcq_i,
-    input  logic [            3:0]              pos_i,
-    input  logic [            1:0]              step_i,
-    input  logic [           15:0]              pass2_mask_i,
-    input  logic [            3:0]              pass3_pos_i,
-    output logic [    LEVEL_W-1:0]              level_o,
-    output logic [  CTX_IDX_W-1:0]              pass1_ctx_o,
-    output logic [            1:0]              pass1_tcq_o,
-    output logic [           15:0]              pass2_rest_o,
-    output logic [           15:0]              pass2_value_o,
-    output logic [            1:0]              pass2_rice_o,
-    output logic [    LEVEL_W-1:0]              pass3_value_o,
-    output logic [            1:0]              pass3_rice_o,
-    output logic [            1:0]              pass3_tcq_o
+    input  logic [         15:0][LEVEL_W-1:0] abs_i,
+    input  logic [         15:0][        1:0] rice_pass2_i,
+    input  logic [         15:0][        1:0] rice_pass3_i,
+    input  logic [         15:0][        3:0] sig_off_i,
+    input  logic [         15:0][        4:0] gtx_off_i,
+    input  logic                              chroma_i,
+    input  logic [          1:0]              tcq_i,
+    input  logic [          3:0]              pos_i,
+    input  logic [          1:0]              step_i,
+    input  logic [         15:0]              pass2_mask_i,
+    input  logic [          3:0]              pass3_pos_i,
+    output logic [  LEVEL_W-1:0]              level_o,
+    output logic [CTX_IDX_W-1:0]              pass1_ctx_o,
+    output logic [          1:0]              pass1_tcq_o,
+    output logic [         15:0]              pass2_rest_o,
+    output logic [         15:0]              pass2_value_o,
+    output logic [          1:0]              pass2_rice_o,
+    output logic [  LEVEL_W-1:0]              pass3_value_o,
+    output logic [          1:0]              pass3_rice_o,
+    output logic [          1:0]              pass3_tcq_o
 );
 
   function automatic logic [1:0] tcq_next(input logic [1:0] state, input logic parity);
@@ -38,7 +38,7 @@ module scp_bin_pass
   logic [1:0] tcq_band;
   logic [CTX_IDX_W-1:0] gtx_base;
 
-  assign level_o = abs_i[pos_i];
+  assign level_o  = abs_i[pos_i];
   assign tcq_band = (tcq_i == 2'd0) ? 2'd0 : tcq_i - 2'd1;
   assign gtx_base = CTX_IDX_W'(gtx_off_i[pos_i]) + (chroma_i ? CTX_IDX_W'(CTX_GTX_CHROMA) : '0);
 
@@ -69,9 +69,9 @@ module scp_bin_pass
     end
   end
 
-  assign pass2_rest_o = pass2_mask_i & ~(16'd1 << pass2_pos);
+  assign pass2_rest_o  = pass2_mask_i & ~(16'd1 << pass2_pos);
   assign pass2_value_o = 16'((abs_i[pass2_pos] - LEVEL_W'(4)) >> 1);
-  assign pass2_rice_o = rice_pass2_i[pass2_pos];
+  assign pass2_rice_o  = rice_pass2_i[pass2_pos];
 
   // Pass 3 codes the whole level around the position of zero
   logic [LEVEL_W-1:0] pass3_level;
@@ -90,6 +90,6 @@ module scp_bin_pass
   end
 
   assign pass3_rice_o = rice_pass3_i[pass3_pos_i];
-  assign pass3_tcq_o = tcq_next(tcq_i, pass3_level[0]);
+  assign pass3_tcq_o  = tcq_next(tcq_i, pass3_level[0]);
 
 endmodule

@@ -115,8 +115,8 @@ module scp_bin_report
         status_q <= status_q | meta_i.status;
       end
       if (block_taken) begin
-        blocks_q <= blocks_q + 1'b1;
-        coefs_q <= coefs_q + 32'(coef_count);
+        blocks_q  <= blocks_q + 1'b1;
+        coefs_q   <= coefs_q + 32'(coef_count);
         decoded_q <= decoded_q + 32'(BLOCK_HDR_BYTES) + 32'({coef_count, 1'b0});
         if (escaped_i) begin
           escaped_q <= escaped_q + 1'b1;

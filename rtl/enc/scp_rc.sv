@@ -3,19 +3,19 @@
 module scp_rc
   import scp_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 tile_start_i,
-    input  tile_job_t            tile_job_i,
-    input  logic                 block_valid_i,
-    input  block_hdr_t           block_hdr_i,
-    input  logic                 block_take_i,
-    output logic                 qp_valid_o,
-    output logic      [QP_W-1:0] qp_o,
-    input  logic                 retire_valid_i,
-    input  retire_t              retire_i,
-    input  logic                 wbound_valid_i,
-    input  logic [WBOUND_W-1:0]  wbound_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      tile_start_i,
+    input  tile_job_t                 tile_job_i,
+    input  logic                      block_valid_i,
+    input  block_hdr_t                block_hdr_i,
+    input  logic                      block_take_i,
+    output logic                      qp_valid_o,
+    output logic       [    QP_W-1:0] qp_o,
+    input  logic                      retire_valid_i,
+    input  retire_t                   retire_i,
+    input  logic                      wbound_valid_i,
+    input  logic       [WBOUND_W-1:0] wbound_i
 );
 
   `include "scp_assert.svh"
@@ -143,7 +143,7 @@ module scp_rc
             load_q <= load_product;
           end
           if (plan_done) begin
-            plan_q <= plan_product;
+            plan_q  <= plan_product;
             state_q <= StCompare;
           end
         end
@@ -263,10 +263,9 @@ module scp_rc
 
   `SCP_ASSERT(take_when_valid, block_take_i |-> qp_valid_o && block_valid_i)
   // Steps are checked one bit wider, so a wrap past 0 or 63 fails
-  `SCP_ASSERT(qp_one_step_in_range,
-              block_take_i |-> ({1'b0, qp_o} == {1'b0, qp_q}) ||
-                               ({1'b0, qp_o} == {1'b0, qp_q} + 7'd1) ||
-                               ({1'b0, qp_o} + 7'd1 == {1'b0, qp_q}))
+  `SCP_ASSERT(
+      qp_one_step_in_range,
+      block_take_i |-> ({1'b0, qp_o} == {1'b0, qp_q}) || ({1'b0, qp_o} == {1'b0, qp_q} + 7'd1) || ({1'b0, qp_o} + 7'd1 == {1'b0, qp_q}))
   `SCP_ASSERT(retirement_wait,
               block_take_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= block_q))
   `SCP_ASSERT(bounds_before_block, block_take_i && past_lag |-> (wbounds_q == block_q))

@@ -79,7 +79,7 @@ module scp_rc_mul #(
 
       // Accumulate
       if (partial_valid_q) begin
-        acc_q <= (acc_q <<< DigitW) + ProductW'(partial_q);
+        acc_q  <= (acc_q <<< DigitW) + ProductW'(partial_q);
         done_q <= last_partial_q;
       end
     end

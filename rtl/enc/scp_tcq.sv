@@ -26,7 +26,7 @@ module scp_tcq
     output block_hdr_t       block_hdr_o,
     output logic             block_take_o,
     input  logic             qp_valid_i,
-    input  logic [QP_W-1:0]  qp_i,
+    input  qp_t              qp_i,
     output logic             item_valid_o,
     input  logic             item_ready_i,
     output tq_item_t         item_o,

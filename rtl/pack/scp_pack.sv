@@ -101,11 +101,11 @@ module scp_pack #(
   // One response arrives a cycle, so at most one lane reports an error
   always_comb begin
     werr_valid = 1'b0;
-    werr_tile = '0;
+    werr_tile  = '0;
     for (int i = 0; i < NUM_LANES; i++) begin
       if (wr_resp_i[i] && wr_err_i[i]) begin
         werr_valid = 1'b1;
-        werr_tile = owner_tile[i];
+        werr_tile  = owner_tile[i];
       end
     end
   end

@@ -24,7 +24,7 @@ module scp_pack_ctl #(
     output logic                  [          31:0] bytes_o,
     input  logic                                   wr_idle_i,
     input  logic                                   werr_valid_i,
-    input  logic                  [scp_pkg::TILE_IDX_W-1:0] werr_tile_i,
+    input  scp_pkg::tile_idx_t                     werr_tile_i,
     output logic                                   wr_cmd_valid_o,
     input  logic                                   wr_cmd_ready_i,
     output scp_pkg::wr_cmd_t                       wr_cmd_o,

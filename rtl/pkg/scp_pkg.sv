@@ -158,6 +158,8 @@ package scp_pkg;
   } check_e;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [QP_W-1:0] qp_t;
+  typedef logic [TILE_IDX_W-1:0] tile_idx_t;
 
   // Descriptor word 0
   typedef struct packed {
