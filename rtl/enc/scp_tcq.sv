@@ -244,6 +244,8 @@ module scp_tcq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_qp_q <= '0;
+    end else if (start_q) begin
+      block_qp_q <= job_q.qp;
     end else if (block_take) begin
       block_qp_q <= qp_i;
     end
