@@ -70,6 +70,10 @@ alive. None is waived yet.
   forward needs the new tile's first read of a context to follow the old
   tile's last update of that context, which the block syntax does not produce
   in the encoder. No test reaches it in the decoder.
+- Row 34 (``scp_bin_cap``, bound of block ``k`` cut to 23 bits): a block's
+  bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
+  16-bit levels, is 58,312), so the cut never changes the sum. The row is
+  probably equivalent. No equivalence proof has been run.
 
 Review weaknesses
 -----------------
