@@ -94,7 +94,7 @@ First review
        781 kbit cap.
      - A terminate-coded tail flag and raw 8-bit headers after the escape
        bring the reserve to 32 + 8 bits a block, and the frame is accepted.
-     - ``desc_errors`` (budget error at setup); the cap check is not built, so ``enc_rate`` is known failing
+     - ``desc_errors`` (budget error at setup), ``rate_escape_first``, ``rate_escape_mid``, ``rate_cap_edge``, ``enc_rate``
    * - 10
      - A retirement lag of two blocks serializes small blocks
      - high
@@ -141,7 +141,7 @@ Second review
      - Rate control steers to the cap less the escape cost and four times the
        largest bound seen, with the high-water mark below that target (coding
        specification, Rate control).
-     - open (rate control is not built); ``enc_rate`` is known failing
+     - ``rate_random``, ``rate_example``, ``rate_high_water``, ``enc_rate``
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high
