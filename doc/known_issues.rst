@@ -11,24 +11,13 @@ Not built
 - The trellis quantizer is not built and not yet specified bit for bit, so an
   encode descriptor with the TCQ quantizer is refused with a descriptor error.
   TCQ streams are decoded.
-- The rate controller (``scp_rc``) is not built. Every block is coded at the
-  frame's initial QP, which the specification's rate control would change at
-  row starts.
-- The cap check and the tail escape are not built in the encoder. The tail flag
-  is always coded as 0, and a tile that outgrows its slot is cut at the cap
-  with the cap-overflow status. The decoder handles the escape.
 - The rate shadow in ``scp_ctx`` belongs to the trellis and is not built.
-- A write error is recorded in the frame status only. The tile status bit for
-  a write error is not set for encoder tiles, because the packer does not track
-  which tile a failed burst belonged to.
 
 Failing tests and missed targets
 --------------------------------
 
 The list of tests that fail and do not fail ``make test`` is
-``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
-``enc_rate``, which runs rate control and the cap check in the model, and fails
-because neither is built.
+``dv/tests/known_failing.txt``. Each entry there has its reason. It is empty.
 
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
@@ -66,10 +55,11 @@ because neither is built.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no equivalence check has been run.
-- Synthesis warns of indexed reads that can pass the end of an array in
-  ``scp_bin``. The index values are bounded by the syntax, but the code does not
-  show it, so simulation and the netlist could differ if they were not.
-  ``scp_pack_ctl`` and ``scp_deq`` no longer have such a read.
+- ``make elab`` warns on each build of four indexed reads that can pass the
+  end of an array: one in ``scp_deq``, one in ``scp_pack_ctl`` and two in
+  ``scp_fifo`` instances of 6 and 12 entries. The index values are bounded by
+  the syntax or the FIFO pointers, but the code does not show it, so
+  simulation and the netlist could differ if they were not.
 - The RAM wrappers keep a pending-write register and a read-hold register in
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read. The
@@ -99,6 +89,10 @@ equivalent to the design by ``make mutants-equiv`` (``doc/mutants.rst``).
   forward needs the new tile's first read of a context to follow the old
   tile's last update of that context, which the block syntax does not produce
   in the encoder. No test reaches it in the decoder.
+- Row 34 (``scp_bin_cap``, bound of block ``k`` cut to 23 bits): a block's
+  bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
+  16-bit levels, is 58,312), so the cut never changes the sum. The row is
+  probably equivalent. No equivalence proof has been run.
 
 Review weaknesses
 -----------------
@@ -107,6 +101,22 @@ Review weaknesses
   error in place of the fourth data word, so a tile of four words or fewer ends
   normally and the case fails. Seed 3 draws such a tile. The regression runs
   seed 1, which passes.
+
+- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
+  quantizer can start block ``k`` only after block ``k - 1`` has left
+  ``scp_sdh``, and the search for its last coded group no longer overlaps the
+  previous block. On the dense test frame the quantizer's rate fell from 1.882
+  to 1.823 on the slowest lane of the small build (``throughput``), 0.023 above
+  the target. A ``Wmax`` over blocks 0 to ``k - 4`` would remove the wait.
+
+- The high-water rise of the rate controller only ever raises the QP. The mark
+  ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,
+  so a tile that follows its trajectory passes the mark near its end and its QP
+  then climbs by one on every block to 63. On the scaled example frame
+  (``rate_example``, two tiles of 640 dense blocks at the example's bits per
+  sample and QP 24) both tiles end at QP 63, and on the full-size example
+  (``make example``) the final QPs range from 25 to 63. No block escapes, but
+  the last blocks of such a tile are coded with no levels.
 
 - The testbench's reference for a test is the C model, and the model and the
   RTL were written from the same specification. A shared misreading of the

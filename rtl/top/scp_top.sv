@@ -103,6 +103,7 @@ module scp_top #(
   logic [NumWr-1:0][AxiStrbW-1:0] wr_strb;
   logic [NumWr-1:0] wr_last;
   logic [NumWr-1:0] wr_err;
+  logic [NumWr-1:0] wr_resp;
   logic wr_idle;
 
   // Decoder block writers
@@ -151,6 +152,8 @@ module scp_top #(
   logic [NUM_LANES-1:0] perf_q_eligible;
   logic [NUM_LANES-1:0][2:0] perf_c_bins;
   logic [NUM_LANES-1:0] perf_c_eligible;
+  logic [NUM_LANES-1:0] perf_q_counted;
+  logic [NUM_LANES-1:0] perf_c_counted;
   logic [NUM_LANES-1:0][2:0] perf_d_bins;
   logic [NUM_LANES-1:0] perf_d_eligible;
   logic [NUM_LANES-1:0] perf_d_counted;
@@ -240,7 +243,8 @@ module scp_top #(
       .pk_done_i        (pk_done),
       .pk_bytes_i       (pk_bytes),
       .wr_idle_i        (wr_idle),
-      .wr_err_i         (|wr_err)
+      .wr_err_i         (|wr_err),
+      .wr_tile_err_i    (|wr_err[NUM_LANES-1:0])
   );
 
   scp_dma #(
@@ -304,6 +308,7 @@ module scp_top #(
       .wr_strb_i      (wr_strb),
       .wr_last_i      (wr_last),
       .wr_err_o       (wr_err),
+      .wr_resp_o      (wr_resp),
       .bw_base_valid_i(bw_base_valid),
       .bw_base_i      (bw_base),
       .bw_item_valid_i(bw_item_valid),
@@ -339,6 +344,8 @@ module scp_top #(
       .done_o          (pk_done),
       .bytes_o         (pk_bytes),
       .wr_idle_i       (wr_idle),
+      .wr_resp_i       (wr_resp),
+      .wr_err_i        (wr_err),
       .wr_cmd_valid_o  (wr_cmd_valid),
       .wr_cmd_ready_i  (wr_cmd_ready),
       .wr_cmd_o        (wr_cmd),
@@ -384,7 +391,9 @@ module scp_top #(
         .perf_q_coefs_o   (perf_q_coefs[i]),
         .perf_q_eligible_o(perf_q_eligible[i]),
         .perf_c_bins_o    (perf_c_bins[i]),
-        .perf_c_eligible_o(perf_c_eligible[i])
+        .perf_c_eligible_o(perf_c_eligible[i]),
+        .perf_q_counted_o (perf_q_counted[i]),
+        .perf_c_counted_o (perf_c_counted[i])
     );
   end
 
