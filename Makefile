@@ -48,7 +48,8 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal formal-cover \
+	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -68,7 +69,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 sim: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
 
 # The model is C, which Verilator would compile as C++, so it is linked as a library
-$(MODEL_LIB): $(MODEL_SOURCES) $(wildcard dv/model/*.h)
+$(MODEL_LIB): $(MODEL_SOURCES) $(wildcard dv/model/*.h) sw/scp_ctx_tables.h
 	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) $(MODEL_LIB)
 
 $(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
@@ -139,6 +140,24 @@ formal-cover:
 # Reference model's own tests
 model-test:
 	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) test
+
+# Context-init tables per QP class (sw/scp_ctx_tables.h) and their gain on unseen frames
+ctx-tables:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) ctx-tables
+
+ctx-measure:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) ctx-measure
+
+# The requirements' example frame at full size on the large build, outside CI. QUANT is the
+# descriptor's quantizer (1 sign hiding, 2 TCQ), AMPLITUDE 0 picks the content from the budget,
+# and EXAMPLE_FLAGS=+model_only runs the model alone.
+QUANT ?= 1
+AMPLITUDE ?= 0
+EXAMPLE_FLAGS ?=
+example: $(BUILD_DIR)/large/Vtb
+	@mkdir -p $(BUILD_DIR)/logs
+	$(BUILD_DIR)/large/Vtb +test=rate_example_full +seed=1 +quant=$(QUANT) +amplitude=$(AMPLITUDE) \
+		+timeout=4000000000 $(EXAMPLE_FLAGS) | tee $(BUILD_DIR)/logs/example.log
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -220,6 +220,30 @@ After a bin ``b`` is coded with the context, each estimate is updated as
 ``p = p - (p >> s) + (b ? (32767 >> s) : 0)`` with its own shift (the VVC paper,
 equation (26)). A shift of 0 is legal. The estimate always stays in 0 to 32767.
 
+QP classes
+~~~~~~~~~~
+
+Firmware loads a bank with the default table of the QP class of the frame's
+initial QP before it submits the frame. There are four classes of 16 QPs, and
+the class of a QP is ``QP >> 4``:
+
+===== ========
+Class QP
+===== ========
+0     0 to 15
+1     16 to 31
+2     32 to 47
+3     48 to 63
+===== ========
+
+Sixteen QPs change the quantizer step by a factor of about 6, so inside one
+class the share of zero and small levels, which sets most initial states,
+moves little, and the class is a shift of the QP. The default tables and their
+identifiers (``0x7AB1C000`` plus the class) are in ``sw/scp_ctx_tables.h``,
+which ``make ctx-tables`` generates from the C model's synthetic frames. The
+hardware does not know the classes. A bank holds whatever table firmware
+wrote, and the frame header records its identifier.
+
 Arithmetic coder
 ----------------
 

@@ -27,8 +27,8 @@ Failing tests and missed targets
 
 The list of tests that fail and do not fail ``make test`` is
 ``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
-``enc_rate``, which runs rate control and the cap check in the model, and fails
-because neither is built.
+``enc_rate`` and the ``rate_*`` tests, which run rate control and the cap check
+in the model and fail because neither is built in the RTL.
 
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
@@ -83,6 +83,15 @@ alive. None is waived yet.
 
 Review weaknesses
 -----------------
+
+- The high-water rise of the rate controller only ever raises the QP. The mark
+  ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,
+  so a tile that follows its trajectory passes the mark near its end and its QP
+  then climbs by one on every block to 63. On the scaled example frame
+  (``rate_example``, two tiles of 640 dense blocks at the example's bits per
+  sample and QP 24) both tiles end at QP 63, and on the full-size example
+  (``make example``) the final QPs range from 25 to 63. No block escapes, but
+  the last blocks of such a tile are coded with no levels.
 
 - The testbench's reference for a test is the C model, and the model and the
   RTL were written from the same specification. A shared misreading of the

@@ -3,15 +3,17 @@
 BUILD ?= ../../build/model
 CC ?= gcc
 CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
+CPPFLAGS += -I../../sw
+CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
-	scp_table.c scp_unit.c
+	scp_table.c scp_unit.c scp_ctx_class.c
 
-.PHONY: all test table clean
+.PHONY: all test table ctx-tables ctx-measure clean
 
 all: $(BUILD)/libscp_model.a
 
-$(BUILD)/%.o: %.c scp_internal.h scp_model.h | $(BUILD)
-	$(CC) $(CFLAGS) -c $< -o $@
+$(BUILD)/%.o: %.c scp_internal.h scp_model.h $(CTX_TABLES) | $(BUILD)
+	$(CC) $(CPPFLAGS) $(CFLAGS) -c $< -o $@
 
 $(BUILD)/libscp_model.a: $(MODEL_SOURCES:%.c=$(BUILD)/%.o)
 	$(AR) rcs $@ $^
@@ -29,6 +31,18 @@ $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
 table: $(BUILD)/table_gen
 	$(BUILD)/table_gen > scp_table.c.new
 	mv scp_table.c.new scp_table.c
+
+$(BUILD)/ctx_class_gen: $(BUILD)/ctx_class_gen.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@
+
+# Regenerate the per-class tables that firmware loads, beside the register header
+ctx-tables: $(BUILD)/ctx_class_gen
+	$(BUILD)/ctx_class_gen > $(CTX_TABLES).new
+	mv $(CTX_TABLES).new $(CTX_TABLES)
+
+# Bytes on frames the tables were not made from, class tables against one table
+ctx-measure: $(BUILD)/ctx_class_gen
+	$(BUILD)/ctx_class_gen measure
 
 $(BUILD):
 	mkdir -p $@

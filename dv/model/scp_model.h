@@ -41,6 +41,11 @@ void scp_model_set_table_word(int bank, int index, unsigned int word);
 unsigned int scp_model_table_id(int bank);
 void scp_model_set_table_id(int bank, unsigned int id);
 
+/* Default tables per QP class, from sw/scp_ctx_tables.h, for firmware to load */
+int scp_model_qp_class(int qp);
+unsigned int scp_model_class_table_word(int qp_class, int index);
+unsigned int scp_model_class_table_id(int qp_class);
+
 /* Frame parameter slots (params[32]) */
 enum scp_param {
   SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */

@@ -37,6 +37,12 @@ import "DPI-C" function void scp_model_set_table_id(
   input int bank,
   input int unsigned id
 );
+import "DPI-C" function int scp_model_qp_class(input int qp);
+import "DPI-C" function int unsigned scp_model_class_table_word(
+  input int qp_class,
+  input int index
+);
+import "DPI-C" function int unsigned scp_model_class_table_id(input int qp_class);
 
 // Frames and checks
 import "DPI-C" function int scp_model_make_encode(

@@ -13,6 +13,7 @@ class scp_tb_env;
   int unsigned fw_prod;
   int unsigned fw_complete;
   logic [2:0] fw_irq_seen;
+  longint unsigned frame_timeout;
 
   function new(virtual scp_tb_if vif, string test_name, int unsigned seed, int unsigned num_lanes,
                int unsigned beat_bytes);
@@ -23,6 +24,7 @@ class scp_tb_env;
     this.beat_bytes = beat_bytes;
     this.errors = 0;
     this.rng = new(seed);
+    this.frame_timeout = FRAME_TIMEOUT;
   endfunction
 
   function void fail(string message);
@@ -191,9 +193,9 @@ class scp_tb_env;
     forever begin
       while (!vif.irq) begin
         @(negedge vif.clk);
-        if (vif.cycles - start > FRAME_TIMEOUT) begin
+        if (vif.cycles - start > frame_timeout) begin
           $fatal(1, "TEST FAILED %s seed %0d: no interrupt for frame %0d after %0d cycles",
-                 test_name, seed, target, FRAME_TIMEOUT);
+                 test_name, seed, target, frame_timeout);
         end
       end
       apb_read(REG_IRQ_STATUS, status);
@@ -244,6 +246,7 @@ class scp_tb_env;
     longint unsigned base;
     int tiles;
     int expected[1024];
+    int info[8];
     int count;
     int reported;
     int blocks;
@@ -267,6 +270,9 @@ class scp_tb_env;
         blocks++;
         key = block_key(base, t, b);
         checked[key] = 1'b1;
+
+        // Skip the levels of escaped blocks, which never reach the stream
+        if (!decode && scp_model_block_info(t, b, info) >= 0 && info[B_ESCAPED] != 0) continue;
         if (decode ? !dec_coefs.exists(key) : !enc_levels.exists(key)) begin
           report_block(reported, $sformatf("tile %0d block %0d: no %s block seen", t, b, what));
           continue;
@@ -1207,6 +1213,8 @@ class scp_tb_env;
     end
   endfunction
 
+  `include "scp_tb_tests_rate.svh"
+
   task run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1226,6 +1234,15 @@ class scp_tb_env;
       "apb_reset": test_apb_reset();
       "axi_errors": test_axi_errors();
       "throughput": test_throughput();
+      "rate_escape_first": test_rate_escape_first();
+      "rate_escape_mid": test_rate_escape_mid();
+      "rate_cap_edge": test_rate_cap_edge();
+      "rate_high_water": test_rate_high_water();
+      "rate_qp_max": test_rate_qp_max();
+      "rate_qp_min": test_rate_qp_min();
+      "rate_random": test_rate_random();
+      "rate_example": test_rate_example();
+      "rate_example_full": test_rate_example_full();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

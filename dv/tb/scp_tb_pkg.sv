@@ -130,9 +130,23 @@ package scp_tb_pkg;
   localparam int OPT_CAP_CHECK = 1;
   localparam int OPT_MAX_PRINT = 2;
 
+  // Model tile result slots
+  localparam int T_STATUS = 0;
+  localparam int T_BYTES = 1;
+  localparam int T_BLOCKS = 2;
+  localparam int T_FIRST_QP = 3;
+  localparam int T_FINAL_QP = 4;
+  localparam int T_ESCAPED = 5;
+
   // Model block information slots
+  localparam int B_LW = 0;
+  localparam int B_LH = 1;
+  localparam int B_COMP = 2;
   localparam int B_ROW_START = 3;
   localparam int B_QP = 4;
+  localparam int B_ESCAPED = 5;
+  localparam int B_BITPOS = 6;
+  localparam int B_WBOUND = 7;
 
   typedef int params_t[32];
   typedef int desc_t[16];

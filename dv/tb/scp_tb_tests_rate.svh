@@ -1,0 +1,692 @@
+// Rate control and tail escape tests
+
+  // Example descriptor of the requirements, 8K 4:2:2 at 60 frames/s in 3.0 Gbit/s
+  localparam int unsigned EXAMPLE_WIDTH = 7680;
+  localparam int unsigned EXAMPLE_HEIGHT = 4320;
+  localparam longint unsigned EXAMPLE_BUDGET = 50_000_000;
+  localparam int unsigned EXAMPLE_QP = 24;
+  localparam int unsigned EXAMPLE_TILE_GRID = 8;
+  localparam longint unsigned EXAMPLE_SAMPLES = 2 * 7680 * 4320;
+
+  // Dense blocks cover 504 samples on average, so 2,057 fill one 960x540 tile of both components
+  localparam int unsigned EXAMPLE_TILE_BLOCKS = 2057;
+  localparam int unsigned EXAMPLE_TILE_ROWS = 9;
+  localparam int unsigned EXAMPLE_SCALED_BLOCKS = 640;
+
+  // Full-size buffers lie apart, because the tile data alone is about 90 MB
+  localparam longint unsigned EXAMPLE_COEF_BASE = 64'h80_0000_0000;
+  localparam longint unsigned EXAMPLE_STREAM_BASE = 64'h90_0000_0000;
+  localparam longint unsigned EXAMPLE_SCALING_BASE = 64'hA0_0000_0000;
+  localparam longint unsigned EXAMPLE_RECORD_BASE = 64'hA0_0000_1000;
+
+  localparam longint unsigned BUDGET_LIMIT = 64'hFFFF_FFE0;
+  localparam int unsigned RATE_RANDOM_FRAMES = 10;
+  localparam int unsigned SEARCH_SEEDS = 40;
+
+  // Stream header and index offsets
+  localparam longint unsigned HDR_CAP = 28;
+  localparam longint unsigned HDR_BYTES = 32;
+  localparam longint unsigned HDR_INDEX = 256;
+  localparam longint unsigned INDEX_ENTRY = 32;
+  localparam longint unsigned REC_ESCAPED = 8;
+  localparam longint unsigned REC_TILES = 32;
+
+  // Descriptor helpers
+
+  function void rate_options(bit on);
+    scp_model_set_option(OPT_RATE_CONTROL, int'(on));
+    scp_model_set_option(OPT_CAP_CHECK, int'(on));
+  endfunction
+
+  function void desc_set_budget(ref desc_t desc, input longint unsigned bits);
+    desc[D_BUDGET] = int'((bits > BUDGET_LIMIT) ? BUDGET_LIMIT : bits[31:0]);
+  endfunction
+
+  function void desc_set_qp(ref desc_t desc, input int qp);
+    desc[D_CTRL] = (desc[D_CTRL] & ~32'h003F_0000) | (qp << 16);
+  endfunction
+
+  function void desc_set_quant(ref desc_t desc, input int quant);
+    desc[D_CTRL] = (desc[D_CTRL] & ~32'h0000_0030) | ((quant & 3) << 4);
+  endfunction
+
+  function int desc_qp(desc_t desc);
+    return (desc[D_CTRL] >> 16) & 63;
+  endfunction
+
+  function int unsigned most_blocks(desc_t desc);
+    longint unsigned coef;
+    int unsigned most;
+    coef = desc_addr(desc, D_COEF_LO);
+    most = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      if (mem_read32(coef + 16 * t + 8) > most) most = mem_read32(coef + 16 * t + 8);
+    end
+    return most;
+  endfunction
+
+  function longint unsigned budget_for_cap(desc_t desc, int unsigned cap);
+    return 8 * (longint'(STREAM_HDR_BYTES) + longint'(desc_tiles(desc)) * cap);
+  endfunction
+
+  // Smallest cap that setup accepts, from 8 (cap - 4) >= 32 + 8 K
+  function int unsigned smallest_cap(desc_t desc);
+    int unsigned cap;
+    cap = (most_blocks(desc) + 8 + 31) & ~32'd31;
+    return (cap < 64) ? 64 : cap;
+  endfunction
+
+  // Bytes written at the initial QP with neither rate control nor the cap check
+  function longint unsigned need_bytes(desc_t desc);
+    desc_t open_desc;
+    longint unsigned bytes;
+    open_desc = desc;
+    desc_set_budget(open_desc, BUDGET_LIMIT);
+    rate_options(1'b0);
+    void'(scp_model_expect(open_desc, 0));
+    bytes = longint'(scp_model_result(R_BYTES));
+    rate_options(1'b1);
+    return bytes;
+  endfunction
+
+  // Samples covered by the blocks of the frame the model ran last
+  function longint unsigned model_area();
+    int info[8];
+    longint unsigned area;
+    area = 0;
+    for (int t = 0; t < int'(scp_model_result(R_TILES)); t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+        area += longint'(1) << (info[B_LW] + info[B_LH]);
+      end
+    end
+    return area;
+  endfunction
+
+  // Model views of one tile of the frame the model ran last
+
+  function int first_escape(int tile);
+    int info[8];
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] != 0) return b;
+    end
+    return -1;
+  endfunction
+
+  // Blocks from 4 on without a row start whose QP is above the block before
+  function int high_water_rises(int tile);
+    int info[8];
+    int previous;
+    int rises;
+    rises = 0;
+    previous = -1;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] != 0) break;
+      if (b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) rises++;
+      previous = info[B_QP];
+    end
+    return rises;
+  endfunction
+
+  // Coded blocks at the given QP
+  function int blocks_at_qp(int tile, int qp);
+    int info[8];
+    int count;
+    count = 0;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] == 0 && info[B_QP] == qp) count++;
+    end
+    return count;
+  endfunction
+
+  // Cap check margin, C minus the checked sum, at each coded block and at the escape
+  function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
+                            output longint escape_margin);
+    int info[8];
+    longint wbound[$];
+    longint bitpos[$];
+    longint need;
+    longint capacity;
+    int blocks;
+    blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
+    capacity = 8 * (longint'(cap) - 4);
+    smallest_coded = 64'h7FFF_FFFF_FFFF_FFFF;
+    escape_margin = -1;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      wbound.push_back(longint'(info[B_WBOUND]));
+      bitpos.push_back(longint'(info[B_BITPOS]));
+      need = ((b >= 4) ? bitpos[b-4] : 0) + 32 + 8 * longint'(blocks - 1 - b);
+      for (int j = b - 3; j <= b; j++) if (j >= 0) need += wbound[j];
+      if (info[B_ESCAPED] != 0) begin
+        escape_margin = capacity - need;
+        break;
+      end
+      if (capacity - need < smallest_coded) smallest_coded = capacity - need;
+    end
+  endfunction
+
+  function void print_rate_model(desc_t desc);
+    int low;
+    int high;
+    low  = 63;
+    high = 0;
+    for (int t = 0; t < int'(scp_model_result(R_TILES)); t++) begin
+      if (scp_model_tile_result(t, T_FINAL_QP) < low) low = int'(scp_model_tile_result(t, T_FINAL_QP));
+      if (scp_model_tile_result(t, T_FINAL_QP) > high) high = int'(scp_model_tile_result(t, T_FINAL_QP));
+    end
+    $display("[tb] model: budget %0d bits, cap %0d bytes, %0d bytes written, %0d blocks escaped, final QP %0d to %0d",
+             desc[D_BUDGET], scp_model_result(R_CAP), scp_model_result(R_BYTES),
+             scp_model_result(R_ESCAPED), low, high);
+  endfunction
+
+  // Firmware view of the limits, read back from the stream header, index and record
+  function void check_rate_limits(desc_t desc, int ring_index);
+    longint unsigned stream;
+    longint unsigned record;
+    longint unsigned entry;
+    int unsigned cap;
+    int unsigned bytes;
+    int unsigned tile_bytes;
+    byte unsigned status;
+    stream = desc_addr(desc, D_STREAM_LO);
+    record = desc_addr(desc, D_RECORD_LO);
+    void'(scp_model_expect(desc, ring_index));
+    cap = mem_read32(stream + HDR_CAP);
+    bytes = mem_read32(stream + HDR_BYTES);
+    expect_equal("tile cap", longint'(cap), longint'(scp_model_result(R_CAP)));
+    if (longint'(bytes) > longint'(desc[D_BUDGET]) / 8) begin
+      fail($sformatf("%0d bytes written over a budget of %0d bits", bytes, desc[D_BUDGET]));
+    end
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      entry = stream + HDR_INDEX + INDEX_ENTRY * t;
+      tile_bytes = mem_read32(entry + 4);
+      status = mem_read8(entry + 18);
+      if (longint'(tile_bytes) + 4 > longint'(cap)) begin
+        fail($sformatf("tile %0d: %0d bytes and the length pass the cap of %0d", t, tile_bytes, cap));
+      end
+      if (status[TS_CAP_OVERFLOW]) fail($sformatf("tile %0d: cap overflow status", t));
+      expect_equal($sformatf("tile %0d final QP in the index", t), longint'(mem_read8(entry + 17)),
+                   longint'(scp_model_tile_result(t, T_FINAL_QP)));
+      expect_equal($sformatf("tile %0d final QP in the record", t),
+                   longint'(mem_read8(record + REC_TILES + 8 * t + 4)),
+                   longint'(scp_model_tile_result(t, T_FINAL_QP)));
+      expect_equal($sformatf("tile %0d escaped blocks", t), longint'(mem_read32(entry + 20)),
+                   longint'(scp_model_tile_result(t, T_ESCAPED)));
+    end
+    expect_equal("escaped blocks in the record", longint'(mem_read32(record + REC_ESCAPED)),
+                 longint'(scp_model_result(R_ESCAPED)));
+  endfunction
+
+  // Decoder output of every escaped block must be all zero
+  function int check_escaped_zero(desc_t encoded, int encode_index, desc_t decoded);
+    longint unsigned base;
+    longint key;
+    int info[8];
+    int escaped;
+    int faults;
+    base = desc_addr(decoded, D_COEF_LO);
+    void'(scp_model_expect(encoded, encode_index));
+    escaped = 0;
+    faults = 0;
+    for (int t = 0; t < int'(desc_tiles(encoded)); t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+        if (info[B_ESCAPED] == 0) continue;
+        escaped++;
+        key = block_key(base, t, b);
+        if (!dec_coefs.exists(key)) begin
+          if (faults < MAX_BLOCK_REPORTS) $display("[tb] tile %0d block %0d: escaped block not written", t, b);
+          faults++;
+          continue;
+        end
+        foreach (dec_coefs[key][n]) begin
+          if (dec_coefs[key][n] != 0) begin
+            if (faults < MAX_BLOCK_REPORTS) begin
+              $display("[tb] tile %0d block %0d: escaped block decoded with coefficient %0d = %0d", t,
+                       b, n, dec_coefs[key][n]);
+            end
+            faults++;
+            break;
+          end
+        end
+      end
+    end
+    $display("[tb] %0d escaped blocks decoded, %0d not zero", escaped, faults);
+    return faults;
+  endfunction
+
+  // Encode with rate control, check the limits, then decode the stream the design wrote
+  task rate_frame(input desc_t desc, input bit decode);
+    desc_t decoded;
+    int encode_index;
+    void'(scp_model_expect(desc, 0));
+    print_rate_model(desc);
+    encode_index = int'(fw_prod);
+    load_class_table(desc);
+    run_frame(desc, 1'b0);
+    check_rate_limits(desc, encode_index);
+    if (decode) begin
+      decode_of(desc, decoded);
+      $display("[tb] decoding the stream just encoded");
+      run_frame(decoded, 1'b1);
+      errors += check_escaped_zero(desc, encode_index, decoded);
+    end
+  endtask
+
+  // Class table of the frame's initial QP into the bank it names, unless already there
+  task load_class_table(desc_t desc);
+    int bank;
+    int qp_class;
+    int unsigned id;
+    bank = (desc[D_CTRL] >> 1) & 1;
+    qp_class = scp_model_qp_class(desc_qp(desc));
+    id = scp_model_class_table_id(qp_class);
+    if (scp_model_table_id(bank) == id) return;
+    $display("[tb] QP %0d is in class %0d", desc_qp(desc), qp_class);
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      scp_model_set_table_word(bank, i, scp_model_class_table_word(qp_class, i));
+    end
+    table_load(bank, id, 1'b0);
+  endtask
+
+  // Frame of fixed shapes in one to four tiles
+  function void rate_params(ref params_t params, input int blocks, input int tiles, input int qp);
+    base_params(params);
+    params[P_QP] = qp;
+    params[P_BLOCKS] = blocks;
+    params[P_TILE_COLS] = tiles;
+    params[P_TILE_ROWS] = 1;
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 3;
+    params[P_LH] = 3;
+    params[P_QUANT] = rng.below(2);
+  endfunction
+
+  // Directed cases
+
+  // At the smallest budget setup accepts, the slack is under the least W of a block (264) once
+  // the cap is above its floor of 64 bytes, that is with 57 blocks or more
+  task test_rate_escape_first();
+    params_t params;
+    desc_t desc;
+    rate_options(1'b1);
+    start_tests();
+    for (int f = 0; f < 2; f++) begin
+      random_params(params, 1'b0);
+      params[P_TILE_COLS] = rng.between(1, 2);
+      params[P_TILE_ROWS] = rng.between(1, 2);
+      params[P_BLOCKS] = rng.between(57, 80);
+      if (params[P_SHAPE] == SHAPE_DENSE) params[P_SHAPE] = SHAPE_RANDOM;
+      make_frame(params, 1'b0, desc);
+      desc_set_budget(desc, budget_for_cap(desc, smallest_cap(desc)));
+      void'(scp_model_expect(desc, 0));
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        if (first_escape(t) != 0) $fatal(1, "TEST FAILED %s: tile %0d does not escape at block 0", test_name, t);
+      end
+      $display("[tb] smallest accepted budget, every tile escapes at block 0");
+      rate_frame(desc, 1'b1);
+    end
+  endtask
+
+  // Escape in mid-tile with all 25 block shapes and three components among the escaped blocks
+  task test_rate_escape_mid();
+    params_t params;
+    desc_t desc;
+    int info[8];
+    int unsigned low;
+    int unsigned high;
+    int unsigned cap;
+    int first;
+    int blocks;
+    bit shapes[25];
+    bit components[3];
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    found = 1'b0;
+    for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
+      base_params(params);
+      params[P_QP] = rng.between(10, 40);
+      params[P_QUANT] = rng.below(2);
+      params[P_TILE_COLS] = 2;
+      params[P_BLOCKS] = 200;
+      params[P_ROW_EVERY] = rng.between(0, 8);
+      make_frame(params, 1'b0, desc);
+      blocks = params[P_BLOCKS];
+
+      // Bisect the cap for a first escape in the second quarter of tile 0
+      low  = smallest_cap(desc) / 32;
+      high = int'((need_bytes(desc) / 32) + 2);
+      cap  = 0;
+      while (low <= high) begin
+        int unsigned middle;
+        middle = (low + high) / 2;
+        desc_set_budget(desc, budget_for_cap(desc, 32 * middle));
+        void'(scp_model_expect(desc, 0));
+        first = first_escape(0);
+        if (first >= 0 && first < blocks / 4) begin
+          low = middle + 1;
+        end else if (first < 0 || first >= blocks / 2) begin
+          high = middle - 1;
+        end else begin
+          cap = 32 * middle;
+          break;
+        end
+      end
+      if (cap == 0) continue;
+
+      // Every shape and component after the escape
+      foreach (shapes[i]) shapes[i] = 1'b0;
+      foreach (components[i]) components[i] = 1'b0;
+      for (int b = first; scp_model_block_info(0, b, info) >= 0; b++) begin
+        shapes[5*(info[B_LW]-2)+info[B_LH]-2] = 1'b1;
+        components[info[B_COMP]] = 1'b1;
+      end
+      found = 1'b1;
+      foreach (shapes[i]) found &= shapes[i];
+      foreach (components[i]) found &= components[i];
+      if (found) $display("[tb] cap %0d bytes: tile 0 escapes at block %0d of %0d", cap, first, blocks);
+    end
+    if (!found) $fatal(1, "TEST FAILED %s: no frame escapes in mid-tile before every shape", test_name);
+    rate_frame(desc, 1'b1);
+  endtask
+
+  // A block whose checked sum equals C is coded, one bit over escapes
+  task test_rate_cap_edge();
+    params_t params;
+    desc_t desc;
+    longint coded_margin;
+    longint escape_margin;
+    bit equal_coded;
+    bit over_escaped;
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    found = 1'b0;
+    for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
+      base_params(params);
+      params[P_QP] = 30;
+      params[P_TILE_COLS] = 8;
+      params[P_TILE_ROWS] = 8;
+      params[P_BLOCKS] = 16;
+      params[P_SHAPE] = SHAPE_FIXED;
+      params[P_LW] = 2;
+      params[P_LH] = 2;
+      params[P_QUANT] = s % 2;
+      make_frame(params, 1'b0, desc);
+      for (int unsigned cap = smallest_cap(desc); cap <= 1024 && !found; cap += 32) begin
+        desc_set_budget(desc, budget_for_cap(desc, cap));
+        void'(scp_model_expect(desc, 0));
+        equal_coded  = 1'b0;
+        over_escaped = 1'b0;
+        for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+          cap_margins(t, cap, coded_margin, escape_margin);
+          if (coded_margin == 0) equal_coded = 1'b1;
+          if (escape_margin == -1) over_escaped = 1'b1;
+        end
+        if (equal_coded && over_escaped) begin
+          found = 1'b1;
+          $display("[tb] cap %0d bytes: one tile meets its cap exactly and codes, another is one bit over and escapes",
+                   cap);
+        end
+      end
+    end
+    if (!found) $fatal(1, "TEST FAILED %s: no frame meets the cap check with equality", test_name);
+    rate_frame(desc, 1'b1);
+  endtask
+
+  // QP rises between row starts once a tile passes its high-water mark
+  task test_rate_high_water();
+    params_t params;
+    desc_t desc;
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    for (int f = 0; f < 2; f++) begin
+      found = 1'b0;
+      for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
+        rate_params(params, 40, 2, rng.between(20, 40));
+        params[P_ROW_EVERY] = (f == 0) ? 0 : 8;
+        make_frame(params, 1'b0, desc);
+        for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
+          desc_set_budget(desc, budget_for_cap(desc, cap));
+          void'(scp_model_expect(desc, 0));
+          if (high_water_rises(0) >= 4 && first_escape(0) < 0) begin
+            found = 1'b1;
+            $display("[tb] cap %0d bytes: %0d high-water rises in tile 0 with a row start every %0d blocks",
+                     cap, high_water_rises(0), params[P_ROW_EVERY]);
+          end
+        end
+      end
+      if (!found) $fatal(1, "TEST FAILED %s: no frame reaches its high-water mark", test_name);
+      rate_frame(desc, 1'b1);
+    end
+  endtask
+
+  // QP pushed to 63 and held there
+  task test_rate_qp_max();
+    params_t params;
+    desc_t desc;
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    found = 1'b0;
+    for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
+      rate_params(params, 40, 1, 56);
+      params[P_ROW_EVERY] = 1;
+      params[P_LW] = 4;
+      params[P_LH] = 4;
+      params[P_BIT_DEPTH] = 16;
+      params[P_AMPLITUDE] = 32767;
+      make_frame(params, 1'b0, desc);
+      for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
+        desc_set_budget(desc, budget_for_cap(desc, cap));
+        void'(scp_model_expect(desc, 0));
+        if (blocks_at_qp(0, 63) >= 8) begin
+          found = 1'b1;
+          $display("[tb] cap %0d bytes: %0d blocks coded at QP 63, %0d escaped", cap,
+                   blocks_at_qp(0, 63), scp_model_result(R_ESCAPED));
+        end
+      end
+    end
+    if (!found) $fatal(1, "TEST FAILED %s: no frame holds QP 63", test_name);
+    rate_frame(desc, 1'b1);
+  endtask
+
+  // Budget far above the need, so the QP falls to 0 and stays
+  task test_rate_qp_min();
+    params_t params;
+    desc_t desc;
+    rate_options(1'b1);
+    start_tests();
+    rate_params(params, 40, 2, 8);
+    params[P_ROW_EVERY] = 1;
+    make_frame(params, 1'b0, desc);
+    desc_set_budget(desc, 8 * 10 * need_bytes(desc));
+    void'(scp_model_expect(desc, 0));
+    if (blocks_at_qp(0, 0) < 8 || scp_model_tile_result(0, T_FINAL_QP) != 0) begin
+      $fatal(1, "TEST FAILED %s: QP does not settle at 0", test_name);
+    end
+    $display("[tb] budget ten times the need: %0d blocks of tile 0 at QP 0", blocks_at_qp(0, 0));
+    rate_frame(desc, 1'b1);
+  endtask
+
+  // Budgets from the smallest accepted to ten times the need
+  task test_rate_random();
+    params_t params;
+    desc_t desc;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned budget;
+    real spread;
+    rate_options(1'b1);
+    start_tests();
+    for (int f = 0; f < RATE_RANDOM_FRAMES; f++) begin
+      random_params(params, 1'b0);
+      params[P_TILE_COLS] = rng.between(1, 4);
+      params[P_TILE_ROWS] = rng.between(1, 2);
+      params[P_BLOCKS] = rng.between(6, 24);
+      make_frame(params, 1'b0, desc);
+      low  = budget_for_cap(desc, smallest_cap(desc));
+      high = 8 * 10 * need_bytes(desc);
+      if (high < low) high = low;
+
+      // Spread budgets evenly in log scale, with the smallest one now and then
+      if (rng.chance(15)) begin
+        budget = low;
+      end else begin
+        spread = real'(rng.below(1001)) / 1000.0;
+        budget = longint'(real'(low) * ((real'(high) / real'(low)) ** spread));
+      end
+      desc_set_budget(desc, budget);
+      $display("[tb] random budget %0d bits, from %0d to %0d", budget, low, high);
+      rate_frame(desc, 1'b1);
+    end
+  endtask
+
+  // Example frame
+
+  // Coefficient amplitude at which the frame's need at the initial QP meets its budget
+  function int example_amplitude(ref params_t params, input desc_t desc);
+    desc_t probe;
+    int low;
+    int high;
+    low  = 1;
+    high = 4095;
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      params[P_AMPLITUDE] = middle;
+      void'(scp_model_make_encode(params, probe));
+      probe[D_CTRL]   = desc[D_CTRL];
+      probe[D_BUDGET] = desc[D_BUDGET];
+      if (need_bytes(probe) * 8 >= longint'(desc[D_BUDGET])) high = middle;
+      else low = middle + 1;
+    end
+    return low;
+  endfunction
+
+  // Dense frame at the example's QP and bits per sample
+  task example_frame(input int columns, input int rows, input int blocks, input int quant, inout int amplitude,
+                     output desc_t desc);
+    params_t params;
+    longint unsigned area;
+    longint unsigned payload;
+    int width;
+    int height;
+    base_params(params);
+    params[P_SHAPE] = SHAPE_DENSE;
+    params[P_TILE_COLS] = columns;
+    params[P_TILE_ROWS] = rows;
+    params[P_BLOCKS] = blocks;
+    params[P_ROW_EVERY] = (blocks + EXAMPLE_TILE_ROWS - 1) / EXAMPLE_TILE_ROWS;
+    if (rows == EXAMPLE_TILE_GRID) begin
+      params[P_COEF_LO] = int'(EXAMPLE_COEF_BASE[31:0]);
+      params[P_COEF_LO+1] = int'(EXAMPLE_COEF_BASE[39:32]);
+      params[P_STREAM_LO] = int'(EXAMPLE_STREAM_BASE[31:0]);
+      params[P_STREAM_LO+1] = int'(EXAMPLE_STREAM_BASE[39:32]);
+      params[P_SCALING_LO] = int'(EXAMPLE_SCALING_BASE[31:0]);
+      params[P_SCALING_LO+1] = int'(EXAMPLE_SCALING_BASE[39:32]);
+      params[P_RECORD_LO] = int'(EXAMPLE_RECORD_BASE[31:0]);
+      params[P_RECORD_LO+1] = int'(EXAMPLE_RECORD_BASE[39:32]);
+      params[P_WIDTH] = EXAMPLE_WIDTH;
+      params[P_HEIGHT] = EXAMPLE_HEIGHT;
+    end else begin
+      params[P_WIDTH] = EXAMPLE_WIDTH / EXAMPLE_TILE_GRID * columns;
+      params[P_HEIGHT] = EXAMPLE_HEIGHT / EXAMPLE_TILE_GRID * rows;
+    end
+    make_frame(params, 1'b0, desc);
+    desc_set_qp(desc, EXAMPLE_QP);
+    desc_set_quant(desc, quant);
+
+    // Budget of the full frame, or its bits per sample over the blocks drawn
+    if (rows == EXAMPLE_TILE_GRID) begin
+      desc_set_budget(desc, EXAMPLE_BUDGET);
+    end else begin
+      void'(scp_model_expect(desc, 0));
+      area = model_area();
+      payload = (longint'(EXAMPLE_BUDGET) - 8 * STREAM_HDR_BYTES) * area / EXAMPLE_SAMPLES;
+      desc_set_budget(desc, 8 * STREAM_HDR_BYTES + payload);
+      $display("[tb] %0d samples in %0d blocks a tile, budget %0d bits", area, blocks, desc[D_BUDGET]);
+    end
+
+    // Content whose need at QP 24 meets the budget, unless given
+    if (amplitude == 0) begin
+      amplitude = example_amplitude(params, desc);
+      $display("[tb] amplitude %0d needs the budget at QP %0d", amplitude, EXAMPLE_QP);
+    end
+    params[P_AMPLITUDE] = amplitude;
+    begin
+      desc_t fresh;
+      make_frame(params, 1'b0, fresh);
+      fresh[D_CTRL] = desc[D_CTRL];
+      fresh[D_BUDGET] = desc[D_BUDGET];
+      desc = fresh;
+    end
+  endtask
+
+  // Scaled example: two tiles of a third of the example's tile, which must code without an escape
+  task test_rate_example();
+    desc_t desc;
+    int quant;
+    int amplitude;
+    if (!$value$plusargs("quant=%d", quant)) quant = 1;
+    rate_options(1'b1);
+    start_tests();
+    amplitude = 0;
+    example_frame(2, 1, EXAMPLE_SCALED_BLOCKS, quant, amplitude, desc);
+    $display("[tb] need at QP %0d: %0d bytes", EXAMPLE_QP, need_bytes(desc));
+    rate_frame(desc, 1'b0);
+    $display("[tb] escaped blocks: %0d", scp_model_result(R_ESCAPED));
+    if (scp_model_result(R_ESCAPED) != 0) fail("the scaled example frame escapes");
+  endtask
+
+  // Full-size example descriptor on the large build, or on the model alone with +model_only
+  task test_rate_example_full();
+    desc_t desc;
+    int quant;
+    int amplitude;
+    int index;
+    int mismatches;
+    int low;
+    int high;
+    logic [31:0] value;
+    if (!$value$plusargs("quant=%d", quant)) quant = 1;
+    if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 0;
+    rate_options(1'b1);
+
+    // Content from one tile of the example at its share of the budget
+    if (amplitude == 0) begin
+      desc_t tile_desc;
+      example_frame(1, 1, EXAMPLE_TILE_BLOCKS, quant, amplitude, tile_desc);
+    end
+    $display("[tb] example frame: %0dx%0d 4:2:2 10-bit, QP %0d, %0d bits, %0dx%0d tiles of %0d blocks, quantizer %0d, amplitude %0d",
+             EXAMPLE_WIDTH, EXAMPLE_HEIGHT, EXAMPLE_QP, EXAMPLE_BUDGET, EXAMPLE_TILE_GRID,
+             EXAMPLE_TILE_GRID, EXAMPLE_TILE_BLOCKS, quant, amplitude);
+    example_frame(EXAMPLE_TILE_GRID, EXAMPLE_TILE_GRID, EXAMPLE_TILE_BLOCKS, quant, amplitude, desc);
+    void'(scp_model_expect(desc, 0));
+    $display("[tb] %0d samples", model_area());
+    print_rate_model(desc);
+    if ((scp_model_result(R_FRAME_STATUS) & 64'hFF) != 0) fail("the model refuses the example frame");
+    if ($test$plusargs("model_only")) return;
+
+    // Design run, checked byte for byte without the block monitors, whose keys assume 16 MB frames
+    frame_timeout = 64'd1_000_000_000;
+    start_tests();
+    load_class_table(desc);
+    fw_submit(desc, index);
+    print_frame("encode", desc, index);
+    fw_wait_complete(fw_complete + 1);
+    mismatches = scp_model_check_encode(desc, index);
+    if (mismatches != 0) fail($sformatf("example frame: %0d mismatches against the model", mismatches));
+    check_rate_limits(desc, index);
+    check_last_registers(1'b0);
+    low  = 63;
+    high = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      value = 32'(mem_read8(desc_addr(desc, D_RECORD_LO) + REC_TILES + 8 * t + 4));
+      if (int'(value) < low) low = int'(value);
+      if (int'(value) > high) high = int'(value);
+    end
+    $display("[tb] design: %0d bytes written, %0d blocks escaped, final QP %0d to %0d",
+             mem_read32(desc_addr(desc, D_RECORD_LO) + 4),
+             mem_read32(desc_addr(desc, D_RECORD_LO) + REC_ESCAPED), low, high);
+  endtask
