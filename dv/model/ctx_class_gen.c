@@ -40,7 +40,9 @@ static long run(uint32_t seed, int qp, int quant, int dense, const uint32_t *tab
   /* The dense shape sets QP 4 and the uniform quantizer, so set both in the descriptor */
   desc[0] = (desc[0] & ~(63 << 16) & ~(3 << 4)) | (qp << 16) | (quant << 4);
   for (i = 0; i < SCP_TABLE_ENTRIES; i++) scp_model_set_table_word(0, i, table[i]);
-  scp_model_expect(desc, 0);
+
+  /* A model without the trellis refuses TCQ, which then adds nothing */
+  if (scp_model_expect(desc, 0) & 0xFF) return 0;
   return (long)scp_model_result(SCP_R_BYTES);
 }
 
@@ -52,7 +54,7 @@ static long run_class(int qp_class, uint32_t base_seed, int qp_step, const uint3
     int qp = CLASS_QPS * qp_class + offset;
     uint32_t seed = base_seed + 64u * (uint32_t)qp;
     int quant;
-    for (quant = 0; quant < 2; quant++) {
+    for (quant = 0; quant < 3; quant++) {
       bytes += run(seed + 4u * (uint32_t)quant, qp, quant, 1, table);
       bytes += run(seed + 4u * (uint32_t)quant + 1u, qp, quant, 0, table);
       bytes += run(seed + 4u * (uint32_t)quant + 2u, qp, quant, 0, table);

@@ -39,7 +39,7 @@
   endfunction
 
   function void desc_set_budget(ref desc_t desc, input longint unsigned bits);
-    desc[D_BUDGET] = int'((bits > BUDGET_LIMIT) ? BUDGET_LIMIT : bits[31:0]);
+    desc[D_BUDGET] = int'((bits > BUDGET_LIMIT) ? BUDGET_LIMIT[31:0] : bits[31:0]);
   endfunction
 
   function void desc_set_qp(ref desc_t desc, input int qp);
@@ -154,7 +154,7 @@
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       wbound.push_back(longint'(info[B_WBOUND]));
       bitpos.push_back(longint'(info[B_BITPOS]));
-      need = ((b >= 4) ? bitpos[b-4] : 0) + 32 + 8 * longint'(blocks - 1 - b);
+      need = ((b >= 4) ? bitpos[b-4] : 0) + 32 + 8 * longint'(blocks - b - 1);
       for (int j = b - 3; j <= b; j++) if (j >= 0) need += wbound[j];
       if (info[B_ESCAPED] != 0) begin
         escape_margin = capacity - need;
@@ -480,7 +480,7 @@
       for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
         desc_set_budget(desc, budget_for_cap(desc, cap));
         void'(scp_model_expect(desc, 0));
-        if (blocks_at_qp(0, 63) >= 8) begin
+        if (blocks_at_qp(0, 63) >= 8 && first_escape(0) < 0) begin
           found = 1'b1;
           $display("[tb] cap %0d bytes: %0d blocks coded at QP 63, %0d escaped", cap,
                    blocks_at_qp(0, 63), scp_model_result(R_ESCAPED));
@@ -642,6 +642,7 @@
   // Full-size example descriptor on the large build, or on the model alone with +model_only
   task test_rate_example_full();
     desc_t desc;
+    int tile_blocks;
     int quant;
     int amplitude;
     int index;
@@ -651,17 +652,18 @@
     logic [31:0] value;
     if (!$value$plusargs("quant=%d", quant)) quant = 1;
     if (!$value$plusargs("amplitude=%d", amplitude)) amplitude = 0;
+    if (!$value$plusargs("tile_blocks=%d", tile_blocks)) tile_blocks = EXAMPLE_TILE_BLOCKS;
     rate_options(1'b1);
 
     // Content from one tile of the example at its share of the budget
     if (amplitude == 0) begin
       desc_t tile_desc;
-      example_frame(1, 1, EXAMPLE_TILE_BLOCKS, quant, amplitude, tile_desc);
+      example_frame(1, 1, tile_blocks, quant, amplitude, tile_desc);
     end
     $display("[tb] example frame: %0dx%0d 4:2:2 10-bit, QP %0d, %0d bits, %0dx%0d tiles of %0d blocks, quantizer %0d, amplitude %0d",
              EXAMPLE_WIDTH, EXAMPLE_HEIGHT, EXAMPLE_QP, EXAMPLE_BUDGET, EXAMPLE_TILE_GRID,
-             EXAMPLE_TILE_GRID, EXAMPLE_TILE_BLOCKS, quant, amplitude);
-    example_frame(EXAMPLE_TILE_GRID, EXAMPLE_TILE_GRID, EXAMPLE_TILE_BLOCKS, quant, amplitude, desc);
+             EXAMPLE_TILE_GRID, tile_blocks, quant, amplitude);
+    example_frame(EXAMPLE_TILE_GRID, EXAMPLE_TILE_GRID, tile_blocks, quant, amplitude, desc);
     void'(scp_model_expect(desc, 0));
     $display("[tb] %0d samples", model_area());
     print_rate_model(desc);
