@@ -156,8 +156,10 @@ AMPLITUDE ?= 0
 EXAMPLE_FLAGS ?=
 example: $(BUILD_DIR)/large/Vtb
 	@mkdir -p $(BUILD_DIR)/logs
-	$(BUILD_DIR)/large/Vtb +test=rate_example_full +seed=1 +quant=$(QUANT) +amplitude=$(AMPLITUDE) \
-		+timeout=4000000000 $(EXAMPLE_FLAGS) | tee $(BUILD_DIR)/logs/example.log
+	{ $(BUILD_DIR)/large/Vtb +test=rate_example_full +seed=1 +quant=$(QUANT) +amplitude=$(AMPLITUDE) \
+		+timeout=4000000000 $(EXAMPLE_FLAGS); echo $$? > $(BUILD_DIR)/logs/example.status; } \
+		| tee $(BUILD_DIR)/logs/example.log
+	@exit $$(cat $(BUILD_DIR)/logs/example.status)
 
 clean:
 	rm -rf $(BUILD_DIR)
