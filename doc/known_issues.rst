@@ -89,9 +89,12 @@ Review weaknesses
   so a tile that follows its trajectory passes the mark near its end and its QP
   then climbs by one on every block to 63. On the scaled example frame
   (``rate_example``, two tiles of 640 dense blocks at the example's bits per
-  sample and QP 24) both tiles end at QP 63, and on the full-size example
-  (``make example``) the final QPs range from 25 to 63. No block escapes, but
-  the last blocks of such a tile are coded with no levels.
+  sample and QP 24) both tiles end at QP 63 and write 63% of the budget. On
+  the full-size example (``make example``, model figures) 32 of the 64 tiles
+  end at QP 63 and the frame writes 4,921,584 of its 6,250,000 bytes. No block
+  escapes, but the last blocks of such a tile are coded with no levels. The
+  trajectory target ``T`` also leaves out four times the largest ``W`` seen,
+  which is about a tenth of the example's cap with dense 32x32 blocks.
 
 - The testbench's reference for a test is the C model, and the model and the
   RTL were written from the same specification. A shared misreading of the

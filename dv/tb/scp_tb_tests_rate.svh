@@ -167,15 +167,19 @@
   function void print_rate_model(desc_t desc);
     int low;
     int high;
+    int top;
     low  = 63;
     high = 0;
+    top  = 0;
     for (int t = 0; t < int'(scp_model_result(R_TILES)); t++) begin
       if (scp_model_tile_result(t, T_FINAL_QP) < low) low = int'(scp_model_tile_result(t, T_FINAL_QP));
       if (scp_model_tile_result(t, T_FINAL_QP) > high) high = int'(scp_model_tile_result(t, T_FINAL_QP));
+      if (scp_model_tile_result(t, T_FINAL_QP) == 63) top++;
     end
     $display("[tb] model: budget %0d bits, cap %0d bytes, %0d bytes written, %0d blocks escaped, final QP %0d to %0d",
              desc[D_BUDGET], scp_model_result(R_CAP), scp_model_result(R_BYTES),
              scp_model_result(R_ESCAPED), low, high);
+    $display("[tb] model: %0d of %0d tiles end at QP 63", top, scp_model_result(R_TILES));
   endfunction
 
   // Firmware view of the limits, read back from the stream header, index and record
