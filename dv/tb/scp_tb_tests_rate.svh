@@ -261,10 +261,10 @@
   task rate_frame(input desc_t desc, input bit decode);
     desc_t decoded;
     int encode_index;
+    load_class_table(desc);
     void'(scp_model_expect(desc, 0));
     print_rate_model(desc);
     encode_index = int'(fw_prod);
-    load_class_table(desc);
     run_frame(desc, 1'b0);
     check_rate_limits(desc, encode_index);
     if (decode) begin
@@ -275,8 +275,8 @@
     end
   endtask
 
-  // Class table of the frame's initial QP into the bank it names, unless already there
-  task load_class_table(desc_t desc);
+  // Model copy of the class table of the frame's initial QP, in the bank the frame names
+  function void model_class_table(desc_t desc);
     int bank;
     int qp_class;
     int unsigned id;
@@ -284,11 +284,28 @@
     qp_class = scp_model_qp_class(desc_qp(desc));
     id = scp_model_class_table_id(qp_class);
     if (scp_model_table_id(bank) == id) return;
-    $display("[tb] QP %0d is in class %0d", desc_qp(desc), qp_class);
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
       scp_model_set_table_word(bank, i, scp_model_class_table_word(qp_class, i));
     end
-    table_load(bank, id, 1'b0);
+    scp_model_set_table_id(bank, id);
+  endfunction
+
+  // Firmware load of that table, unless the design's bank already has its identifier
+  task load_class_table(desc_t desc);
+    logic [31:0] loaded;
+    int bank;
+    bank = (desc[D_CTRL] >> 1) & 1;
+    model_class_table(desc);
+    apb_read((bank == 0) ? REG_TABLE_ID0 : REG_TABLE_ID1, loaded);
+    if (loaded == scp_model_table_id(bank)) return;
+    $display("[tb] QP %0d is in class %0d", desc_qp(desc), scp_model_qp_class(desc_qp(desc)));
+    table_load(bank, scp_model_table_id(bank), 1'b0);
+  endtask
+
+  // Frame with the class table of its QP in the model, so that searches see the table it runs with
+  task rate_make(input params_t params, output desc_t desc);
+    make_frame(params, 1'b0, desc);
+    model_class_table(desc);
   endtask
 
   // Frame of fixed shapes in one to four tiles
@@ -319,7 +336,7 @@
       params[P_TILE_ROWS] = rng.between(1, 2);
       params[P_BLOCKS] = rng.between(57, 80);
       if (params[P_SHAPE] == SHAPE_DENSE) params[P_SHAPE] = SHAPE_RANDOM;
-      make_frame(params, 1'b0, desc);
+      rate_make(params, desc);
       desc_set_budget(desc, budget_for_cap(desc, smallest_cap(desc)));
       void'(scp_model_expect(desc, 0));
       for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
@@ -353,7 +370,7 @@
       params[P_TILE_COLS] = 2;
       params[P_BLOCKS] = 200;
       params[P_ROW_EVERY] = rng.between(0, 8);
-      make_frame(params, 1'b0, desc);
+      rate_make(params, desc);
       blocks = params[P_BLOCKS];
 
       // Bisect the cap for a first escape in the second quarter of tile 0
@@ -415,7 +432,7 @@
       params[P_LW] = 2;
       params[P_LH] = 2;
       params[P_QUANT] = s % 2;
-      make_frame(params, 1'b0, desc);
+      rate_make(params, desc);
       for (int unsigned cap = smallest_cap(desc); cap <= 1024 && !found; cap += 32) begin
         desc_set_budget(desc, budget_for_cap(desc, cap));
         void'(scp_model_expect(desc, 0));
@@ -449,7 +466,7 @@
       for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
         rate_params(params, 40, 2, rng.between(20, 40));
         params[P_ROW_EVERY] = (f == 0) ? 0 : 8;
-        make_frame(params, 1'b0, desc);
+        rate_make(params, desc);
         for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
           desc_set_budget(desc, budget_for_cap(desc, cap));
           void'(scp_model_expect(desc, 0));
@@ -480,7 +497,7 @@
       params[P_LH] = 4;
       params[P_BIT_DEPTH] = 16;
       params[P_AMPLITUDE] = 32767;
-      make_frame(params, 1'b0, desc);
+      rate_make(params, desc);
       for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
         desc_set_budget(desc, budget_for_cap(desc, cap));
         void'(scp_model_expect(desc, 0));
@@ -503,7 +520,7 @@
     start_tests();
     rate_params(params, 40, 2, 8);
     params[P_ROW_EVERY] = 1;
-    make_frame(params, 1'b0, desc);
+    rate_make(params, desc);
     desc_set_budget(desc, 8 * 10 * need_bytes(desc));
     void'(scp_model_expect(desc, 0));
     if (blocks_at_qp(0, 0) < 8 || scp_model_tile_result(0, T_FINAL_QP) != 0) begin
@@ -528,7 +545,7 @@
       params[P_TILE_COLS] = rng.between(1, 4);
       params[P_TILE_ROWS] = rng.between(1, 2);
       params[P_BLOCKS] = rng.between(6, 24);
-      make_frame(params, 1'b0, desc);
+      rate_make(params, desc);
       low  = budget_for_cap(desc, smallest_cap(desc));
       high = 8 * 10 * need_bytes(desc);
       if (high < low) high = low;
@@ -597,7 +614,7 @@
       params[P_WIDTH] = EXAMPLE_WIDTH / EXAMPLE_TILE_GRID * columns;
       params[P_HEIGHT] = EXAMPLE_HEIGHT / EXAMPLE_TILE_GRID * rows;
     end
-    make_frame(params, 1'b0, desc);
+    rate_make(params, desc);
     desc_set_qp(desc, EXAMPLE_QP);
     desc_set_quant(desc, quant);
 
