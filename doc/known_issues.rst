@@ -90,8 +90,8 @@ Review weaknesses
   then climbs by one on every block to 63. On the scaled example frame
   (``rate_example``, two tiles of 640 dense blocks at the example's bits per
   sample and QP 24) both tiles end at QP 63 and write 63% of the budget. On
-  the full-size example (``make example``, model figures) 32 of the 64 tiles
-  end at QP 63 and the frame writes 4,921,584 of its 6,250,000 bytes. No block
+  the full-size example (``make example AMPLITUDE=58``) 31 of the 64 tiles end
+  at QP 63 and the frame writes 4,922,064 of its 6,250,000 bytes. No block
   escapes, but the last blocks of such a tile are coded with no levels. The
   trajectory target ``T`` also leaves out four times the largest ``W`` seen,
   which is about a tenth of the example's cap with dense 32x32 blocks.

@@ -617,6 +617,7 @@
     rate_make(params, desc);
     desc_set_qp(desc, EXAMPLE_QP);
     desc_set_quant(desc, quant);
+    model_class_table(desc);
 
     // Budget of the full frame, or its bits per sample over the blocks drawn
     if (rows == EXAMPLE_TILE_GRID) begin
