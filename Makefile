@@ -34,12 +34,13 @@ KNOWN_FAILING := dv/tests/known_failing.txt
 LINT_WAIVERS := -Wno-SYNCASYNCNET
 
 # Style warnings are the job of the lint target, so they do not stop a simulation build
-SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+SIM_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --top-module tb \
-	--output-split 10000 --output-split-cfuncs 1000 -CFLAGS -O1 --build-jobs $(JOBS)
+	--output-split 10000 --output-split-cfuncs 1000 -CFLAGS -O1
 ifeq ($(COVERAGE),1)
-SIM_FLAGS += --coverage-line --coverage-user
+SIM_OPTIONS += --coverage-line --coverage-user
 endif
+SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
 # Registers start at zero, and a subset also runs from a random start state
 SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
@@ -48,7 +49,7 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test coverage mutant-gen mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -98,27 +99,19 @@ coverage:
 	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info \
 		$(BUILD_DIR)/coverage/logs/*.dat
 
-# One test on the small build, for mutants: exit 0 passes, 1 fails, 2 does not build or run.
-# Make exits 2 from any failed recipe, so the test runs while the makefile is read, and a
-# failure leaves the phony target out of date under -q, which makes make exit 1.
-ifeq ($(MAKECMDGOALS),mutant-test)
-MUTANT_STATUS := $(shell $(PYTHON) scripts/run_tests.py --single "$(TEST)" \
-	--build-command "$(MAKE) -s $(BUILD_DIR)/small/Vtb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR) \
-	JOBS=$(JOBS)" --logs $(BUILD_DIR)/logs "$(call SIM_RUN,small,0)" >&2; echo $$?)
-ifeq ($(MUTANT_STATUS),1)
-MAKEFLAGS += -q
-else ifneq ($(MUTANT_STATUS),0)
-$(error mutant-test: $(TEST) did not build or run)
-endif
-endif
-
-mutant-test:
-	@:
+# C++ of the small testbench, not compiled. Mutant builds run this from a folder holding a
+# changed copy of rtl/, so that they recompile only the files that the fault changed.
+GEN_DIR ?= $(BUILD_DIR)/gen
+mutant-gen:
+	verilator --cc --exe --main $(SIM_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
+		-Mdir $(GEN_DIR) -o Vtb -f rtl/scp.f $(TB_SOURCES) $(MODEL_LIB) > /dev/null
 
 # Deliberate one-line faults of the units listed in dv/mutants/units.txt
 MUTANT_JOBS ?= 4
+MUTANT_BUILD_JOBS ?= 2
 mutants:
-	$(PYTHON) scripts/mutants.py run --units-file dv/mutants/units.txt --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run --units-file dv/mutants/units.txt --jobs $(MUTANT_JOBS) \
+		--build $(BUILD_DIR)/mutants --build-jobs $(MUTANT_BUILD_JOBS)
 
 # Unit testbenches alone
 unit:

@@ -467,10 +467,29 @@ shapes are drawn per block from this mix, in this order: 4x4 10%, 8x8 20%,
 ``amp = 4095 >> min(8, (x + y) >> 3)`` and the sign from bit 0 of the next
 draw (1 for negative).
 
-Throughput is counted per lane. The quantizer's rate is stored coefficients
-quantized divided by the cycles in which it holds a coefficient it may take:
-its output has room and the retirement wait of its block is met. The encoder
-coder's rate is bins coded by ``scp_bace`` divided by the cycles in which it
-holds a packet. The decoder's rate is bins decoded by ``scp_bacd`` divided by
-the cycles in which it holds input bytes and its output has room. Each unit
-reports these counts on its ``perf_*`` ports.
+Throughput is counted per lane on dense frames read and written with an AXI
+latency of 150 cycles, the latency at which the requirements state their
+targets. A cycle in which a unit waits for memory therefore counts against it.
+Each rate is the unit's work divided by the cycles counted below.
+
+=============== ========================== ==========================================
+Unit            Work                       Cycles counted
+=============== ========================== ==========================================
+``scp_tcq``     stored coefficients taken  every cycle from the tile's first read
+                                           request to its last coefficient, less the
+                                           cycles in which its output is full or the
+                                           retirement wait of its block holds it
+``scp_bace``    bins coded                 every cycle from its first packet of the
+                                           tile to the tile's flush, less the cycles
+                                           in which its byte output is stalled
+``scp_bacd``    bins decoded               every cycle from the substream's first read
+                                           request to its last bin, less the cycles in
+                                           which its output to ``scp_deq`` is full
+=============== ========================== ==========================================
+
+The targets are 1.8 coefficients, 1.5 bins and 1.2 bins a cycle, in that
+order. Each lane marks the counted cycles on ``perf_q_counted``,
+``perf_c_counted`` and ``perf_d_counted`` at the top level. Beside them,
+``perf_q_eligible``, ``perf_c_eligible`` and ``perf_d_eligible`` mark the
+cycles in which the unit holds input and may take it. That second count leaves
+input starvation out and is kept as a diagnostic.

@@ -4,12 +4,15 @@
 import argparse
 import concurrent.futures
 import csv
+import fcntl
+import filecmp
 import os
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -149,9 +152,99 @@ def draw(args):
     return 0
 
 
-def run_row(row, command, timeout):
-    """Apply one fault to a copy of rtl/ and run its test."""
-    work = tempfile.mkdtemp(prefix="scp_mutant_")
+def make(args, cwd=ROOT, log=None):
+    """Run make quietly; return its exit status."""
+    with open(log or os.devnull, "a") as handle:
+        return subprocess.run(["make", "-s"] + args, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+
+
+def sync_generated(generated, objects):
+    """Copy into the object folder only the generated sources that changed, so that make
+    recompiles just those. The makefiles keep the base's copy, which differs only in paths."""
+    changed = []
+    for name in sorted(os.listdir(generated)):
+        if not name.endswith((".cpp", ".h", "_classes.mk")):
+            continue
+        source = os.path.join(generated, name)
+        target = os.path.join(objects, name)
+        if os.path.exists(target) and filecmp.cmp(source, target, shallow=False):
+            continue
+        shutil.copyfile(source, target)
+        changed.append(name)
+    return changed
+
+
+def build_base(build, jobs):
+    """Build the unchanged small testbench that every mutant build starts from, one run at a time."""
+    os.makedirs(build, exist_ok=True)
+    with open(os.path.join(build, "base.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_base_locked(build, jobs)
+
+
+def build_base_locked(build, jobs):
+    base = os.path.join(build, "base")
+    objects = os.path.join(base, "obj")
+    generated = os.path.join(base, "gen")
+    log = os.path.join(build, "base.log")
+    os.makedirs(base, exist_ok=True)
+    open(log, "w").close()
+    print("mutants: building the base testbench", flush=True)
+    if make([f"BUILD_DIR={build}", os.path.join(build, "model", "libscp_model.a")], log=log):
+        return None
+    shutil.rmtree(generated, ignore_errors=True)
+    if make(["mutant-gen", f"GEN_DIR={generated}", f"BUILD_DIR={build}"], log=log):
+        return None
+    if not os.path.exists(objects):
+        shutil.copytree(generated, objects)
+    else:
+        sync_generated(generated, objects)
+    if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"], log=log):
+        return None
+    return objects
+
+
+def verdict_of(status, log_path):
+    """Killed, survived or no verdict, read from a test's exit status and log."""
+    try:
+        with open(log_path, errors="replace") as handle:
+            text = handle.read()
+    except OSError:
+        text = ""
+    if status == "time-out":
+        return "time-out"
+    if status == 0 and ("TEST PASSED" in text or " 0 failed" in text):
+        return "survived"
+    if status != 0 and any(word in text for word in ("TEST FAILED", "%Error", "%Fatal", "Assertion", " FAILED")):
+        return "killed"
+    return "not run"
+
+
+def run_unit(row, work, seed, timeout):
+    """Run a unit testbench (test column unit:NAME/SEED) on the mutated copy; its script exits 2
+    when the testbench does not build."""
+    unit = row["test"].split(":", 1)[1].partition("/")[0]
+    environment = dict(os.environ, RTL_DIR=os.path.join(work, "rtl"), BUILD_DIR=os.path.join(work, "unit"),
+                       SEED=str(seed), UNIT_BUILDS="small")
+    log_path = os.path.join(work, "test.log")
+    with open(log_path, "w") as log:
+        try:
+            status = subprocess.run(["bash", os.path.join("dv", "unit", unit, "run.sh")], cwd=ROOT, env=environment,
+                                    stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            status = "time-out"
+    if status == 2:
+        return "build error"
+    return verdict_of(status, log_path)
+
+
+def run_row(row, base, build, jobs, timeout, keep):
+    """Apply one fault to a copy of rtl/, rebuild what it changed and run its test."""
+    work = os.path.join(build, "rows", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
     try:
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
         target = os.path.join(work, row["file"])
@@ -165,16 +258,42 @@ def run_row(row, command, timeout):
         lines[number - 1] = indent + row["new"] + "\n"
         with open(target, "w", encoding="utf-8") as handle:
             handle.writelines(lines)
-        line = command.format(test=row["test"], rtl=os.path.join(work, "rtl"),
-                              build=os.path.join(work, "build"))
-        try:
-            status = subprocess.run(line, shell=True, cwd=ROOT, timeout=timeout,
-                                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode
-        except subprocess.TimeoutExpired:
-            return "time-out"
-        return {0: "survived", 1: "killed"}.get(status, "build error")
+
+        test, _, seed = row["test"].partition("/")
+        seed = int(seed or 1)
+        if test.startswith("unit:"):
+            return run_unit(row, work, seed, timeout)
+
+        # Generate from relative paths, as the base was, so that unchanged files compare equal
+        for name in ("Makefile", "dv", "tools"):
+            os.symlink(os.path.join(ROOT, name), os.path.join(work, name))
+        log_path = os.path.join(work, "build.log")
+        generated = os.path.join(work, "gen")
+        objects = os.path.join(work, "obj")
+        if make(["mutant-gen", f"GEN_DIR={generated}", f"BUILD_DIR={build}"], cwd=work, log=log_path):
+            return "build error"
+        shutil.copytree(base, objects, symlinks=True)
+        changed = sync_generated(generated, objects)
+        with open(log_path, "a") as handle:
+            handle.write("recompiled: " + " ".join(changed) + "\n")
+        if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"], log=log_path):
+            return "build error"
+
+        log_path = os.path.join(work, "test.log")
+        command = [os.path.join(objects, "Vtb"), f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
+                   "+verilator+rand+reset+0"]
+        with open(log_path, "w") as log:
+            try:
+                status = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                        stdin=subprocess.DEVNULL, timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                status = "time-out"
+        return verdict_of(status, log_path)
     finally:
-        shutil.rmtree(work, ignore_errors=True)
+        # Keep the logs, drop the copies
+        for name in ("rtl", "gen", "obj", "unit"):
+            if not keep:
+                shutil.rmtree(os.path.join(work, name), ignore_errors=True)
 
 
 def run(args):
@@ -185,21 +304,46 @@ def run(args):
     else:
         units = set(args.units.split(",")) if args.units else None
     selected = [row for row in rows if units is None or row["unit"] in units]
-    print(f"mutants: running {len(selected)} rows with {args.jobs} at a time")
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        selected = [row for row in selected if row["id"] in wanted]
+    if args.test:
+        selected = [dict(row, test=args.test) for row in selected]
+    build = os.path.abspath(args.build)
+    start = time.time()
+    base = None
+    if any(not row["test"].startswith("unit:") for row in selected):
+        base = build_base(build, args.build_jobs)
+        if base is None:
+            print(f"mutants: the base testbench did not build, see {os.path.join(build, 'base.log')}")
+            return 2
+        print(f"mutants: base built in {time.time() - start:.0f} s", flush=True)
+
+    # Unit rows first, since their own builds take longest
+    selected.sort(key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
+    print(f"mutants: running {len(selected)} rows with {args.jobs} at a time", flush=True)
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.command, args.timeout): row for row in selected}
+        futures = {pool.submit(timed, run_row, row, base, build, args.build_jobs, args.timeout, args.keep): row
+                   for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdicts[row["id"]] = future.result()
+            verdicts[row["id"]], seconds = future.result()
             print(f"mutants: row {row['id']} {row['file']}:{row['line']} "
-                  f"against {row['test']}: {verdicts[row['id']]}", flush=True)
+                  f"against {row['test']}: {verdicts[row['id']]} ({seconds:.0f} s)", flush=True)
     killed = [key for key, value in verdicts.items() if value == "killed"]
     survived = sorted((key for key, value in verdicts.items() if value == "survived"), key=int)
     other = sorted((key for key, value in verdicts.items() if value not in ("killed", "survived")),
                    key=int)
-    print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other}")
+    print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other} "
+          f"in {time.time() - start:.0f} s")
     return 0 if not other else 2
+
+
+def timed(function, *arguments):
+    start = time.time()
+    result = function(*arguments)
+    return result, time.time() - start
 
 
 def main():
@@ -215,8 +359,12 @@ def main():
     two.add_argument("--units", default="")
     two.add_argument("--units-file", default="")
     two.add_argument("--jobs", type=int, default=4)
+    two.add_argument("--rows", default="", help="only these row ids, comma separated")
+    two.add_argument("--test", default="", help="run the rows against this test/seed instead of their own")
+    two.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    two.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each mutant build")
     two.add_argument("--timeout", type=int, default=900)
-    two.add_argument("--command", default="make -s mutant-test TEST={test} RTL_DIR={rtl} BUILD_DIR={build} JOBS=2")
+    two.add_argument("--keep", action="store_true", help="keep each row's sources and objects")
     args = parser.parse_args()
     return draw(args) if args.verb == "draw" else run(args)
 

@@ -110,6 +110,54 @@ module scp_tb_axi_mem #(
 
   int read_index;
 
+  // Frames whose regions may be written, newest last
+  scp_tb_write_region frames[$];
+  longint unsigned stray_bytes;
+
+  function automatic void register_frames();
+    scp_tb_write_region region;
+    while (bus.submitted.size() != 0) begin
+      region = new(bus.submitted.pop_front());
+      for (int i = frames.size() - 1; i >= 0; i--) begin
+        if (frames[i].overlaps(region)) frames.delete(i);
+      end
+      frames.push_back(region);
+    end
+  endfunction
+
+  // Every strobed byte must lie in a region of a frame submitted since reset
+  function automatic void check_beat(longint unsigned addr, logic [AXI_DATA_W-1:0] data,
+                                     logic [AXI_DATA_W/8-1:0] strb);
+    longint unsigned first_stray;
+    int unsigned strays;
+    int owner;
+    string fault;
+    strays = 0;
+    first_stray = 0;
+    for (int b = 0; b < BeatBytes; b++) begin
+      if (!strb[b]) continue;
+      owner = -1;
+      for (int i = frames.size() - 1; i >= 0; i--) begin
+        if (frames[i].allows(addr + b)) begin
+          owner = i;
+          break;
+        end
+      end
+      if (owner < 0) begin
+        if (strays == 0) first_stray = addr + b;
+        strays++;
+      end else if (frames[owner].note(addr + b, data[8*b+:8])) begin
+        fault = frames[owner].slot_fault();
+        if (fault != "") $error("axi_mem: %s", fault);
+      end
+    end
+    if (strays != 0) begin
+      stray_bytes += strays;
+      $error("axi_mem: %0d bytes of the write beat at 0x%0h fall outside every frame's regions, first at 0x%0h",
+             strays, addr, first_stray);
+    end
+  endfunction
+
   // Seed from the test's own seed
   initial begin
     int unsigned seed;
@@ -124,6 +172,7 @@ module scp_tb_axi_mem #(
       reads.delete();
       writes.delete();
       responses.delete();
+      frames.delete();
       axi_awready_o <= 1'b0;
       axi_wready_o <= 1'b0;
       axi_arready_o <= 1'b0;
@@ -138,6 +187,7 @@ module scp_tb_axi_mem #(
       read_index = -1;
     end else begin
       cycle++;
+      register_frames();
 
       // Accept read addresses
       if (axi_arvalid_i && axi_arready_o) begin
@@ -194,6 +244,7 @@ module scp_tb_axi_mem #(
         if (writes.size() == 0) begin
           $error("axi_mem: write beat with no write address accepted");
         end else begin
+          check_beat(writes[0].addr + writes[0].done * BeatBytes, axi_wdata_i, axi_wstrb_i);
           if (!writes[0].error) begin
             write_beat(writes[0].addr + writes[0].done * BeatBytes, axi_wdata_i, axi_wstrb_i);
           end

@@ -177,6 +177,7 @@ class scp_tb_env;
     for (int w = 0; w < DESC_WORDS; w++) begin
       apb_write(REG_RING + 13'(RING_SLOT_BYTES * slot + 4 * w), desc[w]);
     end
+    vif.submitted.push_back(desc_pack(desc));
     apb_write(REG_DOORBELL, 32'h1);
     ring_index = int'(prod);
     fw_prod = (prod + 1) % 8;
@@ -1149,17 +1150,16 @@ class scp_tb_env;
     test_smoke_frame();
   endtask
 
-  // Dense QP-4 10-bit frame, rates per lane
+  // Dense QP-4 10-bit frames on every lane at once, rates per lane
   task test_throughput();
     params_t params;
-    desc_t encoded;
-    desc_t decoded;
-    bit missed;
+    desc_t   encoded;
+    desc_t   decoded;
     start_tests();
+    vif.min_latency   = 150;
     vif.max_latency   = 150;
     vif.ready_percent = 100;
     vif.gap_percent   = 0;
-    vif.min_latency   = 150;
     base_params(params);
     params[P_SHAPE] = SHAPE_DENSE;
     params[P_QP] = 4;
@@ -1169,25 +1169,59 @@ class scp_tb_env;
     params[P_AMPLITUDE] = 0;
     params[P_TILE_COLS] = num_lanes;
     params[P_TILE_ROWS] = 1;
-    params[P_BLOCKS] = 12;
+    params[P_BLOCKS] = THROUGHPUT_BLOCKS;
     make_frame(params, 1'b0, encoded);
     clear_perf();
+    $display("[tb] %0d tiles of %0d dense blocks, AXI latency %0d cycles", num_lanes,
+             THROUGHPUT_BLOCKS, vif.min_latency);
     run_frame(encoded, 1'b0);
     decode_of(encoded, decoded);
     run_frame(decoded, 1'b1);
-
-    missed = 1'b0;
-    $display("[tb] lane  coefs/cycle  with starvation  enc bins/cycle  dec bins/cycle");
-    for (int i = 0; i < num_lanes; i++) begin
-      $display("[tb] %4d  %11.3f  %15.3f  %14.3f  %14.3f", i, ratio(vif.q_stored[i], vif.q_cycles[i]
-               ), ratio(vif.q_stored[i], vif.q_last[i] - vif.q_first[i] + 1), ratio(
-               vif.c_bins[i], vif.c_cycles[i]), ratio(vif.d_bins[i], vif.d_cycles[i]));
-      if (vif.q_cycles[i] != 0 && ratio(vif.q_stored[i], vif.q_cycles[i]) < 1.8) missed = 1'b1;
-      if (vif.c_cycles[i] != 0 && ratio(vif.c_bins[i], vif.c_cycles[i]) < 1.5) missed = 1'b1;
-      if (vif.d_cycles[i] != 0 && ratio(vif.d_bins[i], vif.d_cycles[i]) < 1.2) missed = 1'b1;
-    end
-    if (missed) fail("a lane is below its throughput target");
+    report_rates();
   endtask
+
+  // Print both countings per lane and fail on any figure below its target
+  function void report_rates();
+    real figure[6];
+    real target[3];
+    string name[3];
+    string line;
+    int unsigned misses;
+    target = '{TARGET_QUANT, TARGET_CODER, TARGET_DECODER};
+    name = '{"quantizer", "coder", "decoder"};
+    misses = 0;
+    $display("[tb] targets: quantizer %.1f coefficients, coder %.1f bins, decoder %.1f bins a cycle",
+             TARGET_QUANT, TARGET_CODER, TARGET_DECODER);
+    $display("[tb] lane  quantizer counted eligible  coder counted eligible  decoder counted eligible");
+    for (int i = 0; i < num_lanes; i++) begin
+      figure[0] = ratio(vif.q_stored[i], vif.q_counted[i]);
+      figure[1] = ratio(vif.q_stored[i], vif.q_cycles[i]);
+      figure[2] = ratio(vif.c_bins[i], vif.c_counted[i]);
+      figure[3] = ratio(vif.c_bins[i], vif.c_cycles[i]);
+      figure[4] = ratio(vif.d_bins[i], vif.d_counted[i]);
+      figure[5] = ratio(vif.d_bins[i], vif.d_cycles[i]);
+      line = $sformatf("[tb] %4d", i);
+      for (int k = 0; k < 6; k++) begin
+        if (k % 2 == 0 && !vif.counted_present) line = {line, "         none"};
+        else line = {line, $sformatf(" %12.3f", figure[k])};
+      end
+      for (int k = 0; k < 6; k++) begin
+        if ((k % 2 == 1 || vif.counted_present) && figure[k] < target[k/2]) begin
+          line = {line, "  ", name[k/2], (k % 2 == 1) ? " eligible" : " counted", " missed"};
+          misses++;
+        end
+      end
+      $display("%s", line);
+      if (vif.q_stored[i] == 0 || vif.c_bins[i] == 0 || vif.d_bins[i] == 0) begin
+        fail($sformatf("lane %0d did no work, so not every lane was busy", i));
+      end
+    end
+    if (!vif.counted_present) begin
+      fail({"the design has no perf_q_counted, perf_c_counted or perf_d_counted, ",
+            "so the rates with starvation counted cannot be measured"});
+    end
+    if (misses != 0) fail($sformatf("%0d lane figures are below their targets", misses));
+  endfunction
 
   function real ratio(longint unsigned count, longint unsigned span);
     return (span == 0) ? 0.0 : real'(count) / real'(span);
@@ -1195,17 +1229,20 @@ class scp_tb_env;
 
   function void clear_perf();
     for (int i = 0; i < num_lanes; i++) begin
-      vif.q_coefs[i]  = 0;
-      vif.q_cycles[i] = 0;
-      vif.q_stored[i] = 0;
-      vif.q_first[i]  = 0;
-      vif.q_last[i]   = 0;
-      vif.c_bins[i]   = 0;
-      vif.c_cycles[i] = 0;
-      vif.d_bins[i]   = 0;
-      vif.d_cycles[i] = 0;
+      vif.q_coefs[i]   = 0;
+      vif.q_cycles[i]  = 0;
+      vif.q_stored[i]  = 0;
+      vif.q_counted[i] = 0;
+      vif.c_bins[i]    = 0;
+      vif.c_cycles[i]  = 0;
+      vif.c_counted[i] = 0;
+      vif.d_bins[i]    = 0;
+      vif.d_cycles[i]  = 0;
+      vif.d_counted[i] = 0;
     end
   endfunction
+
+  `include "scp_tb_tests_gaps.svh"
 
   task run_test(string name);
     case (name)
@@ -1226,6 +1263,8 @@ class scp_tb_env;
       "apb_reset": test_apb_reset();
       "axi_errors": test_axi_errors();
       "throughput": test_throughput();
+      "enc_setup": test_enc_setup();
+      "dec_tile_start": test_dec_tile_start();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

@@ -38,11 +38,16 @@ interface scp_tb_if;
   longint unsigned q_coefs[MaxLanes];
   longint unsigned q_cycles[MaxLanes];
   longint unsigned q_stored[MaxLanes];
-  longint unsigned q_first[MaxLanes];
-  longint unsigned q_last[MaxLanes];
   longint unsigned c_bins[MaxLanes];
   longint unsigned c_cycles[MaxLanes];
   longint unsigned d_bins[MaxLanes];
   longint unsigned d_cycles[MaxLanes];
+  longint unsigned q_counted[MaxLanes];
+  longint unsigned c_counted[MaxLanes];
+  longint unsigned d_counted[MaxLanes];
+  bit counted_present;
+
+  // Descriptors submitted since reset, for the memory's write-region check
+  logic [16*32-1:0] submitted[$];
 
 endinterface

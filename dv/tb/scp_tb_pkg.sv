@@ -33,6 +33,13 @@ package scp_tb_pkg;
   localparam longint unsigned REGION_BASE = 64'h01_0000_0000;
   localparam int unsigned NUM_REGIONS = 64;
   localparam int MAX_BLOCK_REPORTS = 4;
+  localparam int unsigned STREAM_INDEX_OFFSET = 256;
+
+  // Throughput frame and the requirements' targets per lane
+  localparam int unsigned THROUGHPUT_BLOCKS = 64;
+  localparam real TARGET_QUANT = 1.8;
+  localparam real TARGET_CODER = 1.5;
+  localparam real TARGET_DECODER = 1.2;
 
   localparam logic [31:0] ID_VALUE = 32'h5343_0100;
 
@@ -176,6 +183,12 @@ package scp_tb_pkg;
     desc[word+1] = int'({24'h0, addr[39:32]});
   endfunction
 
+  function automatic logic [16*32-1:0] desc_pack(desc_t desc);
+    logic [16*32-1:0] packed_desc;
+    foreach (desc[w]) packed_desc[32*w+:32] = desc[w];
+    return packed_desc;
+  endfunction
+
   function automatic int unsigned desc_tiles(desc_t desc);
     return desc[D_TILES][7:0] * desc[D_TILES][15:8];
   endfunction
@@ -251,6 +264,124 @@ package scp_tb_pkg;
     x = 0;
     y = 0;
   endfunction
+
+  // Bytes one frame may write, from its descriptor and the stream and record formats
+  class scp_tb_write_region;
+    localparam int unsigned MaxTiles = 64;
+
+    bit decode;
+    int unsigned tiles;
+    longint unsigned data_low;
+    longint unsigned data_high;
+    longint unsigned record_low;
+    longint unsigned slot_base;
+    longint unsigned cap;
+    longint unsigned slot_end[MaxTiles];
+    bit [3:0] prefix_seen[MaxTiles];
+    logic [31:0] prefix[MaxTiles];
+    bit record_seen[RECORD_BYTES];
+    int unsigned record_count;
+    bit slots_checked;
+
+    function new(logic [16*32-1:0] desc);
+      longint unsigned stream;
+      longint unsigned budget_bytes;
+      longint unsigned sum;
+      decode = desc[0];
+      stream = {24'h0, desc[32*D_STREAM_HI+:8], desc[32*D_STREAM_LO+:32]};
+      record_low = {24'h0, desc[32*D_RECORD_HI+:8], desc[32*D_RECORD_LO+:32]};
+      record_count = 0;
+      slots_checked = 1'b0;
+      cap = 0;
+      foreach (slot_end[t]) begin
+        slot_end[t] = 0;
+        prefix_seen[t] = '0;
+        prefix[t] = '0;
+      end
+      foreach (record_seen[i]) record_seen[i] = 1'b0;
+
+      if (!decode) begin
+        // Encode: stream header and one slot of cap bytes a tile
+        tiles = desc[32*D_TILES+:8] * desc[32*D_TILES+8+:8];
+        budget_bytes = longint'(desc[32*D_BUDGET+:32]) / 8;
+        if (tiles >= 1 && tiles <= MaxTiles && budget_bytes > STREAM_HDR_BYTES) begin
+          cap = ((budget_bytes - STREAM_HDR_BYTES) / tiles) & ~64'd31;
+        end else begin
+          tiles = 0;
+        end
+        data_low  = stream;
+        slot_base = stream + STREAM_HDR_BYTES;
+        data_high = slot_base + tiles * cap;
+      end else begin
+        // Decode: directory and tile data, as far as the stream's index and the buffer size allow
+        data_low = {24'h0, desc[32*D_COEF_HI+:8], desc[32*D_COEF_LO+:32]};
+        data_high = data_low;
+        slot_base = 0;
+        tiles = mem_read8(stream + 19);
+        if (mem_read32(stream) == 32'h4350_4353 && tiles >= 1 && tiles <= MaxTiles) begin
+          sum = 16 * tiles;
+          for (int t = 0; t < tiles; t++) begin
+            sum += mem_read32(stream + STREAM_INDEX_OFFSET + 32 * t + 12);
+          end
+          if (sum > longint'(desc[32*D_COEF_SIZE+:32])) sum = longint'(desc[32*D_COEF_SIZE+:32]);
+          data_high = data_low + sum;
+        end
+      end
+    endfunction
+
+    function bit allows(longint unsigned addr);
+      return (addr >= data_low && addr < data_high) ||
+          (addr >= record_low && addr < record_low + RECORD_BYTES);
+    endfunction
+
+    function bit overlaps(scp_tb_write_region other);
+      return (data_low < other.data_high && other.data_low < data_high) ||
+          (record_low < other.record_low + RECORD_BYTES &&
+           other.record_low < record_low + RECORD_BYTES);
+    endfunction
+
+    // Note one written byte, and return 1 when it completes the record
+    function bit note(longint unsigned addr, byte unsigned data);
+      longint unsigned tile;
+      longint unsigned offset;
+      if (!decode && cap != 0 && addr >= slot_base && addr < data_high) begin
+        tile   = (addr - slot_base) / cap;
+        offset = addr - slot_base - tile * cap;
+        if (offset + 1 > slot_end[tile]) slot_end[tile] = offset + 1;
+        if (offset < 4) begin
+          prefix_seen[tile][offset] = 1'b1;
+          prefix[tile][8*offset+:8] = data;
+        end
+      end
+      if (addr >= record_low && addr < record_low + RECORD_BYTES &&
+          !record_seen[addr-record_low]) begin
+        record_seen[addr-record_low] = 1'b1;
+        record_count++;
+        if (record_count == RECORD_BYTES && !slots_checked) begin
+          slots_checked = 1'b1;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Check that no slot was written past its own length prefix
+    function string slot_fault();
+      if (decode) return "";
+      for (int t = 0; t < tiles; t++) begin
+        if (slot_end[t] == 0) continue;
+        if (prefix_seen[t] != 4'hF) begin
+          return $sformatf("slot %0d at 0x%0h written without its length prefix", t,
+                           slot_base + t * cap);
+        end
+        if (slot_end[t] > 4 + longint'(prefix[t])) begin
+          return $sformatf("slot %0d at 0x%0h written to byte %0d, past its length %0d", t,
+                           slot_base + t * cap, slot_end[t] - 1, prefix[t]);
+        end
+      end
+      return "";
+    endfunction
+  endclass
 
   `include "scp_tb_env.svh"
 

@@ -196,6 +196,9 @@ module tb;
   logic [NUM_LANES-1:0] perf_c_eligible;
   logic [NUM_LANES-1:0][2:0] perf_d_bins;
   logic [NUM_LANES-1:0] perf_d_eligible;
+  logic [NUM_LANES-1:0] perf_q_counted;
+  logic [NUM_LANES-1:0] perf_c_counted;
+  logic [NUM_LANES-1:0] perf_d_counted;
 
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_perf
     assign perf_q_coefs[i] = dut.gen_enc_lane[i].u_enc_lane.perf_q_coefs_o;
@@ -205,6 +208,19 @@ module tb;
     assign perf_d_bins[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_bins_o;
     assign perf_d_eligible[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_eligible_o;
   end
+
+  // Take the starvation-counted cycles from the top level where the design has them
+`ifdef SCP_PERF_COUNTED
+  assign perf_q_counted = dut.perf_q_counted;
+  assign perf_c_counted = dut.perf_c_counted;
+  assign perf_d_counted = dut.perf_d_counted;
+  initial bus.counted_present = 1'b1;
+`else
+  assign perf_q_counted = '0;
+  assign perf_c_counted = '0;
+  assign perf_d_counted = '0;
+  initial bus.counted_present = 1'b0;
+`endif
 
   // Sum lane counters
   always @(posedge bus.clk) begin
@@ -217,10 +233,9 @@ module tb;
         bus.c_cycles[i] += longint'(perf_c_eligible[i]);
         bus.d_bins[i] += longint'(perf_d_bins[i]);
         bus.d_cycles[i] += longint'(perf_d_eligible[i]);
-        if (perf_q_coefs[i] != 0) begin
-          if (bus.q_first[i] == 0) bus.q_first[i] = bus.cycles;
-          bus.q_last[i] = bus.cycles;
-        end
+        bus.q_counted[i] += longint'(perf_q_counted[i]);
+        bus.c_counted[i] += longint'(perf_c_counted[i]);
+        bus.d_counted[i] += longint'(perf_d_counted[i]);
       end
     end
   end

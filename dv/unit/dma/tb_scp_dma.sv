@@ -260,6 +260,8 @@ module tb_scp_dma;
   int unsigned wr_err_expect[NUM_WR + NUM_LANES];
   int unsigned wr_err_seen[NUM_WR + NUM_LANES];
   int unsigned bresp_err_pct = 0;
+  int unsigned aw_ready_pct = 60;
+  int unsigned w_ready_pct = 75;
   typedef struct {
     longint unsigned addr;
     int unsigned beats;
@@ -316,8 +318,8 @@ module tb_scp_dma;
           end
         end
       end
-      axi_awready_i <= ($urandom_range(99) < 60);
-      axi_wready_i  <= ($urandom_range(99) < 75);
+      axi_awready_i <= ($urandom_range(99) < aw_ready_pct);
+      axi_wready_i  <= ($urandom_range(99) < w_ready_pct);
 
       if (axi_bvalid_i && axi_bready_o) axi_bvalid_i <= 1'b0;
       if ((!axi_bvalid_i || axi_bready_o) && b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
@@ -668,6 +670,135 @@ module tb_scp_dma;
     end
   endtask
 
+  // Read client that holds its ready low until its landing buffer is full, then drains it
+  task automatic fill_landing(int c);
+    rd_req_t req;
+    int unsigned words = 0;
+    int unsigned quiet = 0;
+    int unsigned beats = 0;
+    int unsigned capacity = 2048 / STRB_W;
+    req = '0;
+    req.mode = RD_MODE_RAW;
+    req.addr = RD_BASE + c * REGION_BYTES + 8 * $urandom_range(15);
+    req.bytes = 16384;
+    rd_req_valid_drv[c] <= 1'b1;
+    rd_req_drv[c] <= req;
+    rd_item_ready_drv[c] <= 1'b0;
+    do @(negedge clk_i); while (!rd_req_ready_o[c]);
+    @(posedge clk_i);
+    rd_req_valid_drv[c] <= 1'b0;
+
+    // Wait until no burst has been issued for a while
+    while (quiet < 400) begin
+      @(negedge clk_i);
+      if (axi_arvalid_o && axi_arready_i) begin
+        beats += axi_arlen_o + 1;
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+    end
+    // Room for a whole burst is needed, so the buffer stops within 16 beats of full
+    $display("client %0d: %0d beats requested before its landing buffer stopped taking more", c,
+             beats);
+    if (beats + 16 <= capacity || beats > capacity + 1) begin
+      $error("client %0d: %0d beats requested into a %0d-beat landing buffer", c, beats, capacity);
+      errors++;
+    end
+
+    @(posedge clk_i);
+    rd_item_ready_drv[c] <= 1'b1;
+    forever begin
+      @(negedge clk_i);
+      if (rd_item_valid_o[c]) begin
+        if (rd_item_o[c].kind != RD_ITEM_DATA) break;
+        if (rd_item_o[c].data != rd_word((req.addr & ~64'h7) + 8 * words)) begin
+          $error("client %0d: word %0d differs after the landing buffer filled", c, words);
+          errors++;
+        end
+        words++;
+      end
+    end
+    @(posedge clk_i);
+    rd_item_ready_drv[c] <= 1'b0;
+    if (words != 2048) begin
+      $error("client %0d: %0d words after the landing buffer filled, want 2048", c, words);
+      errors++;
+    end
+    do @(negedge clk_i); while (rd_busy_o[c]);
+  endtask
+
+  // Block writer that sends words without a gap while the write channels are held low
+  int unsigned fill_taken[NUM_LANES];
+  bit fill_blocked[NUM_LANES];
+
+  task automatic fill_staging(int b, int unsigned words);
+    longint unsigned base = BW_BASE + b * REGION_BYTES + 8 * $urandom_range(63);
+    fill_taken[b] = 0;
+    @(posedge clk_i);
+    bw_base_valid_drv[b] <= 1'b1;
+    bw_base_drv[b] <= addr_t'(base);
+    @(posedge clk_i);
+    bw_base_valid_drv[b] <= 1'b0;
+    for (int unsigned i = 0; i <= words; i++) begin
+      bw_item_t it;
+      it.kind = (i == words) ? BW_ITEM_END : (i == 0 ? BW_ITEM_HEADER : BW_ITEM_DATA);
+      it.data = {$urandom, $urandom};
+      if (i != words) begin
+        for (int k = 0; k < 8; k++) wr_expect[base+8*i+k] = it.data[8*k+:8];
+      end
+      bw_item_valid_drv[b] <= 1'b1;
+      bw_item_drv[b] <= it;
+      fill_blocked[b] = 1'b0;
+      do begin
+        @(negedge clk_i);
+        if (!bw_item_ready_o[b]) fill_blocked[b] = 1'b1;
+      end while (!bw_item_ready_o[b]);
+      fill_taken[b]++;
+      @(posedge clk_i);
+      bw_item_valid_drv[b] <= 1'b0;
+    end
+  endtask
+
+  task automatic fill_buffers();
+    int unsigned held;
+    int unsigned staged;
+    aw_ready_pct = 0;
+    w_ready_pct  = 0;
+    fork
+      fill_landing(1);
+      begin
+        for (int b = 0; b < NUM_LANES; b++) begin
+          automatic int lane = b;
+          fork
+            fill_staging(lane, 48 * WORDS);
+          join_none
+        end
+
+        // Hold the write channels until every writer has been refused for a while
+        held = 0;
+        while (held < 200) begin
+          @(negedge clk_i);
+          held = (bw_item_ready_o == '0) ? held + 1 : 0;
+        end
+        for (int b = 0; b < NUM_LANES; b++) begin
+          staged = fill_taken[b] / WORDS;
+          $display("block writer %0d: %0d words taken with the write channels held, %0d beats",
+                   b, fill_taken[b], staged);
+          if (staged < 32) begin
+            $error("block writer %0d stopped after %0d beats, before its 32-beat staging was full",
+                   b, staged);
+            errors++;
+          end
+        end
+        @(posedge clk_i);
+        aw_ready_pct = 60;
+        w_ready_pct  = 75;
+        wait fork;
+      end
+    join
+  endtask
+
   task automatic quiet_inputs();
     foreach (rd_req_valid_drv[i]) rd_req_valid_drv[i] <= '0;
     foreach (rd_req_drv[i]) rd_req_drv[i] <= '0;
@@ -858,6 +989,12 @@ module tb_scp_dma;
     run_traffic(20, 20, 4);
     check_writes("phase 3");
     end_phase("phase 3");
+
+    $display("phase 4: full landing buffer and full block writer staging");
+    clear_write_books();
+    fill_buffers();
+    check_writes("phase 4");
+    end_phase("phase 4");
 
     $display("tb_scp_dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_scp_dma failed with seed %0d", seed);
