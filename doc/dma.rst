@@ -227,7 +227,8 @@ that end inside a block, read errors and aborts. Each item is compared with an
 expected list built from the rules above. Burst clients and block writers
 write random data, and the memory is compared byte for byte at the end of each
 phase. ``dv/unit/dma/run.sh`` builds it under Verilator for both builds and
-takes ``SEED``.
+takes ``SEED``. ``UNIT_BUILDS`` limits it to one build and ``RTL_DIR`` points it
+at another copy of ``rtl/``, which the mutant runs use.
 
 ========================================= ===========================================
 Phase                                     Checks
@@ -240,6 +241,13 @@ Phase                                     Checks
                                           ``wr_err`` and ``bw_err``, 4:0:0 headers
 3 reset in mid-traffic                    reset with reads and writes in flight,
                                           then a clean run that must pass in full
+4 full buffers                            a client holds its ready low until its
+                                          landing buffer stops taking bursts, within
+                                          16 beats of 2 KB, and every block writer
+                                          sends words without a gap while ``AWREADY``
+                                          and ``WREADY`` are held low until it has
+                                          staged at least 32 beats; then every word
+                                          and every written byte is checked
 ========================================= ===========================================
 
 Seeds 1 to 10 passed on both builds in the simulator, and seeds 1 and 3 under

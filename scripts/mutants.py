@@ -281,7 +281,7 @@ def run_row(row, base, build, jobs, timeout, keep):
 
         log_path = os.path.join(work, "test.log")
         command = [os.path.join(objects, "Vtb"), f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
-                   "+verilator+rand+reset+0"]
+                   "+verilator+rand+reset+0", "+max_errors=1"]
         with open(log_path, "w") as log:
             try:
                 status = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,

@@ -134,7 +134,7 @@ module scp_tb_axi_mem #(
     string fault;
     strays = 0;
     first_stray = 0;
-    for (int b = 0; b < BeatBytes; b++) begin
+    for (longint unsigned b = 0; b < BeatBytes; b++) begin
       if (!strb[b]) continue;
       owner = -1;
       for (int i = frames.size() - 1; i >= 0; i--) begin
@@ -152,7 +152,7 @@ module scp_tb_axi_mem #(
       end
     end
     if (strays != 0) begin
-      stray_bytes += strays;
+      stray_bytes += longint'(strays);
       $error("axi_mem: %0d bytes of the write beat at 0x%0h fall outside every frame's regions, first at 0x%0h",
              strays, addr, first_stray);
     end

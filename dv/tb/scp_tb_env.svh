@@ -23,11 +23,17 @@ class scp_tb_env;
     this.beat_bytes = beat_bytes;
     this.errors = 0;
     this.rng = new(seed);
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 0;
   endfunction
+
+  int unsigned max_errors;
 
   function void fail(string message);
     errors++;
     $display("ERROR [%0d] %s", vif.cycles, message);
+    if (max_errors != 0 && errors >= max_errors) begin
+      $fatal(1, "TEST FAILED %s seed %0d: stopped after %0d errors", test_name, seed, errors);
+    end
   endfunction
 
   function void expect_equal(string what, longint unsigned seen, longint unsigned expected);
