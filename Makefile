@@ -85,13 +85,16 @@ $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MOD
 
 include tools/tools.mk
 
-test: sim
+# The unit testbenches, which build their own simulators, start while the two top-level
+# testbenches build, and each build's tests start as soon as it is done
+test: $(MODEL_LIB)
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) \
+		$(foreach b,$(BUILDS),--build $(b) "$(MAKE) -s $(BUILD_DIR)/$(b)/Vtb") \
+		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
 		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \
 		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
-		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
 		$(ALT_SIM_SUITES)
 
 coverage:

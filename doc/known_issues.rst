@@ -28,7 +28,13 @@ Failing tests and missed targets
 The list of tests that fail and do not fail ``make test`` is
 ``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
 ``enc_rate``, which runs rate control and the cap check in the model, and fails
-because neither is built.
+because neither is built. It also holds ``throughput``, which fails on both
+builds because the top level has no ``perf_q_counted``, ``perf_c_counted`` or
+``perf_d_counted`` yet, so the rates with input starvation counted (the coding
+specification, section Synthetic test frames) cannot be measured. The
+testbench reads those signals only when ``SCP_PERF_COUNTED`` is defined, so
+that it builds without them. That guard is to be removed once they are in.
+The rates over eligible cycles, which the same test prints, meet their targets.
 
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
@@ -62,24 +68,16 @@ Surviving mutants
 The mutant run of ``make mutants`` left these rows of ``dv/mutants/table.csv``
 alive. None is waived yet.
 
-- Row 5 (``scp_sched_setup``, setup state compare): its named test
-  ``dec_setup`` exercises only decode setup, and the row needs an encode setup
-  test that catches it.
-- Row 8 (``scp_dma_ram_fifo``, write pointer stepping backwards): not caught by
-  ``axi_errors``, which suggests that the FIFO never holds more than one entry
-  in that test. A test that fills it is needed.
 - Rows 9, 10, 18 and 23 (loop bounds one past the end): the extra iteration only
   reads or writes past an array, and the rows are probably equivalent. No
   equivalence proof has been run.
-- Row 13 (``scp_pack_ctl``, record two words longer): the testbench does not
-  check bytes written just past the completion record. This is a testbench
-  gap.
 - Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
   codes nothing, and is probably equivalent in function.
-- Row 22 (``scp_ctx``, forwarding register not cleared at tile start): a stale
-  forward needs the new tile's first read of a context to follow the old
-  tile's last update of that context, which the block syntax does not produce
-  in the encoder. No test reaches it in the decoder.
+
+Rows 5, 8, 13 and 22 survived earlier runs and are now killed. Row 5 by
+``enc_setup``, row 8 by the DMA unit testbench, row 13 by the testbench
+memory's check that every write lands in a region of its frame, which every
+top-level test carries, and row 22 by ``dec_tile_start``.
 
 Review weaknesses
 -----------------

@@ -240,7 +240,23 @@ def run_unit(row, work, seed, timeout):
     return verdict_of(status, log_path)
 
 
-def run_row(row, base, build, jobs, timeout, keep):
+def clean_run(base, build, test):
+    """Run a test on the unchanged base; return its cycle count, or None when it does not pass."""
+    name, _, seed = test.partition("/")
+    seed = seed or "1"
+    folder = os.path.join(build, "clean")
+    os.makedirs(folder, exist_ok=True)
+    log_path = os.path.join(folder, f"{name}.{seed}.log")
+    with open(log_path, "w") as log:
+        status = subprocess.run([os.path.join(base, "Vtb"), f"+test={name}", f"+seed={seed}",
+                                 f"+verilator+seed+{seed}", "+verilator+rand+reset+0"], cwd=folder, stdout=log,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
+    with open(log_path, errors="replace") as handle:
+        found = re.search(r"TEST PASSED \S+ seed \d+ in (\d+) cycles", handle.read())
+    return int(found.group(1)) if status == 0 and found else None
+
+
+def run_row(row, base, build, jobs, timeout, keep, cycles=None):
     """Apply one fault to a copy of rtl/, rebuild what it changed and run its test."""
     work = os.path.join(build, "rows", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -282,6 +298,8 @@ def run_row(row, base, build, jobs, timeout, keep):
         log_path = os.path.join(work, "test.log")
         command = [os.path.join(objects, "Vtb"), f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
                    "+verilator+rand+reset+0", "+max_errors=1"]
+        if cycles:
+            command.append(f"+timeout={cycles}")
         with open(log_path, "w") as log:
             try:
                 status = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
@@ -319,13 +337,28 @@ def run(args):
             return 2
         print(f"mutants: base built in {time.time() - start:.0f} s", flush=True)
 
+    # Give each mutant's watchdog three times the cycles of its test's clean run, so that a
+    # mutant that hangs is caught in seconds rather than at the frame time-out
+    tests = sorted({row["test"] for row in selected if not row["test"].startswith("unit:")})
+    budget = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, cycles in zip(tests, pool.map(lambda name: clean_run(base, build, name), tests)):
+            budget[test] = 3 * cycles + 50000 if cycles else None
+            print(f"mutants: clean run of {test}: " + (f"{cycles} cycles" if cycles else "FAILED"), flush=True)
+
     # Unit rows first, since their own builds take longest
     selected.sort(key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
     print(f"mutants: running {len(selected)} rows with {args.jobs} at a time", flush=True)
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(timed, run_row, row, base, build, args.build_jobs, args.timeout, args.keep): row
-                   for row in selected}
+        futures = {}
+        for row in selected:
+            if row["test"] in budget and budget[row["test"]] is None:
+                verdicts[row["id"]] = "test fails unchanged"
+                print(f"mutants: row {row['id']}: {row['test']} fails without the fault, so it cannot kill it")
+                continue
+            futures[pool.submit(timed, run_row, row, base, build, args.build_jobs, args.timeout, args.keep,
+                                budget.get(row["test"]))] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdicts[row["id"]], seconds = future.result()

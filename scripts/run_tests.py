@@ -106,6 +106,8 @@ def main():
     parser.add_argument("--suite", nargs=3, action="append", default=[],
                         metavar=("NAME", "CASES", "COMMAND"),
                         help="command template with {test}, {seed} and {log}")
+    parser.add_argument("--build", nargs=2, action="append", default=[], metavar=("NAME", "COMMAND"),
+                        help="command that builds the testbench of suite NAME and of suites NAME-*")
     parser.add_argument("--known", help="known-failing list")
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--jobs", type=int, default=2)
@@ -127,14 +129,47 @@ def main():
                 continue
             if args.only is None or args.only == test:
                 jobs.append((name, test, seed, template))
+    builds = dict(args.build)
     print(f"running {len(jobs)} tests on {args.jobs} jobs", flush=True)
 
+    def build_of(suite):
+        for name in builds:
+            if suite == name or suite.startswith(name + "-"):
+                return name
+        return None
+
+    def run_build(name):
+        start = time.time()
+        log_path = os.path.join(args.logs, f"build.{name}.log")
+        with open(log_path, "w") as log:
+            code = subprocess.run(builds[name], shell=True, stdout=log, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL).returncode
+        print(f"{'BUILT' if code == 0 else 'FAIL '} {name} testbench ({time.time() - start:.0f} s)", flush=True)
+        return code == 0
+
+    # Tests without a build start at once, in the order given, while the builds run beside them
     passed = failed = expected = 0
     unexpected_passes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, job, args.logs, args.timeout) for job in jobs]
+    times = []
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(builds))) as builders:
+        building = {builders.submit(run_build, name): name for name in builds}
+        futures = [pool.submit(run_one, job, args.logs, args.timeout) for job in jobs
+                   if build_of(job[0]) is None]
+        for done in concurrent.futures.as_completed(building):
+            name = building[done]
+            waiting = [job for job in jobs if build_of(job[0]) == name]
+            if done.result():
+                futures += [pool.submit(run_one, job, args.logs, args.timeout) for job in waiting]
+            else:
+                for suite, test, seed, _ in waiting:
+                    failed += 1
+                    print(f"FAIL  {suite}/{test} seed {seed}: the {name} testbench did not build, "
+                          f"see {os.path.join(args.logs, f'build.{name}.log')}", flush=True)
         for future in concurrent.futures.as_completed(futures):
             (suite, test, seed, _), ok, seconds, log = future.result()
+            times.append((seconds, f"{suite}/{test}/{seed}"))
             reason = known_reason(known, suite, test, seed)
             label = f"{suite}/{test} seed {seed} ({seconds:.0f} s)"
             if ok:
@@ -150,6 +185,8 @@ def main():
                 print(f"FAIL  {label}: {last_error(log)}", flush=True)
                 print(f"      log {log}", flush=True)
 
+    slowest = ", ".join(f"{name} {seconds:.0f} s" for seconds, name in sorted(times, reverse=True)[:5])
+    print(f"regression took {time.time() - start:.0f} s; slowest: {slowest}")
     if expected:
         print(f"{expected} known failing, listed in {args.known}")
     for name in unexpected_passes:
