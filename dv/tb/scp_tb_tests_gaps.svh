@@ -46,8 +46,8 @@
       scaling = desc_addr(desc, D_SCALING_LO);
       index = (c < 3) ? 64 * c + ((c == 1) ? 63 : rng.below(64)) : 0;
       poke8(scaling + index, 8'd0);
-      $display("[tb] encode setup: weight %0d set to zero, scaling lists %s", index,
-               (c < 3) ? "on" : "off");
+      if (c < 3) $display("[tb] encode setup: weight %0d set to zero, scaling lists on", index);
+      else $display("[tb] encode setup: weight %0d set to zero, scaling lists off", index);
       run_frame(desc, 1'b0);
       apb_read(REG_LAST_STATUS, status);
       expect_equal("setup check error bit", status[3], c < 3);

@@ -209,7 +209,8 @@ module tb;
     assign perf_d_eligible[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_eligible_o;
   end
 
-  // Take the starvation-counted cycles from the top level where the design has them
+  // Take the starvation-counted cycles from the top level. The define keeps the testbench
+  // building until the design drives these signals, and is to be removed then.
 `ifdef SCP_PERF_COUNTED
   assign perf_q_counted = dut.perf_q_counted;
   assign perf_c_counted = dut.perf_c_counted;

@@ -28,7 +28,9 @@ for variant in unit lane; do
   fi
   mkdir -p "$dir"
   echo "building the $variant testbench in $dir"
-  if ! verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  # Compile without optimization. The build takes a third of the compile time of -Os, which
+  # outweighs the slower runs of its three seeds.
+  if ! verilator --binary -j 2 -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \

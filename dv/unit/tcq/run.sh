@@ -8,7 +8,9 @@ seed=${SEED:-1}
 
 mkdir -p "$build"
 echo "building scp_tcq testbench in $build"
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+# Compile without optimization. The run takes about 16 s longer, and compiling the large
+# generated code takes minutes less.
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 -CFLAGS -O0 \
   -I"$root/rtl/common" \
   "$root/rtl/pkg/scp_pkg.sv" \
   "$root/rtl/common/scp_fifo.sv" \
