@@ -331,7 +331,7 @@ def run(args):
     start = time.time()
     base = None
     if any(not row["test"].startswith("unit:") for row in selected):
-        base = build_base(build, args.build_jobs)
+        base = build_base(build, args.jobs * args.build_jobs)
         if base is None:
             print(f"mutants: the base testbench did not build, see {os.path.join(build, 'base.log')}")
             return 2
