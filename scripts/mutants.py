@@ -169,6 +169,33 @@ def apply_row(row, work):
     return True
 
 
+def relocate(args):
+    """Follow rows whose line moved within its file: a unique line with the old text."""
+    rows = read_table()
+    moved = 0
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        try:
+            with open(path, encoding="utf-8") as handle:
+                lines = [line.strip() for line in handle]
+        except OSError:
+            print(f"mutants: row {row['id']} {row['file']}: no such file")
+            continue
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if len(found) == 1:
+            print(f"mutants: row {row['id']} {row['file']}: line {number} -> {found[0]}")
+            row["line"] = str(found[0])
+            moved += 1
+        else:
+            print(f"mutants: row {row['id']} {row['file']}:{number}: {len(found)} lines hold its text")
+    write_table(rows)
+    print(f"mutants: {moved} rows moved")
+    return 0
+
+
 def apply(args):
     rows = [row for row in read_table() if row["id"] == str(args.row)]
     if not rows:
@@ -433,8 +460,9 @@ def main():
     three = sub.add_parser("apply")
     three.add_argument("--row", type=int, required=True)
     three.add_argument("--out", required=True)
+    sub.add_parser("relocate")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "apply": apply}[args.verb](args)
+    return {"draw": draw, "run": run, "apply": apply, "relocate": relocate}[args.verb](args)
 
 
 if __name__ == "__main__":

@@ -209,19 +209,11 @@ module tb;
     assign perf_d_eligible[i] = dut.gen_dec_lane[i].u_dec_lane.perf_d_eligible_o;
   end
 
-  // Take the starvation-counted cycles from the top level. The define keeps the testbench
-  // building until the design drives these signals, and is to be removed then.
-`ifdef SCP_PERF_COUNTED
+  // Take the starvation-counted cycles from the top level
   assign perf_q_counted = dut.perf_q_counted;
   assign perf_c_counted = dut.perf_c_counted;
   assign perf_d_counted = dut.perf_d_counted;
   initial bus.counted_present = 1'b1;
-`else
-  assign perf_q_counted = '0;
-  assign perf_c_counted = '0;
-  assign perf_d_counted = '0;
-  initial bus.counted_present = 1'b0;
-`endif
 
   // Sum lane counters
   always @(posedge bus.clk) begin
