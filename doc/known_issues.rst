@@ -37,8 +37,10 @@ that it builds without them. That guard is to be removed once they are in.
 The rates over eligible cycles, which the same test prints, meet their targets.
 
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
-  builds, against the aim of ten minutes. Most of it is the mutant runs (each
-  builds its own testbench) and the regression.
+  builds, against the aim of ten minutes. Mutant builds, unit testbench builds
+  and the order of the regression have been changed to cut that time, and
+  ``make test`` now takes 25 minutes of CPU and ``make mutants`` 17 (README,
+  section CI time). The whole run has not been timed since on an idle machine.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
