@@ -42,6 +42,10 @@ The rates over eligible cycles, which the same test prints, meet their targets.
   landing buffer at once and shares the bus. A block that could start before
   its last group lands, or a wider read item, would remove most of it. The
   throughput test of ``make test`` gives the measured figures.
+  builds, against the aim of ten minutes. Mutant builds, unit testbench builds
+  and the order of the regression have been changed to cut that time, and
+  ``make test`` now takes 25 minutes of CPU and ``make mutants`` 17 (README,
+  section CI time). The whole run has not been timed since on an idle machine.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
