@@ -99,8 +99,13 @@ pulse for every block that is coded, including blocks with ``cbf`` 0, and one
 for every raw header of a tail escape, so every block of a tile retires exactly
 once. ``scp_tcq``, ``scp_rc`` and ``scp_bin`` count these pulses.
 
-``scp_bin`` codes a block once its metadata is present and the context copy is
-done, and sends ``bin_pkt_t`` to ``scp_ctx``. ``scp_ctx`` reads the context, sends
+``scp_bin`` codes a block once its metadata is present, its cap check is
+complete and the context copy is done, and sends ``bin_pkt_t`` to ``scp_ctx``.
+Its sequencer uses five submodules: ``scp_bin_prep`` (level pool and group
+records), ``scp_bin_header`` (QP change and last-position fields),
+``scp_bin_pass`` (operands of the residual passes), ``scp_bin_cap`` (cap check)
+and ``scp_bin_emit`` (binarization into packets), with ``scp_bin_report`` for
+the tile report. ``scp_ctx`` reads the context, sends
 ``coder_pkt_t`` with the probability to ``scp_bace`` and writes the updated entry
 back, forwarding it when the same context follows within the read latency.
 ``scp_bace`` codes the packet, emits substream bytes (``sub_bytes_t``) to
