@@ -25,7 +25,8 @@ module scp_rc
   localparam int unsigned TargetW = 36;
   localparam int unsigned CountW = 32;
   localparam int unsigned LoadW = TargetW + CountW;
-  localparam int unsigned ScaledW = LoadW + 4;
+  localparam int unsigned SevenW = TargetW + 3;
+  localparam int unsigned ScaledW = SevenW + CountW;
   localparam int unsigned SlotW = $clog2(RETIRE_LAG);
 
   typedef enum logic [2:0] {
@@ -71,8 +72,8 @@ module scp_rc
   logic signed [LoadW-1:0] load_q;
   logic signed [LoadW-1:0] plan_q;
   logic signed [ScaledW-1:0] plan_seven_q;
-  logic signed [ScaledW-1:0] load_eight_q;
   logic above_plan_q;
+  logic below_plan_q;
   logic above_water_q;
   logic engine_start;
   logic fresh;
@@ -81,6 +82,9 @@ module scp_rc
   logic plan_done;
   logic signed [LoadW-1:0] load_product;
   logic signed [LoadW-1:0] plan_product;
+  logic plan_seven_done;
+  logic signed [ScaledW-1:0] plan_seven_product;
+  logic signed [SevenW-1:0] target_seven;
   logic [CountW-1:0] done_coefs_next;
 
   assign done_coefs_next = done_coefs_q + CountW'(stored_q[block_slot]);
@@ -109,7 +113,7 @@ module scp_rc
       above_plan_q <= 1'b0;
       above_water_q <= 1'b0;
       plan_seven_q <= '0;
-      load_eight_q <= '0;
+      below_plan_q <= 1'b0;
       load_q <= '0;
       plan_q <= '0;
       result_valid_q <= 1'b0;
@@ -143,16 +147,16 @@ module scp_rc
             load_q <= load_product;
           end
           if (plan_done) begin
-            plan_q  <= plan_product;
+            plan_q <= plan_product;
+            plan_seven_q <= plan_seven_product;
             state_q <= StCompare;
           end
         end
 
-        // Scale both sides for the lower bound, 8 P Ctile against 7 T D
+        // Compare with the trajectory and with seven eighths of it
         StCompare: begin
           above_plan_q <= (load_q > plan_q);
-          load_eight_q <= ScaledW'(load_q) <<< 3;
-          plan_seven_q <= (ScaledW'(plan_q) <<< 3) - ScaledW'(plan_q);
+          below_plan_q <= ((ScaledW'(load_q) <<< 3) < plan_seven_q);
           state_q <= StDecide;
         end
 
@@ -164,7 +168,7 @@ module scp_rc
             if (qp_q != QP_W'(QP_MAX)) begin
               result_qp_q <= qp_q + 1'b1;
             end
-          end else if (row_start_q && (load_eight_q < plan_seven_q)) begin
+          end else if (row_start_q && below_plan_q) begin
             if (qp_q != '0) begin
               result_qp_q <= qp_q - 1'b1;
             end
@@ -179,8 +183,10 @@ module scp_rc
     end
   end
 
-  // P Ctile and T D side by side
+  // P Ctile, T D and 7 T D side by side. The third product saves a wide
+  // subtract after the multipliers, which missed the clock.
   assign mul_start = (state_q == StTarget);
+  assign target_seven = (SevenW'(target_q) <<< 3) - SevenW'(target_q);
 
   scp_rc_mul #(
       .A_W(TargetW),
@@ -208,6 +214,20 @@ module scp_rc
       .b_i      (done_next_q),
       .done_o   (plan_done),
       .product_o(plan_product)
+  );
+
+  scp_rc_mul #(
+      .A_W(SevenW),
+      .B_W(CountW)
+  ) u_plan_seven_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .kill_i   (tile_start_i),
+      .start_i  (mul_start),
+      .a_i      (target_seven),
+      .b_i      (done_next_q),
+      .done_o   (plan_seven_done),
+      .product_o(plan_seven_product)
   );
 
   // Track blocks, retirements and bounds of the tile
@@ -272,6 +292,7 @@ module scp_rc
   `SCP_ASSERT(no_bound_ahead, wbound_valid_i |-> (wbounds_q < block_q))
   `SCP_ASSERT(result_not_stale, block_take_i && past_lag |-> (result_wmax_q == wmax_q))
   `SCP_ASSERT(valid_holds, qp_valid_o && !block_take_i && !tile_start_i |=> qp_valid_o)
+  `SCP_ASSERT(products_together, plan_done == plan_seven_done && plan_done == load_done)
   `SCP_ASSERT_KNOWN(qp_valid_known, qp_valid_o)
   `SCP_COVER(qp_rises, block_take_i && (qp_o == qp_q + 1'b1))
   `SCP_COVER(qp_falls, block_take_i && (qp_o == qp_q - 1'b1))
