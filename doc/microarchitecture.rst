@@ -145,10 +145,12 @@ taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once. For
 block ``k`` from 4 on, the controller waits until block ``k - 4`` has retired
 and the bounds of blocks 0 to ``k - 2`` are in, then runs one decision. It
 latches ``P(k-4)``, the coefficients done and ``Wmax``, forms ``T`` and the
-high-water mark, and forms ``P Ctile`` and ``T D`` in two digit-serial
-multipliers (``scp_rc_mul``, 36 by 32 bits, eight bits a cycle with the partial
-product registered ahead of the accumulator). The comparisons take two further
-cycles. The QP is valid 11 cycles after the retire pulse or metadata
+high-water mark, and forms ``P Ctile``, ``T D`` and ``7 T D`` in three
+digit-serial multipliers (``scp_rc_mul``, up to 39 by 32 bits). A multiplier
+takes eight bits of its second operand a cycle, low digit first, registers the
+partial product ahead of the accumulator, and drops a finished byte from the
+accumulator every step, so no adder is wider than 49 bits. Both comparisons
+then take one cycle and the decision one more. The QP is valid 11 cycles after the retire pulse or metadata
 handshake that completes the decision's inputs.
 
 The bound of block ``k - 1`` arrives when ``scp_sdh`` hands the block's metadata
@@ -161,7 +163,7 @@ decision runs again. The quantizer therefore waits for block ``k - 1`` to leave
 
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
-32 bits, and both products are compared in 68 bits.
+32 bits, and the products are compared in 68 bits (72 for the lower bound).
 
 Decoder lane
 ------------
