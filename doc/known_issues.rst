@@ -49,13 +49,15 @@ because neither is built.
 - The packer's cover run (``make formal-cover``) reaches a whole encode frame
   only after many minutes, so CI runs the two proofs of ``scp_pack`` and
   ``scp_sched`` and leaves the cover run out.
-- The whole design misses the 2.78 ns clock in synthesis by about 0.35 ns at
-  the slow corner in both builds (layout estimate of ``make synth``). Every
-  failing path starts at the position counter of the decoder's residual walk
-  (``scp_bacd``) and runs through the template sums and context selection into
-  the bit window, the template registers and the context read registers. The
-  one-bin-a-cycle loop needs a pipeline cut there. ``scp_deq`` also missed in
-  one run of the small build.
+- The whole design misses the 2.78 ns clock in synthesis at the slow corner,
+  by 316 ps in the large build and 328 ps in the small one (layout estimate of
+  ``make synth``). Every failing path is in the decoder lane. It starts at the
+  position counter of the residual walk (``scp_bacd``) and runs through the
+  template sums and context selection into the bit window and the context read
+  registers. The one-bin-a-cycle loop needs a pipeline cut there. The closest
+  paths elsewhere meet the clock: an APB select into the read-hold register of
+  the context-init table RAM (48 ps to spare in the large build) and the DMA's
+  W channel to its output ports (127 ps).
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no equivalence check has been run.
