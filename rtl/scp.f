@@ -27,6 +27,13 @@ rtl/enc/scp_bin_prep.sv
 rtl/enc/scp_bin_report.sv
 rtl/enc/scp_ctx.sv
 rtl/enc/scp_sdh.sv
+rtl/enc/scp_tcq_cost_pkg.sv
+rtl/enc/scp_tcq_trellis_pkg.sv
+rtl/enc/scp_tcq_trellis_front.sv
+rtl/enc/scp_tcq_trellis_acs.sv
+rtl/enc/scp_tcq_trellis_trace.sv
+rtl/enc/scp_tcq_trellis_out.sv
+rtl/enc/scp_tcq_trellis.sv
 rtl/enc/scp_tcq.sv
 rtl/enc/scp_tcq_ingest.sv
 rtl/enc/scp_tcq_pool.sv

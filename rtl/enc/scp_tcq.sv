@@ -26,7 +26,10 @@ module scp_tcq
     input  logic             item_ready_i,
     output tq_item_t         item_o,
     output logic       [1:0] perf_coefs_o,
-    output logic             perf_eligible_o
+    output logic             perf_eligible_o,
+    input  shadow_t          shadow_i,
+    output logic             shadow_merge_o,
+    output logic       [1:0] shadow_block_o
 );
 
   `include "scp_assert.svh"
@@ -288,6 +291,16 @@ module scp_tcq
       .rec_shift9_o (rec_shift9)
   );
 
+  logic                            tcq;
+  logic                            trellis_take_ok;
+  logic                            tap_valid;
+  scp_tcq_trellis_pkg::tap_t       tap;
+  logic                            quant_valid;
+  logic                            quant_ready;
+  tq_item_t                        quant_item;
+
+  assign tcq = (cfg_i.quant == QUANT_TCQ);
+
   scp_tcq_quant u_quant (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -319,12 +332,47 @@ module scp_tcq
       .group_data_i   (group_data),
       .release_valid_o(release_valid),
       .release_words_o(release_words),
-      .item_valid_o   (item_valid_o),
-      .item_ready_i   (item_ready_i),
-      .item_o         (item_o),
+      .item_valid_o   (quant_valid),
+      .item_ready_i   (quant_ready),
+      .item_o         (quant_item),
       .perf_coefs_o   (perf_coefs_o),
-      .perf_eligible_o(perf_eligible_o)
+      .perf_eligible_o(perf_eligible_o),
+      .tcq_i          (tcq),
+      .take_ok_i      (trellis_take_ok),
+      .tap_valid_o    (tap_valid),
+      .tap_o          (tap)
   );
+
+  // Trellis for the TCQ quantizer, which replaces the levels of every coded block
+  logic        trellis_quant_ready;
+  logic        trellis_valid;
+  tq_item_t    trellis_item;
+  logic [31:0] merge_count;
+
+  scp_tcq_trellis u_trellis (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_start_i  (start_q),
+      .bit_depth_i   (cfg_i.bit_depth),
+      .tap_valid_i   (tap_valid),
+      .tap_i         (tap),
+      .shadow_i      (shadow_i),
+      .shadow_merge_o(shadow_merge_o),
+      .shadow_block_o(shadow_block_o),
+      .merge_count_o (merge_count),
+      .take_i        (tcq && rec_take && rec_cbf),
+      .take_ok_o     (trellis_take_ok),
+      .quant_valid_i (tcq && quant_valid),
+      .quant_ready_o (trellis_quant_ready),
+      .quant_i       (quant_item),
+      .item_valid_o  (trellis_valid),
+      .item_ready_i  (tcq && item_ready_i),
+      .item_o        (trellis_item)
+  );
+
+  assign quant_ready = tcq ? trellis_quant_ready : item_ready_i;
+  assign item_valid_o = tcq ? trellis_valid : quant_valid;
+  assign item_o = tcq ? trellis_item : quant_item;
 
   // Only the bit depth of the frame parameters matters here
   logic unused_cfg;
@@ -340,6 +388,11 @@ module scp_tcq
   `SCP_ASSERT_KNOWN(job_ready_known, job_ready_o)
   `SCP_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
   `SCP_ASSERT_KNOWN(rd_item_ready_known, rd_item_ready_o)
+  `SCP_ASSERT(retire_wait_met, block_take |-> prep_index_q <= retired_q + 32'(RETIRE_LAG - 1))
+  `SCP_ASSERT(merge_after_retire,
+              shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1)
+              && merge_count >= 32'(RETIRE_LAG))
+  `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
   `SCP_COVER(retire_wait,
              block_valid && landed > prep_index_q && prep_index_q > retired_q + 32'(RETIRE_LAG - 1))

@@ -2,6 +2,7 @@
 
 module scp_tcq_quant
   import scp_pkg::*;
+  import scp_tcq_trellis_pkg::tap_t;
 #(
     parameter int unsigned OUT_DEPTH = 6
 ) (
@@ -39,7 +40,11 @@ module scp_tcq_quant
     input  logic                                                 item_ready_i,
     output tq_item_t                                             item_o,
     output logic         [             1:0]                      perf_coefs_o,
-    output logic                                                 perf_eligible_o
+    output logic                                                 perf_eligible_o,
+    input  logic                                                 tcq_i,
+    input  logic                                                 take_ok_i,
+    output logic                                                 tap_valid_o,
+    output tap_t                                                 tap_o
 );
 
   `include "scp_assert.svh"
@@ -78,6 +83,8 @@ module scp_tcq_quant
     logic                   group_end;
     logic                   block_end;
     logic                   last_group;
+    logic                   walk_flag;
+    logic                   final_item;
     logic [GROUP_IDX_W-1:0] group;
     logic [2:0]             x;
     logic [2:0]             y;
@@ -110,6 +117,16 @@ module scp_tcq_quant
     lane_tag_t lane;
   } side_t;
 
+  // Block facts that the trellis needs with each step
+  typedef struct packed {
+    logic [QP_W-1:0]        qp;
+    logic [GROUP_IDX_W-1:0] start_group;
+    logic [2:0]             log2w;
+    logic [2:0]             log2h;
+    logic [1:0]             comp;
+    logic [10:0]            stored;
+  } blk_info_t;
+
   localparam int unsigned SideW = $bits(side_t);
   localparam int unsigned LaneTagW = $bits(lane_tag_t);
 
@@ -124,6 +141,8 @@ module scp_tcq_quant
   logic                    blk_last_q;
   logic  [           14:0] blk_qs_q;
   logic  [            5:0] blk_shift9_q;
+  logic  [       QP_W-1:0] blk_qp_q;
+  logic  [           10:0] blk_stored_q;
   logic  [            1:0] width_log_q;
   logic  [            1:0] height_log_q;
   logic  [GROUP_IDX_W-1:0] group_q;
@@ -169,7 +188,7 @@ module scp_tcq_quant
   );
 
   // Reserve output slots before a group or block item is started
-  assign group_coded = blk_flags_q[group_q];
+  assign group_coded = blk_flags_q[group_q] || tcq_i;
   assign need = (pair_q != '0) ? 2'd0 : ((group_q == '0) ? 2'd2 : 2'd1);
   assign room = (32'(reserved_q) + 32'(need) <= OUT_DEPTH);
   assign room_solo = (32'(reserved_q) + 1 <= OUT_DEPTH);
@@ -181,7 +200,8 @@ module scp_tcq_quant
 
   // A single-token block must not follow a block end at once, because the
   // block item of that end is still being written in the next cycle
-  assign take_coded = rec_valid_i && rec_cbf_i && (!active_q || block_done);
+  assign take_coded = rec_valid_i && rec_cbf_i && (!active_q || block_done)
+      && (!tcq_i || take_ok_i);
   assign take_solo = rec_valid_i && !rec_cbf_i && !active_q && !prev_end_q && room_solo;
   assign issue_final = final_valid_i && !rec_valid_i && !active_q && !prev_end_q && room_solo;
 
@@ -201,6 +221,8 @@ module scp_tcq_quant
       blk_last_q   <= 1'b0;
       blk_qs_q     <= '0;
       blk_shift9_q <= '0;
+      blk_qp_q     <= '0;
+      blk_stored_q <= '0;
       width_log_q  <= '0;
       height_log_q <= '0;
       group_q      <= '0;
@@ -239,6 +261,8 @@ module scp_tcq_quant
         blk_last_q   <= rec_last_i;
         blk_qs_q     <= rec_qs_i;
         blk_shift9_q <= rec_shift9_i;
+        blk_qp_q     <= qp_i;
+        blk_stored_q <= rec_hdr_i.stored;
         width_log_q  <= rec_width_log;
         height_log_q <= rec_height_log;
         group_q      <= rec_group_i;
@@ -361,6 +385,8 @@ module scp_tcq_quant
     token.mark.group_end  = group_done;
     token.mark.block_end  = block_done;
     token.mark.last_group = (group_q == blk_group_q);
+    token.mark.walk_flag  = blk_flags_q[group_q];
+    token.mark.final_item = issue_final;
     token.mark.group      = group_q;
     token.mark.x          = x_q;
     token.mark.y          = y_q;
@@ -390,6 +416,23 @@ module scp_tcq_quant
     t1_token_q <= token;
   end
 
+  blk_info_t t1_info_q;
+  blk_info_t t2_info_q;
+  blk_info_t t3_info_q;
+  blk_info_t t4_info_q;
+
+  always_ff @(posedge clk_i) begin
+    t1_info_q.qp          <= blk_qp_q;
+    t1_info_q.start_group <= blk_group_q;
+    t1_info_q.log2w       <= blk_log2w_q;
+    t1_info_q.log2h       <= blk_log2h_q;
+    t1_info_q.comp        <= blk_comp_q;
+    t1_info_q.stored      <= blk_stored_q;
+    t2_info_q             <= t1_info_q;
+    t3_info_q             <= t2_info_q;
+    t4_info_q             <= t3_info_q;
+  end
+
   // Pick two coefficients and their weights
   logic                  t2_valid_q;
   stage_t                t2_token_q;
@@ -401,6 +444,9 @@ module scp_tcq_quant
   lane_tag_t [1:0]       t3_tag_q;
   logic      [1:0][15:0] t3_abs_q;
   logic      [1:0][16:0] t3_recip_q;
+  logic      [1:0][ 7:0] t3_weight_q;
+  logic      [1:0][15:0] t4_abs_q;
+  logic      [1:0][ 7:0] t4_weight_q;
   logic                  t4_valid_q;
   stage_t                t4_token_q;
   lane_tag_t [1:0]       t4_tag_q;
@@ -451,6 +497,9 @@ module scp_tcq_quant
       t3_tag_q[lane] <= t2_tag_q[lane];
       t3_abs_q[lane] <= t2_abs_q[lane];
       t3_recip_q[lane] <= recip;
+      t3_weight_q[lane] <= t2_weight_q[lane];
+      t4_abs_q[lane] <= t3_abs_q[lane];
+      t4_weight_q[lane] <= t3_weight_q[lane];
       t4_tag_q[lane] <= t3_tag_q[lane];
       t4_scaled_q[lane] <= 32'(t3_abs_q[lane] * t3_recip_q[lane]);
     end
@@ -473,6 +522,35 @@ module scp_tcq_quant
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
       t4_valid_q <= t3_valid_q;
+    end
+  end
+
+  // Hand every token to the trellis, which runs on the TCQ quantizer only
+  assign tap_valid_o = t4_valid_q;
+
+  always_comb begin
+    tap_o             = '0;
+    tap_o.pair        = (t4_token_q.mark.kind == TOKEN_PAIR);
+    tap_o.solo        = (t4_token_q.mark.kind == TOKEN_SOLO) && !t4_token_q.mark.final_item;
+    tap_o.final_item  = t4_token_q.mark.final_item;
+    tap_o.block_end   = t4_token_q.mark.block_end;
+    tap_o.group       = t4_token_q.mark.group;
+    tap_o.group_x     = t4_token_q.mark.x;
+    tap_o.group_y     = t4_token_q.mark.y;
+    tap_o.walk_flag   = t4_token_q.mark.walk_flag;
+    tap_o.log2w       = t4_info_q.log2w;
+    tap_o.log2h       = t4_info_q.log2h;
+    tap_o.comp        = t4_info_q.comp;
+    tap_o.qp          = t4_info_q.qp;
+    tap_o.start_group = t4_info_q.start_group;
+    tap_o.stored      = t4_info_q.stored;
+    for (int lane = 0; lane < 2; lane++) begin
+      tap_o.raster[lane] = t4_tag_q[lane].raster;
+      tap_o.scan[lane]   = t4_tag_q[lane].scan;
+      tap_o.neg[lane]    = t4_tag_q[lane].neg;
+      tap_o.abs[lane]    = t4_abs_q[lane];
+      tap_o.weight[lane] = t4_weight_q[lane];
+      tap_o.scaled[lane] = t4_scaled_q[lane];
     end
   end
 

@@ -93,6 +93,12 @@ package scp_pkg;
   localparam int unsigned CTX_QP_DELTA = 256 + 53;
   // Bank 3 is reserved
 
+  // Rate shadow
+  localparam int unsigned SHADOW_ENTRIES = 208;
+  localparam int unsigned SHADOW_IDX_W = 8;
+  localparam int unsigned PQ_W = 6;
+  typedef logic [SHADOW_ENTRIES-1:0][PQ_W-1:0] shadow_t;
+
   typedef enum logic [1:0] {
     CHROMA_400 = 2'd0,
     CHROMA_420 = 2'd1,

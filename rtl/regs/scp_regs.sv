@@ -303,7 +303,7 @@ module scp_regs
           (cfg_q.record_base[4:0] == '0) && (cfg_q.stream_size >= 32'(STREAM_HDR_BYTES));
     end else begin
       desc_ok = (cfg_q.bit_depth >= 5'd8) && (cfg_q.bit_depth <= 5'd16) &&
-          ((cfg_q.quant == QUANT_UNIFORM) || (cfg_q.quant == QUANT_SDH)) &&
+          (cfg_q.quant != QUANT_RSVD) &&
           (cfg_q.width != '0) && (cfg_q.height != '0) && (grid != '0) &&
           (grid <= 16'(MAX_TILES)) && (cfg_q.coef_base[4:0] == '0) &&
           (cfg_q.stream_base[4:0] == '0) && (cfg_q.scaling_base[4:0] == '0) &&

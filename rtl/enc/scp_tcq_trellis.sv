@@ -1,0 +1,235 @@
+// Four-state trellis quantizer
+
+module scp_tcq_trellis
+  import scp_pkg::*;
+  import scp_tcq_trellis_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   tile_start_i,
+    input  logic [BIT_DEPTH_W-1:0] bit_depth_i,
+    input  logic                   tap_valid_i,
+    input  tap_t                   tap_i,
+    input  shadow_t                shadow_i,
+    output logic                   shadow_merge_o,
+    output logic [1:0]             shadow_block_o,
+    output logic [31:0]            merge_count_o,
+    input  logic                   take_i,
+    output logic                   take_ok_o,
+    input  logic                   quant_valid_i,
+    output logic                   quant_ready_o,
+    input  tq_item_t               quant_i,
+    output logic                   item_valid_o,
+    input  logic                   item_ready_i,
+    output tq_item_t               item_o
+);
+
+  `include "scp_assert.svh"
+
+  logic  step_valid;
+  step_t step;
+
+  scp_tcq_trellis_front u_front (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_start_i (tile_start_i),
+      .bit_depth_i  (bit_depth_i),
+      .tap_valid_i  (tap_valid_i),
+      .tap_i        (tap_i),
+      .shadow_i     (shadow_i),
+      .merge_o      (shadow_merge_o),
+      .merge_block_o(shadow_block_o),
+      .block_count_o(merge_count_o),
+      .step_valid_o (step_valid),
+      .step_o       (step)
+  );
+
+  logic                   surv_we;
+  logic [SURV_ADDR_W-1:0] surv_waddr;
+  surv_word_t             surv_wdata;
+  logic                   surv_re;
+  logic [SURV_ADDR_W-1:0] surv_raddr;
+  surv_word_t             surv_rdata;
+  logic                   fwd_slot;
+  logic                   fwd_valid;
+  fwd_done_t              fwd;
+
+  scp_tcq_trellis_acs u_acs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_start_i (tile_start_i),
+      .step_valid_i (step_valid),
+      .step_i       (step),
+      .surv_we_o    (surv_we),
+      .surv_waddr_o (surv_waddr),
+      .surv_wdata_o (surv_wdata),
+      .block_slot_o (fwd_slot),
+      .done_valid_o (fwd_valid),
+      .done_o       (fwd)
+  );
+
+  scp_ram_1r1w #(
+      .DEPTH(SURV_SLOTS * SURV_STEPS),
+      .WIDTH($bits(surv_word_t))
+  ) u_survivors (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (surv_we),
+      .waddr_i(surv_waddr),
+      .wdata_i(surv_wdata),
+      .re_i   (surv_re),
+      .raddr_i(surv_raddr),
+      .rdata_o(surv_rdata)
+  );
+
+  // Forward results wait here for the traceback
+  logic      fwd_q_valid;
+  logic      fwd_q_ready;
+  fwd_done_t fwd_q;
+  logic      fwd_in_ready;
+  logic [1:0] unused_fwd_count;
+
+  scp_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(fwd_done_t))
+  ) u_fwd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (tile_start_i),
+      .in_valid_i (fwd_valid),
+      .in_ready_o (fwd_in_ready),
+      .in_data_i  (fwd),
+      .out_valid_o(fwd_q_valid),
+      .out_ready_i(fwd_q_ready),
+      .out_data_o (fwd_q),
+      .count_o    (unused_fwd_count)
+  );
+
+  // Level slots: two blocks between traceback and output
+  logic [1:0]  level_used_q;
+  logic        level_take;
+  logic        level_release;
+  logic        trace_busy;
+  logic        trace_slot;
+  logic        level_we;
+  logic [POOL_ADDR_W-1:0] level_waddr;
+  logic [GROUP_WORD_W-1:0] level_wdata;
+  logic        level_re;
+  logic [POOL_ADDR_W-1:0] level_raddr;
+  logic [GROUP_WORD_W-1:0] level_rdata;
+  logic        trace_valid;
+  trace_done_t trace;
+
+  assign level_take = fwd_q_valid && fwd_q_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_used_q <= '0;
+    end else if (tile_start_i) begin
+      level_used_q <= '0;
+    end else begin
+      level_used_q <= level_used_q + 2'(level_take) - 2'(level_release);
+    end
+  end
+
+  scp_tcq_trellis_trace u_trace (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_start_i (tile_start_i),
+      .fwd_valid_i  (fwd_q_valid),
+      .fwd_ready_o  (fwd_q_ready),
+      .fwd_i        (fwd_q),
+      .level_free_i (level_used_q < 2'd2),
+      .surv_re_o    (surv_re),
+      .surv_raddr_o (surv_raddr),
+      .surv_rdata_i (surv_rdata),
+      .level_we_o   (level_we),
+      .level_waddr_o(level_waddr),
+      .level_wdata_o(level_wdata),
+      .busy_o       (trace_busy),
+      .busy_slot_o  (trace_slot),
+      .done_valid_o (trace_valid),
+      .done_o       (trace)
+  );
+
+  scp_ram_1r1w #(
+      .DEPTH(POOL_WORDS),
+      .WIDTH(GROUP_WORD_W)
+  ) u_levels (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (level_we),
+      .waddr_i(level_waddr),
+      .wdata_i(level_wdata),
+      .re_i   (level_re),
+      .raddr_i(level_raddr),
+      .rdata_o(level_rdata)
+  );
+
+  logic        done_q_valid;
+  logic        done_q_ready;
+  trace_done_t done_q;
+  logic        done_in_ready;
+  logic [1:0]  unused_done_count;
+
+  scp_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(trace_done_t))
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (tile_start_i),
+      .in_valid_i (trace_valid),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (trace),
+      .out_valid_o(done_q_valid),
+      .out_ready_i(done_q_ready),
+      .out_data_o (done_q),
+      .count_o    (unused_done_count)
+  );
+
+  scp_tcq_trellis_out u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_start_i   (tile_start_i),
+      .quant_valid_i  (quant_valid_i),
+      .quant_ready_o  (quant_ready_o),
+      .quant_i        (quant_i),
+      .trace_valid_i  (done_q_valid),
+      .trace_ready_o  (done_q_ready),
+      .trace_i        (done_q),
+      .level_re_o     (level_re),
+      .level_raddr_o  (level_raddr),
+      .level_rdata_i  (level_rdata),
+      .level_release_o(level_release),
+      .item_valid_o   (item_valid_o),
+      .item_ready_i   (item_ready_i),
+      .item_o         (item_o)
+  );
+
+  // Survivor slots: a block holds one from its take until its traceback ends
+  logic [1:0] open_q;
+  logic       surv_release;
+
+  assign surv_release = trace_valid;
+  assign take_ok_o = (open_q < 2'd2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (tile_start_i) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + 2'(take_i) - 2'(surv_release);
+    end
+  end
+
+  `SCP_ASSERT(take_allowed, take_i |-> take_ok_o)
+  `SCP_ASSERT(fwd_room, fwd_valid |-> fwd_in_ready)
+  `SCP_ASSERT(done_room, trace_valid |-> done_in_ready)
+  `SCP_ASSERT(level_count, level_used_q <= 2'd2 && !(level_release && level_used_q == '0))
+  `SCP_ASSERT(open_count, open_q <= 2'd2 && !(surv_release && open_q == '0 && !take_i))
+  // The forward pass never writes the slot that the traceback is reading
+  `SCP_ASSERT(trace_overlap, trace_busy && surv_we |-> surv_waddr[SURV_ADDR_W-1] != trace_slot)
+
+endmodule

@@ -1,0 +1,449 @@
+// Trellis rate stage and add-compare-select
+
+module scp_tcq_trellis_acs
+  import scp_pkg::*;
+  import scp_tcq_trellis_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   tile_start_i,
+    input  logic                   step_valid_i,
+    input  step_t                  step_i,
+    output logic                   surv_we_o,
+    output logic [SURV_ADDR_W-1:0] surv_waddr_o,
+    output surv_word_t             surv_wdata_o,
+    output logic                   block_slot_o,
+    output logic                   done_valid_o,
+    output fwd_done_t              done_o
+);
+
+  `include "scp_assert.svh"
+
+  localparam int unsigned States = 4;
+
+  typedef logic [METRIC_W-1:0] metric_t;
+
+  // Survivor registers after the last step, and one step before it for the lag
+  metric_t [States-1:0]              metric_q;
+  logic    [States-1:0]              live_q;
+  metric_t                           uncoded_q;
+  logic    [States-1:0][REM_W-1:0]   rem_q;
+  window_t [States-1:0]              window_q;
+  logic    [States-1:0]              lag_live_q;
+  logic    [States-1:0][REM_W-1:0]   lag_rem_q;
+  window_t [States-1:0]              lag_window_q;
+  metric_t [States-1:0]              start_metric_q;
+  logic    [States-1:0]              start_live_q;
+  logic    [States-1:0][REM_W-1:0]   start_rem_q;
+  logic                              slot_q;
+
+  // Rate stage
+  logic                              a_valid_q;
+  step_t                             a_step_q;
+  logic    [States-1:0][1:0][COST_W-1:0] a_first_q;
+  logic    [States-1:0]              a_first_even_q;
+  logic    [States-1:0][1:0][1:0][COST_W-1:0] a_second_q;
+  logic    [States-1:0][1:0]         a_second_even_q;
+
+  function automatic logic [RATE_W-1:0] position_rate(input logic zero, input cand_t cand,
+                                                      input pos_costs_t costs,
+                                                      input logic [1:0] band,
+                                                      input logic [1:0] fs,
+                                                      input logic [2:0] fg,
+                                                      input logic [1:0] rice_rem,
+                                                      input logic [1:0] rice_abs,
+                                                      input logic pass3, input logic cls);
+    logic [RATE_W-1:0] rate;
+    if (pass3) begin
+      if (zero) begin
+        rate = RATE_W'({3'(rice_abs) + 3'd2 + 3'(cls), 5'd0});
+      end else begin
+        rate = RATE_W'({cand.rice3[rice_abs], 5'd0}) + RATE_W'(32);
+      end
+    end else if (zero) begin
+      rate = RATE_W'(costs.sig[band][fs][0]);
+    end else begin
+      rate = RATE_W'(costs.sig[band][fs][1]) + RATE_W'(costs.gt1[fg][cand.gt1]) + RATE_W'(32);
+      if (cand.gt1) begin
+        rate += RATE_W'(costs.par[fg][cand.par]) + RATE_W'(costs.gt3[fg][cand.gt3]);
+      end
+      if (cand.gt3) begin
+        rate += RATE_W'({cand.rice1[rice_rem], 5'd0});
+      end
+    end
+    return rate;
+  endfunction
+
+  // Lagged template sums of one position
+  function automatic void template_sums(input window_t window, input logic [3:0] pos,
+                                        input logic [2:0] step_in_group,
+                                        output logic [1:0] fs, output logic [2:0] fg,
+                                        output logic [1:0] rice_rem,
+                                        output logic [1:0] rice_abs);
+    logic [4:0] partial;
+    logic [2:0] nonzero;
+    logic [6:0] capped;
+    partial = '0;
+    nonzero = '0;
+    capped = '0;
+    for (int other = 0; other < 16; other++) begin
+      if (in_template(pos, 4'(other)) && (4'((15 - other) >> 1) + 4'd2 <= {1'b0, step_in_group}))
+      begin
+        partial += 5'(window.partial[other]);
+        nonzero += 3'(window.partial[other] != '0);
+        capped += 7'(window.capped[other]);
+      end
+    end
+    fs = ((5'd1 + partial) >> 1 > 5'd3) ? 2'd3 : 2'(((5'd1 + partial) >> 1));
+    fg = (partial - 5'(nonzero) > 5'd4) ? 3'd4 : 3'(partial - 5'(nonzero));
+    rice_rem = rice_param($signed({2'b0, capped}) - 9'sd20);
+    rice_abs = rice_param($signed({2'b0, capped}));
+  endfunction
+
+  // Branch costs of every coded source state
+  logic [States-1:0][1:0][COST_W-1:0] first_cost;
+  logic [States-1:0] first_even;
+  logic [States-1:0][1:0][1:0][COST_W-1:0] second_cost;
+  logic [States-1:0][1:0] second_even;
+  logic lag_from_current;
+
+  assign lag_from_current = a_valid_q;
+
+  always_comb begin
+    for (int s = 0; s < States; s++) begin
+      window_t window;
+      logic [REM_W-1:0] rem;
+      logic lag_live;
+      logic signed [REM_W:0] base;
+      logic pass3_first;
+      logic pass3_second;
+      logic [1:0] fs;
+      logic [2:0] fg;
+      logic [1:0] rice_rem;
+      logic [1:0] rice_abs;
+      logic [1:0] band;
+      logic k;
+      logic [COST_W-1:0] zero_cost;
+      logic [COST_W-1:0] even_cost;
+
+      lag_live = lag_from_current ? live_q[s] : lag_live_q[s];
+      window = lag_from_current ? window_q[s] : lag_window_q[s];
+      rem = lag_from_current ? rem_q[s] : lag_rem_q[s];
+      if (!lag_live || step_i.step < STEP_W'(2)) begin
+        window = '0;
+        rem = step_i.rem0;
+      end
+      base = $signed({1'b0, rem}) - (REM_W + 1)'(8);
+      pass3_first = (base < (REM_W + 1)'(4));
+      pass3_second = (base < (REM_W + 1)'(8));
+
+      // First position in state s
+      k = s[1];
+      band = (s == 0) ? 2'd0 : 2'(s - 1);
+      template_sums(window, step_i.scan[0], step_i.step_in_group, fs, fg, rice_rem, rice_abs);
+      zero_cost = COST_W'(step_i.dist0[0]) + rate_cost(step_i.lambda, step_i.lambda_shift,
+          position_rate(1'b1, step_i.cand[0][k][0], step_i.costs[0], band, fs, fg, rice_rem,
+                        rice_abs, pass3_first, k));
+      even_cost = COST_W'(step_i.cand[0][k][0].distortion) + rate_cost(step_i.lambda,
+          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][0], step_i.costs[0], band,
+                                             fs, fg, rice_rem, rice_abs, pass3_first, k));
+      first_even[s] = step_i.cand[0][k][0].nonzero && (even_cost < zero_cost);
+      first_cost[s][0] = first_even[s] ? even_cost : zero_cost;
+      first_cost[s][1] = COST_W'(step_i.cand[0][k][1].distortion) + rate_cost(step_i.lambda,
+          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][1], step_i.costs[0], band,
+                                             fs, fg, rice_rem, rice_abs, pass3_first, k));
+
+      // Second position in the state after the first
+      template_sums(window, step_i.scan[1], step_i.step_in_group, fs, fg, rice_rem, rice_abs);
+      for (int r1 = 0; r1 < 2; r1++) begin
+        logic [1:0] middle;
+        middle = tcq_next(2'(s), r1[0]);
+        k = middle[1];
+        band = (middle == 2'd0) ? 2'd0 : middle - 2'd1;
+        zero_cost = COST_W'(step_i.dist0[1]) + rate_cost(step_i.lambda, step_i.lambda_shift,
+            position_rate(1'b1, step_i.cand[1][k][0], step_i.costs[1], band, fs, fg, rice_rem,
+                          rice_abs, pass3_second, k));
+        even_cost = COST_W'(step_i.cand[1][k][0].distortion) + rate_cost(step_i.lambda,
+            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][0], step_i.costs[1],
+                                               band, fs, fg, rice_rem, rice_abs, pass3_second,
+                                               k));
+        second_even[s][r1] = step_i.cand[1][k][0].nonzero && (even_cost < zero_cost);
+        second_cost[s][r1][0] = second_even[s][r1] ? even_cost : zero_cost;
+        second_cost[s][r1][1] = COST_W'(step_i.cand[1][k][1].distortion) + rate_cost(step_i.lambda,
+            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][1], step_i.costs[1],
+                                               band, fs, fg, rice_rem, rice_abs, pass3_second,
+                                               k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= step_valid_i && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_step_q <= step_i;
+    a_first_q <= first_cost;
+    a_first_even_q <= first_even;
+    a_second_q <= second_cost;
+    a_second_even_q <= second_even;
+  end
+
+  // Add, compare and select
+  localparam int unsigned Cands = 7;
+
+  metric_t    [States-1:0]              pred_metric;
+  logic       [States-1:0]              pred_live;
+  metric_t                              pred_uncoded;
+  metric_t    [States-1:0][Cands-1:0]   cand_value;
+  logic       [States-1:0][Cands-1:0]   cand_valid;
+  logic       [States-1:0][Cands-1:0][REM_W-1:0] cand_rem;
+  logic       [States-1:0][Cands-1:0][1:0][ZC_W-1:0] cand_level;
+  logic       [States-1:0][Cands-1:0][1:0] cand_even;
+  logic       [States-1:0][Cands-1:0]   win;
+  metric_t    [States-1:0]              new_metric;
+  logic       [States-1:0]              new_live;
+  logic       [States-1:0][REM_W-1:0]   new_rem;
+  window_t    [States-1:0]              new_window;
+  logic       [States-1:0][2:0]         new_decision;
+  logic       [States-1:0][1:0]         new_even;
+  metric_t                              new_uncoded;
+
+  function automatic logic [REM_W-1:0] rem_after(input logic [REM_W-1:0] rem,
+                                                 input logic [ZC_W-1:0] level,
+                                                 input logic last);
+    logic [REM_W-1:0] used;
+    used = (last ? '0 : REM_W'(1)) + ((level != '0) ? REM_W'(1) : '0)
+        + ((level > 16'd1) ? REM_W'(2) : '0);
+    return (rem >= REM_W'(4)) ? rem - used : rem;
+  endfunction
+
+  always_comb begin
+    pred_metric = a_step_q.block_start ? '0 : metric_q;
+    pred_live = a_step_q.block_start ? '0 : live_q;
+    pred_uncoded = a_step_q.block_start ? '0 : uncoded_q;
+    new_uncoded = pred_uncoded + metric_t'(a_step_q.dist0[0]) + metric_t'(a_step_q.dist0[1]);
+    cand_value = '0;
+    cand_valid = '0;
+    cand_rem = '0;
+    cand_level = '0;
+    cand_even = '0;
+    for (int e = 0; e < States; e++) begin
+      // Coded predecessors
+      for (int s = 0; s < States; s++) begin
+        logic [1:0] par;
+        logic [1:0] middle;
+        logic [REM_W-1:0] rem;
+        par = step_parities(2'(s), 2'(e));
+        middle = tcq_next(2'(s), par[1]);
+        cand_valid[e][s] = pred_live[s];
+        cand_value[e][s] = pred_metric[s] + metric_t'(a_first_q[s][par[1]])
+            + metric_t'(a_second_q[s][par[1]][par[0]])
+            + ((a_step_q.group_first && a_step_q.group_inner) ? metric_t'(a_step_q.cgf1_cost) : '0);
+        cand_even[e][s] = {a_first_even_q[s] && !par[1], a_second_even_q[s][par[1]] && !par[0]};
+        cand_level[e][s][0] = (par[1] || cand_even[e][s][1]) ? a_step_q.level[0][s>>1][par[1]] : '0;
+        cand_level[e][s][1] = (par[0] || cand_even[e][s][0]) ?
+            a_step_q.level[1][middle[1]][par[0]] : '0;
+        rem = rem_after(rem_q[s], cand_level[e][s][0], 1'b0);
+        cand_rem[e][s] = rem_after(rem, cand_level[e][s][1], 1'b0);
+      end
+
+      // Leave the uncoded state at the first position
+      begin
+        logic r1;
+        logic r2;
+        logic [REM_W-1:0] rem;
+        r1 = e[0];
+        r2 = e[1];
+        cand_valid[e][4] = a_step_q.exit_ok[0][r1];
+        cand_value[e][4] = pred_uncoded + metric_t'(a_step_q.exit_cost[0][r1])
+            + metric_t'(a_step_q.after_exit_cost[r1][r2]);
+        cand_even[e][4] = {1'b0, a_step_q.after_exit_even[r1] && !r2};
+        cand_level[e][4][0] = a_step_q.level[0][0][r1];
+        cand_level[e][4][1] = (r2 || cand_even[e][4][0]) ? a_step_q.level[1][r1][r2] : '0;
+        rem = rem_after(a_step_q.rem0, cand_level[e][4][0], 1'b1);
+        cand_rem[e][4] = rem_after(rem, cand_level[e][4][1], 1'b0);
+      end
+
+      // Leave the uncoded state at the second position
+      if (e == 0 || e == 2) begin
+        cand_valid[e][5] = a_step_q.exit_ok[1][e>>1];
+        cand_value[e][5] = pred_uncoded + metric_t'(a_step_q.dist0[0])
+            + metric_t'(a_step_q.exit_cost[1][e>>1]);
+        cand_level[e][5][1] = a_step_q.level[1][0][e>>1];
+        cand_rem[e][5] = rem_after(a_step_q.rem0, cand_level[e][5][1], 1'b1);
+      end
+
+      // Zero the whole group
+      cand_valid[e][6] = a_step_q.group_last && a_step_q.group_inner && start_live_q[e];
+      cand_value[e][6] = start_metric_q[e] + metric_t'(a_step_q.zero_group_cost);
+      cand_rem[e][6] = start_rem_q[e];
+    end
+
+    // First candidate of least value wins
+    for (int e = 0; e < States; e++) begin
+      for (int i = 0; i < Cands; i++) begin
+        logic beaten;
+        beaten = 1'b0;
+        for (int j = 0; j < Cands; j++) begin
+          logic signed [METRIC_W-1:0] diff;
+          diff = $signed(cand_value[e][j] - cand_value[e][i]);
+          if (cand_valid[e][j] && j < i && diff <= 0) begin
+            beaten = 1'b1;
+          end
+          if (cand_valid[e][j] && j > i && diff < 0) begin
+            beaten = 1'b1;
+          end
+        end
+        win[e][i] = cand_valid[e][i] && !beaten;
+      end
+    end
+
+    for (int e = 0; e < States; e++) begin
+      new_metric[e] = '0;
+      new_rem[e] = '0;
+      new_window[e] = '0;
+      new_decision[e] = '0;
+      new_even[e] = '0;
+      new_live[e] = |cand_valid[e];
+      for (int i = 0; i < Cands; i++) begin
+        if (win[e][i]) begin
+          new_metric[e] = cand_value[e][i];
+          new_rem[e] = cand_rem[e][i];
+          new_decision[e] = 3'(i);
+          new_even[e] = cand_even[e][i];
+          if (i < States) begin
+            new_window[e] = window_q[i];
+          end
+          if (i < 6) begin
+            new_window[e].partial[a_step_q.scan[0]] = partial_of(cand_level[e][i][0]);
+            new_window[e].capped[a_step_q.scan[0]] = capped_of(cand_level[e][i][0]);
+            new_window[e].partial[a_step_q.scan[1]] = partial_of(cand_level[e][i][1]);
+            new_window[e].capped[a_step_q.scan[1]] = capped_of(cand_level[e][i][1]);
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [2:0] partial_of(input logic [ZC_W-1:0] level);
+    return (level > 16'd3) ? {2'b10, level[0]} : 3'(level);
+  endfunction
+
+  function automatic logic [3:0] capped_of(input logic [ZC_W-1:0] level);
+    return (level > 16'd15) ? 4'd15 : level[3:0];
+  endfunction
+
+  // State update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      metric_q       <= '0;
+      live_q         <= '0;
+      uncoded_q      <= '0;
+      rem_q          <= '0;
+      window_q       <= '0;
+      lag_live_q     <= '0;
+      lag_rem_q      <= '0;
+      lag_window_q   <= '0;
+      start_metric_q <= '0;
+      start_live_q   <= '0;
+      start_rem_q    <= '0;
+      slot_q         <= 1'b0;
+    end else if (tile_start_i) begin
+      live_q     <= '0;
+      lag_live_q <= '0;
+      slot_q     <= 1'b0;
+    end else if (a_valid_q) begin
+      metric_q     <= new_metric;
+      live_q       <= new_live;
+      uncoded_q    <= new_uncoded;
+      rem_q        <= new_rem;
+      window_q     <= new_window;
+      lag_live_q   <= pred_live;
+      lag_rem_q    <= rem_q;
+      lag_window_q <= window_q;
+      if (a_step_q.group_first) begin
+        start_metric_q <= pred_metric;
+        start_live_q   <= pred_live;
+        start_rem_q    <= rem_q;
+      end
+      if (a_step_q.block_last) begin
+        slot_q <= !slot_q;
+      end
+    end
+  end
+
+  // Survivor word of the step
+  assign surv_we_o = a_valid_q;
+  assign surv_waddr_o = {slot_q, a_step_q.step};
+  assign block_slot_o = slot_q;
+
+  always_comb begin
+    surv_wdata_o = '0;
+    surv_wdata_o.zc = a_step_q.zc;
+    surv_wdata_o.neg = a_step_q.neg;
+    surv_wdata_o.group_x = a_step_q.group_x;
+    surv_wdata_o.group_y = a_step_q.group_y;
+    surv_wdata_o.decision = new_decision;
+    surv_wdata_o.even = new_even;
+  end
+
+  // Block end: the coded end states, then the all-zero block
+  logic                        end_valid_q;
+  metric_t    [States-1:0]     end_metric_q;
+  logic       [States-1:0]     end_live_q;
+  metric_t                     end_zero_q;
+  fwd_done_t                   end_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q <= 1'b0;
+    end else begin
+      end_valid_q <= a_valid_q && a_step_q.block_last && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    end_metric_q <= new_metric;
+    end_live_q <= new_live;
+    end_zero_q <= new_uncoded + metric_t'(a_step_q.cbf0_cost);
+    end_info_q.last_step <= a_step_q.step;
+    end_info_q.start_group <= a_step_q.start_group;
+    end_info_q.slot <= slot_q;
+    end_info_q.end_choice <= '0;
+  end
+
+  always_comb begin
+    logic [2:0] choice;
+    logic found;
+    metric_t best;
+    choice = END_ZERO_BLOCK;
+    found = 1'b0;
+    best = '0;
+    for (int e = 0; e < States; e++) begin
+      if (end_live_q[e] && (!found || $signed(end_metric_q[e] - best) < 0)) begin
+        choice = 3'(e);
+        best = end_metric_q[e];
+        found = 1'b1;
+      end
+    end
+    if (found && $signed(end_zero_q - best) < 0) begin
+      choice = END_ZERO_BLOCK;
+    end
+    done_o = end_info_q;
+    done_o.end_choice = choice;
+  end
+
+  assign done_valid_o = end_valid_q;
+
+  `SCP_ASSERT(start_first, step_valid_i && step_i.block_start |-> step_i.group_first)
+  `SCP_ASSERT(one_winner, a_valid_q |-> ($countones(win[0]) <= 1 && $countones(win[1]) <= 1
+      && $countones(win[2]) <= 1 && $countones(win[3]) <= 1))
+  `SCP_ASSERT(odd_states_live, a_valid_q && !a_step_q.block_start |-> new_live[1] || new_live[3]
+      || !a_step_q.exit_ok[0][1])
+
+endmodule
