@@ -8,16 +8,15 @@ found by review.
 Not built
 ---------
 
-- The trellis quantizer is not built and not yet specified bit for bit, so an
-  encode descriptor with the TCQ quantizer is refused with a descriptor error.
-  TCQ streams are decoded.
 - The rate controller (``scp_rc``) is not built. Every block is coded at the
   frame's initial QP, which the specification's rate control would change at
   row starts.
 - The cap check and the tail escape are not built in the encoder. The tail flag
   is always coded as 0, and a tile that outgrows its slot is cut at the cap
   with the cap-overflow status. The decoder handles the escape.
-- The rate shadow in ``scp_ctx`` belongs to the trellis and is not built.
+- The rate shadow in ``scp_ctx`` is not in this tree. ``scp_enc_lane`` already
+  connects ``scp_ctx``'s ``shadow_o``, ``shadow_merge_i`` and ``shadow_block_i``,
+  so the tree elaborates only once ``scp_ctx`` has those ports.
 - A write error is recorded in the frame status only. The tile status bit for
   a write error is not set for encoder tiles, because the packer does not track
   which tile a failed burst belonged to.
@@ -55,6 +54,19 @@ because neither is built.
 - The RAM wrappers keep a pending-write register and a read-hold register in
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
+
+- TCQ frames have not been compared with the C model, which does not contain
+  the trellis yet, and no TCQ test is in the regression.
+- The trellis's rate stage is one cycle by the specification's one-step lag,
+  and the rate of every coded source state is computed in that cycle (template
+  sums, context costs, the product with ``Lambda`` and the zero-or-even choice).
+  ``scp_tcq`` alone misses 2.78 ns there (``make synth-unit SYNTH_UNIT=scp_tcq``,
+  see the README). Closing it needs the rate terms precomputed as ``Lambda``
+  times each context cost, or a two-step lag in the specification.
+- The trellis emits a block only after its traceback, and it holds two blocks
+  in its survivor memory, so the output of block ``k`` must finish before the
+  forward pass of block ``k + 2`` starts. The quantizer rate in TCQ mode has
+  not been measured.
 
 Surviving mutants
 -----------------

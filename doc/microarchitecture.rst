@@ -106,6 +106,52 @@ back, forwarding it when the same context follows within the read latency.
 marked ``block_end`` is coded. After ``scp_pack`` reports the slot's length
 (``sub_done``), ``scp_bin`` sends the tile report.
 
+Trellis quantizer
+~~~~~~~~~~~~~~~~~
+
+With the TCQ quantizer ``scp_tcq_quant`` issues every group from the start
+group down to 0 as pairs, and its fourth pipeline stage (``|c|`` times the
+reciprocal, the weight and the block facts) is tapped into ``scp_tcq_trellis``.
+Its own levels are discarded. Its output items are read by the trellis, which
+drops the group items and keeps the block items in order, so that blocks
+without a residual and the tile's final item stay in sequence with the coded
+blocks.
+
+=========================== ================================================
+Module                      Job
+=========================== ================================================
+``scp_tcq_trellis_front``   six stages: ``z``, candidates, reconstruction by
+                            equation (4), distortions, Rice lengths, context
+                            costs from the rate shadow, last-position and
+                            group rates, and the exit costs that do not
+                            depend on a survivor
+``scp_tcq_trellis_acs``     the rate stage (lagged template sums and budget,
+                            one cycle) and the add-compare-select of one step
+                            a cycle, with the survivor registers
+``scp_tcq_trellis_trace``   traceback from the survivor memory, one step a
+                            cycle, writing each finished group to the level
+                            buffer
+``scp_tcq_trellis_out``     the block items, and the groups from the last
+                            group down to 0 with the final metadata
+=========================== ================================================
+
+The survivor memory (``scp_ram_1r1w``, 1,024 words) holds two blocks of 512
+steps. A word holds both positions' ``z`` capped at 16 bits, their signs, the
+group coordinates and, for every end state, the 3-bit decision and the two
+zero-or-even bits. A coded block takes a slot when ``scp_tcq_quant`` takes it,
+and frees it when its traceback ends, so the forward pass of block ``k + 1``
+runs while block ``k`` is traced back. The level buffer (``scp_ram_1r1w``,
+128 group words) has two block slots, taken by the traceback and freed when
+the block item leaves.
+
+The rate shadow is merged (``shadow_merge_o`` with ``shadow_block_o``, block
+number modulo 4) for every block from block 4 on, when the block's first
+token is one stage ahead of the stage that reads ``shadow_i``. The block has
+then passed the retirement wait, and the last token of the previous block has
+read the shadow. Metrics are 42 bits. The rate stage and the add-compare-select
+are one cycle each, and the rate stage reads the survivor registers of the
+step before the one in the add-compare-select.
+
 Decoder lane
 ------------
 
