@@ -57,12 +57,17 @@ because neither is built.
 
 - TCQ frames have not been compared with the C model, which does not contain
   the trellis yet, and no TCQ test is in the regression.
-- The trellis's rate stage is one cycle by the specification's one-step lag,
-  and the rate of every coded source state is computed in that cycle (template
-  sums, context costs, the product with ``Lambda`` and the zero-or-even choice).
-  ``scp_tcq`` alone misses 2.78 ns there (``make synth-unit SYNTH_UNIT=scp_tcq``,
-  see the README). Closing it needs the rate terms precomputed as ``Lambda``
-  times each context cost, or a two-step lag in the specification.
+- ``scp_tcq`` alone misses the 2.78 ns clock (``make synth-unit
+  SYNTH_UNIT=scp_tcq``): worst slack -624 ps with ideal wires, and 277 ps by
+  the layout estimate, in 211,081 cells. Two groups of paths fail. The first
+  runs from ``shadow_i`` through the last-position rate of the trellis front
+  end (up to 20 context costs summed in one stage), and needs that sum split
+  over two stages. The second is the trellis rate stage, which by the
+  specification's one-step lag has one cycle for the lagged template sums,
+  the context costs, the product with ``Lambda`` and the zero-or-even choice
+  of every coded source state. Closing it needs the rate terms precomputed as
+  ``Lambda`` times each context cost, or a two-step lag in the specification.
+  The add-compare-select itself is not among the failing paths.
 - The trellis emits a block only after its traceback, and it holds two blocks
   in its survivor memory, so the output of block ``k`` must finish before the
   forward pass of block ``k + 2`` starts. The quantizer rate in TCQ mode has

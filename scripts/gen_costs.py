@@ -34,9 +34,9 @@ def render_rtl(table):
         "",
         f"  localparam int unsigned BIT_COST_W = {COST_W};",
         "",
-        f"  function automatic logic [{COST_W - 1}:0] bin_cost(input logic [5:0] pq, input logic bin);",
-        f"    logic [{COST_W - 1}:0] zero;",
-        f"    logic [{COST_W - 1}:0] one;",
+        "  function automatic logic [BIT_COST_W-1:0] bin_cost(input logic [5:0] pq, input logic bin);",
+        "    logic [BIT_COST_W-1:0] zero;",
+        "    logic [BIT_COST_W-1:0] one;",
         "    unique case (pq)",
     ]
     for pq, (zero, one) in enumerate(table):

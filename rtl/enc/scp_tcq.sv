@@ -344,6 +344,14 @@ module scp_tcq
   );
 
   // Trellis for the TCQ quantizer, which replaces the levels of every coded block
+  scp_tcq_trellis_pkg::tap_t trellis_tap;
+
+  // Steps reach the trellis only with the TCQ quantizer, block marks always
+  always_comb begin
+    trellis_tap = tap;
+    trellis_tap.pair = tap.pair && tcq;
+  end
+
   logic        trellis_quant_ready;
   logic        trellis_valid;
   tq_item_t    trellis_item;
@@ -355,7 +363,7 @@ module scp_tcq
       .tile_start_i  (start_q),
       .bit_depth_i   (cfg_i.bit_depth),
       .tap_valid_i   (tap_valid),
-      .tap_i         (tap),
+      .tap_i         (trellis_tap),
       .shadow_i      (shadow_i),
       .shadow_merge_o(shadow_merge_o),
       .shadow_block_o(shadow_block_o),

@@ -5,9 +5,9 @@ package scp_tcq_cost_pkg;
 
   localparam int unsigned BIT_COST_W = 8;
 
-  function automatic logic [7:0] bin_cost(input logic [5:0] pq, input logic bin);
-    logic [7:0] zero;
-    logic [7:0] one;
+  function automatic logic [BIT_COST_W-1:0] bin_cost(input logic [5:0] pq, input logic bin);
+    logic [BIT_COST_W-1:0] zero;
+    logic [BIT_COST_W-1:0] one;
     unique case (pq)
       6'd0: begin zero = 8'd0; one = 8'd224; end
       6'd1: begin zero = 8'd1; one = 8'd173; end

@@ -599,6 +599,9 @@ module scp_tcq_quant
       .side_o     (sc_tag1)
   );
 
+  logic unused_marks;
+  assign unused_marks = ^{sc_token.walk_flag, sc_token.final_item};
+
   // Assemble groups and block items
   logic        [     15:0][LEVEL_W-1:0] acc_level_q;
   logic        [     15:0][        9:0] acc_residual_q;

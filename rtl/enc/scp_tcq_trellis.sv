@@ -224,6 +224,9 @@ module scp_tcq_trellis
     end
   end
 
+  logic unused_fwd_slot;
+  assign unused_fwd_slot = fwd_slot;
+
   `SCP_ASSERT(take_allowed, take_i |-> take_ok_o)
   `SCP_ASSERT(fwd_room, fwd_valid |-> fwd_in_ready)
   `SCP_ASSERT(done_room, trace_valid |-> done_in_ready)

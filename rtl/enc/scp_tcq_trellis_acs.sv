@@ -39,12 +39,16 @@ module scp_tcq_trellis_acs
 
   // Rate stage
   logic                              a_valid_q;
+  // The add-compare-select reads only some of the step fields
+  /* verilator lint_off UNUSEDSIGNAL */
   step_t                             a_step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic    [States-1:0][1:0][COST_W-1:0] a_first_q;
   logic    [States-1:0]              a_first_even_q;
   logic    [States-1:0][1:0][1:0][COST_W-1:0] a_second_q;
   logic    [States-1:0][1:0]         a_second_even_q;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RATE_W-1:0] position_rate(input logic zero, input cand_t cand,
                                                       input pos_costs_t costs,
                                                       input logic [1:0] band,
@@ -73,6 +77,8 @@ module scp_tcq_trellis_acs
     end
     return rate;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lagged template sums of one position
   function automatic void template_sums(input window_t window, input logic [3:0] pos,
@@ -236,7 +242,9 @@ module scp_tcq_trellis_acs
       // Coded predecessors
       for (int s = 0; s < States; s++) begin
         logic [1:0] par;
+        /* verilator lint_off UNUSEDSIGNAL */
         logic [1:0] middle;
+        /* verilator lint_on UNUSEDSIGNAL */
         logic [REM_W-1:0] rem;
         par = step_parities(2'(s), 2'(e));
         middle = tcq_next(2'(s), par[1]);

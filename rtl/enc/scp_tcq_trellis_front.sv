@@ -21,7 +21,7 @@ module scp_tcq_trellis_front
 
   `include "scp_assert.svh"
 
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 5;
 
   // Per-block parameters of the trellis
   typedef struct packed {
@@ -279,7 +279,10 @@ module scp_tcq_trellis_front
   token_t                 t5;
   logic                   t5_pair;
   logic                   t5_first;
+  // Only the block marks of the earlier stage are read
+  /* verilator lint_off UNUSEDSIGNAL */
   token_t                 t4;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   t4_block;
 
   assign t5 = token_q[5];
@@ -508,6 +511,7 @@ module scp_tcq_trellis_front
   end
 
   // Exit candidates and the step word
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RATE_W-1:0] exit_level_rate(input cand_t cand,
                                                         input logic [2:0][1:0][7:0] ctx);
     logic [RATE_W-1:0] rate;
@@ -539,6 +543,8 @@ module scp_tcq_trellis_front
     end
     return rate;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   step_t step;
   logic [LAMBDA_W-1:0] lambda;

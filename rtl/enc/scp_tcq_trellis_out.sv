@@ -9,7 +9,10 @@ module scp_tcq_trellis_out
     input  logic                     tile_start_i,
     input  logic                     quant_valid_i,
     output logic                     quant_ready_o,
+    // Only the kind and the metadata of a quantizer item are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  tq_item_t                 quant_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     trace_valid_i,
     output logic                     trace_ready_o,
     input  trace_done_t              trace_i,

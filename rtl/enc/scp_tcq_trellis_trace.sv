@@ -130,7 +130,9 @@ module scp_tcq_trellis_trace
     logic [2:0] decision;
     logic [1:0] even;
     logic [1:0] parities;
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [1:0] middle;
+    /* verilator lint_on UNUSEDSIGNAL */
     level_first = '0;
     level_second = '0;
     state_next = entry_state;
@@ -170,7 +172,7 @@ module scp_tcq_trellis_trace
       level_second = level_of(surv_rdata_i.zc[1], surv_rdata_i.neg[1], 1'b0, entry_state[1]);
       exit_second = 1'b1;
       uncoded_next = 1'b1;
-    end else begin
+    end else if (decision == DEC_GROUP_ZERO) begin
       skip_next = 3'd7;
     end
     group_next = (step_in_group == 3'd7) ? '0 : group_q;
