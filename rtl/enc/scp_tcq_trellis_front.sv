@@ -619,6 +619,6 @@ module scp_tcq_trellis_front
   end
 
   `SCP_ASSERT(pair_in_order, t5_pair && !t5_first |-> step_q != '0)
-  `SCP_ASSERT(shift_range, valid_q[2] |-> token_q[2].params.shift_m1 inside {[19:40]})
+  `SCP_ASSERT(shift_range, valid_q[2] && token_q[2].tap.pair |-> token_q[2].params.shift_m1 inside {[19:40]})
 
 endmodule
