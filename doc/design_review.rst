@@ -69,7 +69,8 @@ First review
        the rates of tile 8.
      - Pending arrays and shadow are reset from the table during the
        tile-start copy.
-     - open (the rate shadow belongs to the trellis, which is not built)
+     - ``dv/unit/ctx`` (two tiles on one table and on two tables); no
+       top-level test until the trellis exists
    * - 7
      - Per-group nonzero flag computed with a QP that is not yet known
      - high

@@ -17,7 +17,9 @@ Not built
 - The cap check and the tail escape are not built in the encoder. The tail flag
   is always coded as 0, and a tile that outgrows its slot is cut at the cap
   with the cap-overflow status. The decoder handles the escape.
-- The rate shadow in ``scp_ctx`` belongs to the trellis and is not built.
+- The rate shadow in ``scp_ctx`` is built and passes its unit test
+  (``dv/unit/ctx``), but no top-level test reaches it, because its merges come
+  from the trellis.
 - A write error is recorded in the frame status only. The tile status bit for
   a write error is not set for encoder tiles, because the packer does not track
   which tile a failed burst belonged to.

@@ -129,6 +129,62 @@ write in the same cycle as the read. The two reads of a cycle address different
 banks or the same index. ``init_start_i`` starts the copy of the frame's table
 bank, and ``init_done_o`` rises when it is complete.
 
+Rate shadow
+~~~~~~~~~~~
+
+The encoder instance also keeps the rate shadow, from which ``scp_tcq`` takes the
+trellis rates of a block. It holds a 6-bit quantized probability
+``pq = ((p0 + p1) >> 1) >> 9`` for each of 208 contexts, and changes only between
+trellis blocks, so the trellis reads it directly.
+
+================== ========= ==================================================
+Port               Direction Use
+================== ========= ==================================================
+``shadow_o``       output    ``shadow_t``, the ``pq`` of every shadow entry
+``shadow_merge_i`` input     one-cycle pulse, the trellis starts block ``k``
+``shadow_block_i`` input     ``k mod 4``, valid with ``shadow_merge_i``
+================== ========= ==================================================
+
+Only the contexts that the trellis rates use have an entry. Every other context
+has none.
+
+============= ============= ======================================
+Shadow entry  Context       Syntax
+============= ============= ======================================
+0 to 59       0 to 59       SIG, luma and chroma
+60 to 155     128 to 223    GT1, PAR, GT3
+156 to 207    256 to 307    LAST_X, LAST_Y, CGF, CBF
+============= ============= ======================================
+
+The blocks of a tile are numbered from 0 in packet order, and a block ends with
+the packet marked ``block_end``. Four pending arrays ``P[0]`` to ``P[3]`` hold a
+valid bit and a ``pq`` for every entry. When a context-coded bin of block ``b``
+updates a context that has an entry, ``P[b mod 4]`` of that entry becomes valid
+with the ``pq`` of the updated estimates, so the latest write of a block wins.
+On the clock edge where ``shadow_merge_i`` is high, every valid entry of
+``P[shadow_block_i]`` is copied into the shadow and every valid bit of that
+array is cleared. ``shadow_o`` shows the merged values from the next cycle.
+
+During the tile-start copy every shadow entry is set to the ``pq`` of its table
+entry (the top six bits of the table estimate) and every pending valid bit is
+cleared, so nothing carries from one tile to the next.
+
+The trellis must pulse ``shadow_merge_i`` for block ``k`` only for ``k >= 4``,
+only after the retirement of block ``k - 4`` and before any packet of block ``k``
+reaches ``scp_ctx``, and never during the tile-start copy. For ``k < 4`` the
+shadow is the tile's initial state. Concurrent assertions check these rules, that
+merges come in block order, and that no pending write lands in the array being
+merged.
+
+The shadow (1,248 bits) and the pending arrays (4 x 208 x 7 bits) are flops,
+because a merge takes one cycle and the trellis reads many entries a cycle. A
+pending write is made one cycle after its context update, from the forwarding
+register, which keeps the probability sum out of the read-modify-write loop.
+Retirement comes later than that, so a merge always sees the write. The decoder
+instance (``DECODER`` set) leaves the shadow out and drives ``shadow_o`` to 0.
+``dv/unit/ctx`` tests the shadow on its own against a reference written from
+this section.
+
 Performance ports
 -----------------
 

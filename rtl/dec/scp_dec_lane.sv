@@ -71,6 +71,7 @@ module scp_dec_lane
   logic pkt_ready_unused;
   logic cpkt_valid_unused;
   coder_pkt_t cpkt_unused;
+  shadow_t shadow_unused;
 
   scp_bacd u_bacd (
       .clk_i           (clk_i),
@@ -138,7 +139,10 @@ module scp_dec_lane
       .dec_rd_entry_o  (ctx_rd_entry),
       .dec_wr_en_i     (ctx_wr_en),
       .dec_wr_idx_i    (ctx_wr_idx),
-      .dec_wr_entry_i  (ctx_wr_entry)
+      .dec_wr_entry_i  (ctx_wr_entry),
+      .shadow_o        (shadow_unused),
+      .shadow_merge_i  (1'b0),
+      .shadow_block_i  ('0)
   );
 
   scp_deq u_deq (
@@ -167,6 +171,6 @@ module scp_dec_lane
   );
 
   logic unused_ctx;
-  assign unused_ctx = ^{pkt_ready_unused, cpkt_valid_unused, cpkt_unused};
+  assign unused_ctx = ^{pkt_ready_unused, cpkt_valid_unused, cpkt_unused, shadow_unused};
 
 endmodule

@@ -25,7 +25,10 @@ module scp_ctx
     output ctx_entry_t  [          1:0]                dec_rd_entry_o,
     input  logic                                       dec_wr_en_i,
     input  logic        [CTX_IDX_W-1:0]                dec_wr_idx_i,
-    input  ctx_entry_t                                 dec_wr_entry_i
+    input  ctx_entry_t                                 dec_wr_entry_i,
+    output shadow_t                                    shadow_o,
+    input  logic                                       shadow_merge_i,
+    input  logic        [          1:0]                shadow_block_i
 );
 
   `include "scp_assert.svh"
@@ -41,7 +44,7 @@ module scp_ctx
 
   typedef logic [CTX_IDX_W-1:0] ctx_idx_t;
 
-  // Field helpers take the whole index and use part of it
+  // Helpers take a whole index or entry and use part of it
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] bank_of(input ctx_idx_t idx);
     return idx[CTX_IDX_W-1-:2];
@@ -53,6 +56,33 @@ module scp_ctx
 
   function automatic logic [WayAddrW-1:0] addr_of(input ctx_idx_t idx);
     return idx[CTX_BANK_IDX_W-1:2];
+  endfunction
+
+  // Shadow entries: sig, then gt1-par-gt3, then last position to coded block
+  localparam int unsigned ShadowSig = 60;
+  localparam int unsigned ShadowGtx = 96;
+  localparam int unsigned ShadowLast = 52;
+
+  function automatic ctx_idx_t shadow_ctx(input int unsigned entry);
+    if (entry < ShadowSig) begin
+      return ctx_idx_t'(CTX_SIG_LUMA + entry);
+    end else if (entry < ShadowSig + ShadowGtx) begin
+      return ctx_idx_t'(CTX_GT1 + entry - ShadowSig);
+    end
+    return ctx_idx_t'(CTX_LAST_X + entry - ShadowSig - ShadowGtx);
+  endfunction
+
+  function automatic logic ctx_has_shadow(input ctx_idx_t idx);
+    return (idx < ctx_idx_t'(CTX_SIG_LUMA + ShadowSig))
+        || (idx >= ctx_idx_t'(CTX_GT1) && idx < ctx_idx_t'(CTX_GT1 + ShadowGtx))
+        || (idx >= ctx_idx_t'(CTX_LAST_X) && idx < ctx_idx_t'(CTX_LAST_X + ShadowLast));
+  endfunction
+
+  // Quantized probability seen by the trellis rates
+  function automatic logic [PQ_W-1:0] pq_of(input ctx_entry_t entry);
+    logic [PROB_W-1:0] prob;
+    prob = ctx_prob(entry.prob0, entry.prob1);
+    return prob[PROB_W-1-:PQ_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -207,8 +237,11 @@ module scp_ctx
     assign cpkt_valid_o = 1'b0;
     assign cpkt_o = '0;
 
+    // The decoder has no trellis, so the shadow is left out
+    assign shadow_o = '0;
+
     logic unused_pkt;
-    assign unused_pkt = ^{pkt_valid_i, pkt_i, cpkt_ready_i};
+    assign unused_pkt = ^{pkt_valid_i, pkt_i, cpkt_ready_i, shadow_merge_i, shadow_block_i};
 
     `SCP_ASSERT(dec_rd_banks,
                 dec_rd_en_i[0] && dec_rd_en_i[1] |-> (bank_of(
@@ -281,6 +314,122 @@ module scp_ctx
     logic unused_dec;
     assign unused_dec = ^{dec_rd_en_i, dec_rd_idx_i, dec_wr_en_i, dec_wr_idx_i, dec_wr_entry_i,
                           rd_entry[1]};
+
+    // Rate shadow
+    logic [1:0] block_q;
+    logic pend_valid_q;
+    ctx_idx_t pend_ctx_q;
+    logic [1:0] pend_block_q;
+    logic [PQ_W-1:0] pend_pq;
+    logic [SHADOW_ENTRIES-1:0] write_hits;
+
+    // Record a pending write one cycle after its update, from the forwarding
+    // register, to keep the probability sum out of the read-modify-write loop.
+    // A block is merged only after its retirement, which comes later still.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        block_q <= '0;
+        pend_valid_q <= 1'b0;
+        pend_ctx_q <= '0;
+        pend_block_q <= '0;
+      end else if (init_start_i) begin
+        block_q <= '0;
+        pend_valid_q <= 1'b0;
+      end else begin
+        pend_valid_q <= upd_we && ctx_has_shadow(upd_idx);
+        if (upd_we) begin
+          pend_ctx_q   <= upd_idx;
+          pend_block_q <= block_q;
+        end
+        if (s1_valid_q && advance && s1_pkt_q.block_end) begin
+          block_q <= block_q + 2'd1;
+        end
+      end
+    end
+
+    assign pend_pq = pq_of(fwd_entry_q);
+
+    for (genvar e = 0; e < SHADOW_ENTRIES; e++) begin : gen_entry
+      localparam ctx_idx_t Ctx = shadow_ctx(e);
+      localparam int unsigned TableLsb = 32 * (int'(Ctx) % TABLE_COPY_ENTRIES);
+
+      logic [3:0] valid_q;
+      logic [3:0][PQ_W-1:0] pq_q;
+      logic [PQ_W-1:0] shadow_q;
+      logic copy_hit;
+      logic [PQ_W-1:0] table_pq;
+
+      // Both estimates start from the table estimate, so its top bits are pq
+      assign copy_hit = copy_we && (tbl_beat_i.row == Ctx[CTX_IDX_W-1:2]);
+      assign table_pq = tbl_beat_i.entries[TableLsb+PROB_W-1-:PQ_W];
+      assign write_hits[e] = pend_valid_q && (pend_ctx_q == Ctx);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q  <= '0;
+          shadow_q <= '0;
+        end else begin
+          if (init_start_i) begin
+            valid_q <= '0;
+          end else begin
+            if (shadow_merge_i) begin
+              valid_q[shadow_block_i] <= 1'b0;
+            end
+            if (write_hits[e]) begin
+              valid_q[pend_block_q] <= 1'b1;
+            end
+          end
+          if (copy_hit) begin
+            shadow_q <= table_pq;
+          end else if (shadow_merge_i && valid_q[shadow_block_i]) begin
+            shadow_q <= pq_q[shadow_block_i];
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write_hits[e]) begin
+          pq_q[pend_block_q] <= pend_pq;
+        end
+      end
+
+      assign shadow_o[e] = shadow_q;
+    end
+
+`ifndef SYNTHESIS
+    // Count ended blocks and merges of the tile
+    int unsigned check_blocks_q;
+    int unsigned check_merges_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_blocks_q <= 0;
+        check_merges_q <= 0;
+      end else if (init_start_i) begin
+        check_blocks_q <= 0;
+        check_merges_q <= 0;
+      end else begin
+        if (s1_valid_q && advance && s1_pkt_q.block_end) begin
+          check_blocks_q <= check_blocks_q + 1;
+        end
+        if (shadow_merge_i) begin
+          check_merges_q <= check_merges_q + 1;
+        end
+      end
+    end
+
+    // Merge k (k >= 4) follows the end of block k-4 and precedes block k
+    `SCP_ASSERT(merge_not_copying, shadow_merge_i |-> !init_start_i && !copy_q)
+    `SCP_ASSERT(merge_in_order, shadow_merge_i |-> shadow_block_i == 2'(check_merges_q))
+    `SCP_ASSERT(merge_after_end, shadow_merge_i |-> check_blocks_q > check_merges_q)
+    `SCP_ASSERT(merge_not_passed, shadow_merge_i |-> check_blocks_q <= check_merges_q + RETIRE_LAG)
+    `SCP_ASSERT(merge_not_written,
+                shadow_merge_i |-> !(s1_valid_q && block_q == shadow_block_i)
+                && !(pend_valid_q && pend_block_q == shadow_block_i))
+    `SCP_ASSERT(pending_has_entry, pend_valid_q |-> $onehot(write_hits))
+    `SCP_ASSERT_KNOWN(shadow_known, shadow_o)
+    `SCP_COVER(shadow_merged, shadow_merge_i && check_merges_q >= RETIRE_LAG)
+`endif
 
     `SCP_ASSERT_HANDSHAKE(cpkt_hs, cpkt_valid_o, cpkt_ready_i, cpkt_o)
     `SCP_ASSERT_HANDSHAKE(pkt_hs, pkt_valid_i, pkt_ready_o, pkt_i)

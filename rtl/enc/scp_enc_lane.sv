@@ -68,6 +68,9 @@ module scp_enc_lane
   logic coder_pkt_ready;
   coder_pkt_t coder_pkt;
   ctx_entry_t [1:0] unused_dec_entry;
+  shadow_t shadow;
+  logic shadow_merge;
+  logic [1:0] shadow_block;
 
   scp_tcq u_tcq (
       .clk_i           (clk_i),
@@ -93,7 +96,10 @@ module scp_enc_lane
       .item_ready_i    (item_ready),
       .item_o          (item),
       .perf_coefs_o    (perf_q_coefs_o),
-      .perf_eligible_o (perf_q_eligible_o)
+      .perf_eligible_o (perf_q_eligible_o),
+      .shadow_i        (shadow),
+      .shadow_merge_o  (shadow_merge),
+      .shadow_block_o  (shadow_block)
   );
 
   scp_sdh u_sdh (
@@ -162,7 +168,10 @@ module scp_enc_lane
       .dec_rd_entry_o  (unused_dec_entry),
       .dec_wr_en_i     (1'b0),
       .dec_wr_idx_i    ('0),
-      .dec_wr_entry_i  ('0)
+      .dec_wr_entry_i  ('0),
+      .shadow_o        (shadow),
+      .shadow_merge_i  (shadow_merge),
+      .shadow_block_i  (shadow_block)
   );
 
   scp_bace u_bace (

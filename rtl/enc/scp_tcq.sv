@@ -26,7 +26,10 @@ module scp_tcq
     input  logic             item_ready_i,
     output tq_item_t         item_o,
     output logic       [1:0] perf_coefs_o,
-    output logic             perf_eligible_o
+    output logic             perf_eligible_o,
+    input  shadow_t          shadow_i,
+    output logic             shadow_merge_o,
+    output logic       [1:0] shadow_block_o
 );
 
   `include "scp_assert.svh"
@@ -325,6 +328,13 @@ module scp_tcq
       .perf_coefs_o   (perf_coefs_o),
       .perf_eligible_o(perf_eligible_o)
   );
+
+  // The rate shadow is read by the trellis, which is not built yet
+  assign shadow_merge_o = 1'b0;
+  assign shadow_block_o = '0;
+
+  logic unused_shadow;
+  assign unused_shadow = ^shadow_i;
 
   // Only the bit depth of the frame parameters matters here
   logic unused_cfg;

@@ -70,6 +70,12 @@ package scp_pkg;
   localparam int unsigned TABLE_BANKS = 2;
   localparam int unsigned TABLE_COPY_ENTRIES = 4;
 
+  // Rate shadow
+  localparam int unsigned SHADOW_ENTRIES = 208;
+  localparam int unsigned SHADOW_IDX_W = 8;
+  localparam int unsigned PQ_W = 6;
+  typedef logic [SHADOW_ENTRIES-1:0][PQ_W-1:0] shadow_t;
+
   // Arithmetic coder
   localparam int unsigned RANGE_W = 9;
   localparam int unsigned BYPASS_MAX = 4;

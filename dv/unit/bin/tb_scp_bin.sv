@@ -508,6 +508,7 @@ module tb_scp_bin;
   logic [2:0] perf_bins;
   logic perf_eligible;
   ctx_entry_t [1:0] dec_entry;
+  shadow_t shadow;
 
   scp_ctx #(
       .DECODER(1'b0)
@@ -532,7 +533,10 @@ module tb_scp_bin;
       .dec_rd_entry_o  (dec_entry),
       .dec_wr_en_i     (1'b0),
       .dec_wr_idx_i    ('0),
-      .dec_wr_entry_i  ('0)
+      .dec_wr_entry_i  ('0),
+      .shadow_o        (shadow),
+      .shadow_merge_i  (1'b0),
+      .shadow_block_i  ('0)
   );
 
   scp_bace u_bace (
