@@ -14,9 +14,9 @@ Not built
 - The cap check and the tail escape are not built in the encoder. The tail flag
   is always coded as 0, and a tile that outgrows its slot is cut at the cap
   with the cap-overflow status. The decoder handles the escape.
-- The rate shadow in ``scp_ctx`` is not in this tree. ``scp_enc_lane`` already
-  connects ``scp_ctx``'s ``shadow_o``, ``shadow_merge_i`` and ``shadow_block_i``,
-  so the tree elaborates only once ``scp_ctx`` has those ports.
+- The rate shadow in ``scp_ctx`` is built and passes its unit test
+  (``dv/unit/ctx``), but no top-level test reaches it, because its merges come
+  from the trellis.
 - A write error is recorded in the frame status only. The tile status bit for
   a write error is not set for encoder tiles, because the packer does not track
   which tile a failed burst belonged to.
