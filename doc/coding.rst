@@ -449,10 +449,251 @@ The QP stays within 0 to 63.
 Trellis quantizer
 -----------------
 
-The TCQ quantizer's integer trellis and the floating-point trellis used for the
-rate-distortion target are not yet specified. A TCQ frame is decoded with the
-dequantizer above; the encoder refuses a TCQ descriptor with a descriptor error
-until the trellis exists.
+With the TCQ quantizer every block runs an integer four-state trellis over its
+positions in coding order. The trellis below is exact: every rule, width and
+tie-break is part of the format's encoder definition, and the C model
+reproduces it bit for bit. Its rates are estimates only. The bits of the
+chosen levels are always coded by the syntax above.
+
+Start group and steps
+~~~~~~~~~~~~~~~~~~~~~
+
+The start group ``Ls`` is the highest group flagged by the group-maxima rule
+of the quantizer section with the uniform parameters of the block QP (``p``,
+``m`` and ``shift`` of ``QP``, not ``QP + 1``): group ``g`` is flagged when
+``max(|c| * recip(w)) * Qs[gamma][m] >= 2^shift - (171 << (shift - 9))`` over its
+positions.
+When no group is flagged the block has ``cbf = 0`` and no trellis is run.
+Otherwise the trellis covers every position from ``S = 16 Ls + 15`` down to
+``S = 0``, including groups that are not flagged. Groups above ``Ls`` are zero.
+
+A step is the pair of positions ``n = 2j + 1`` and ``n = 2j`` of one group, in
+that order (the first and the second position of the step). Steps are
+numbered ``t = 0, 1, ...`` in coding order from the step of ``n = 15, 14`` of
+``Ls``. A group has eight steps. Its first step holds ``n = 15, 14`` and its last
+step ``n = 1, 0``.
+
+Candidates
+~~~~~~~~~~
+
+With ``QP' = QP + 1``, ``p' = QP' div 6``, ``m' = QP' mod 6`` and the other symbols of
+the quantizer section:
+
+::
+
+  shift' = 41 + p' - B - beta                    (20 to 41)
+  A'     = |c| * Qs[gamma][m'] * recip(w)
+  z      = (2 A') >> shift'
+  lim    = c >= 0 ? 32767 : 32768
+  qa(k)  = min((z + k) >> 1, lim - 1)
+  qb(k)  = qa(k) + 1
+
+Quantizer ``Q0`` (``k = 0``) serves states 0 and 1, ``Q1`` (``k = 1``) states 2 and
+3. The nonzero candidate of parity ``r`` for quantizer ``k`` is ``v(k, r) = qa(k)``
+when ``qa(k) & 1 = r``, else ``qb(k)``. A level of parity 1 is always ``v(k, 1)``.
+A level of parity 0 is 0 or ``v(k, 0)``, and when ``qa(k) = 0`` only 0 exists
+(``v(k, 0) = 0``). Every level takes the sign of ``c`` (``c = 0`` is positive).
+
+Distortion
+~~~~~~~~~~
+
+For a level ``a`` (with sign) at a position in state ``s``, ``t(a)`` is the
+dequantizer's output for it: equation (4) with ``q* = 2 a - (s >> 1) sgn(a)``,
+``b = B + beta - 4``, ``p'``, ``m'`` and the weight ``w`` of the position, clipped to
+-32768 to 32767. The distortion is ``D(a) = (c - t(a))^2``, so ``D(0) = c^2``.
+Every ``D`` is at most ``2^30``.
+
+Rates and costs
+~~~~~~~~~~~~~~~
+
+Rates are integers in 1/32 bit. A context-coded bin of value ``x`` with context
+``ctx`` costs ``cost_x[pq(ctx)]`` from the table below. A bypass bin costs 32.
+``pq(ctx)`` is the rate shadow's quantized probability of a 1 for the block,
+defined under *Rate shadow* below.
+
+The table is written by ``scripts/gen_costs.py``, which also writes the RTL ROM
+and the model's header. With ``p = (512 pq + 256) / 32768``,
+``cost1[pq] = floor(0.5 - 32 log2(p))`` and ``cost0[pq] = floor(0.5 - 32 log2(1 - p))``.
+
+::
+
+   pq     cost0 for pq, pq+1, ... pq+7       cost1 for pq, pq+1, ... pq+7
+   0- 7     0   1   2   3   3   4   5   6    224 173 150 134 123 113 106  99
+   8-15     7   7   8   9  10  11  12  13     93  88  83  79  75  72  69  65
+  16-23    14  15  16  17  18  19  20  21     63  60  57  55  53  50  48  46
+  24-31    22  23  25  26  27  29  30  31     44  42  41  39  37  36  34  33
+  32-39    33  34  36  37  39  41  42  44     31  30  29  27  26  25  23  22
+  40-47    46  48  50  53  55  57  60  63     21  20  19  18  17  16  15  14
+  48-55    65  69  72  75  79  83  88  93     13  12  11  10   9   8   7   7
+  56-63    99 106 113 123 134 150 173 224      6   5   4   3   3   2   1   0
+
+``Lambda`` is an integer per block. With ``a2 = a[gamma][m']^2``,
+``b = B + beta - 4`` and ``e = 2 p' + 12 - 2 b`` (-22 to 20):
+
+::
+
+  Lambda = a2 << e                                  when e >= 0
+  Lambda = (a2 + (1 << (-e - 1))) >> (-e)           when e < 0
+  cost(R) = (Lambda * R) >> 10
+
+This is ``Delta^2 / 8`` per bit with ``Delta`` the uniform-equivalent step
+(twice the ``q*`` step), scaled by 2^10 and taken per 1/32 bit.
+
+Template sums with lag
+~~~~~~~~~~~~~~~~~~~~~~
+
+A rated position uses template sums ``P``, ``Z`` and ``A`` that lag the trellis.
+For a branch of step ``t`` that leaves state ``u`` (a coded state or ``U``), let
+``Pi`` be the survivor that ended in ``u`` after step ``t - 2``. When ``t < 2``, when
+``u`` is ``U``, or when ``u`` had no survivor after step ``t - 2``, ``Pi`` is the
+all-zero path with ``rem = rem0``. A template position of either position of
+the step counts only when it lies in the current group and in a step at or
+before ``t - 2``, and then with the level ``a`` of ``Pi`` there. Every other
+template position counts 0 (positions of steps ``t - 1`` and ``t``, of other
+groups and outside the stored region). With ``p1(a)`` the partial level of the
+syntax (``a`` for ``a <= 3``, ``4 + (a & 1)`` for ``a >= 4``):
+
+::
+
+  P = sum of p1(a),   Z = count of p1(a) > 0,   A = sum of min(a, 15)
+
+Budget with lag
+~~~~~~~~~~~~~~~
+
+Every path carries a budget ``rem``, starting at ``rem0 = (7 N) >> 2``. A position
+of a path uses bins when ``rem >= 4`` at its start on that path: 1 for ``sig``
+unless it is the last position, plus 1 when ``a >= 1``, plus 2 when ``a >= 2``,
+and ``rem`` drops by that count. The ``sig`` bin that the syntax infers at
+``n = 0`` is counted too. Positions before the last position and positions of a
+group-zero decision use none.
+
+A branch of step ``t`` leaving ``u`` is rated with ``base = rem(Pi) - 8``. Its first
+position is rated in pass 3 when ``base < 4`` and its second position when
+``base - 4 < 4``. All other positions are rated in pass 1.
+
+Level rate
+~~~~~~~~~~
+
+For a position at block coordinates ``(x, y)``, ``d = x + y``, state ``s`` at the
+position and level magnitude ``a``, the contexts are those of the syntax with
+the template sums above: ``sig`` with ``fs = min(3, (1 + P) >> 1)`` and
+``t = max(0, s - 1)``, and ``gt1``, ``par`` and ``gt3`` with ``o`` from
+``fg = min(4, P - Z)`` and ``d``, or ``o = 0`` at the last position.
+
+Pass 1 at a position that is not the last position:
+
+::
+
+  a = 0:   cost0(sig)
+  a >= 1:  cost1(sig) + cost_[a > 1](gt1) + 32
+           + (a > 1 ? cost_[(a - 2) & 1](par) + cost_[a > 3](gt3) : 0)
+           + (a > 3 ? 32 * riceLength((a - 4) >> 1, R(A - 20)) : 0)
+
+At the last position the ``sig`` term is left out and ``o = 0``. Pass 3:
+
+::
+
+  32 * riceLength(dec(a), R(A)) + (a > 0 ? 32 : 0)
+  dec(a) = pos0 for a = 0, a - 1 for 0 < a <= pos0, a otherwise
+  pos0   = (s < 2 ? 1 : 2) << R(A)
+
+``riceLength(v, m)`` is the number of bins of the Rice binarization of ``v`` with
+parameter ``m`` (its ones limit never binds inside the 16-bit level range).
+``R`` of a negative value is 0.
+
+The last-position rate of a position is the rate of its ``last_x`` and ``last_y``
+prefixes (their context bins) and suffixes (32 a bin), plus ``cost1`` of the
+block's ``CBF`` context. The coded-group rate of group ``g`` uses the context
+``CGF + 2 (component != 0) + (f(right) | f(below))``, where ``f`` is the
+group-maxima flag of the neighbour group (0 outside the array and above
+``Ls``), so it does not depend on the path.
+
+States and branches
+~~~~~~~~~~~~~~~~~~~
+
+The trellis has the uncoded state ``U`` (every level so far is 0 and the last
+position is not yet placed) and the coded states 0 to 3, stepped once per
+position with ``s = trans[s][a & 1]``. Before step 0 only ``U`` is live, with
+metric 0. A state is live after a step when it has at least one valid
+candidate. Every candidate of end state ``e`` at step ``t`` is a metric plus a
+cost, and the following candidates exist, in this order:
+
+1. Coded predecessors ``s = 0, 1, 2, 3``, each valid when ``s`` is live after
+   step ``t - 1``. Exactly one parity pair ``(r1, r2)`` leads from ``s`` to ``e``,
+   with ``trans[trans[s][r1]][r2] = e``. The first position takes quantizer
+   ``Q(s)`` and the second ``Q(trans[s][r1])``. A parity of 1 takes its nonzero
+   level. For a parity of 0 the level is chosen per position, before the
+   add-compare-select, as the one of 0 and ``v(k, 0)`` with the lower
+   ``D + cost(R)``, 0 on a tie (``R`` rated with the lagged sums and budget of
+   ``s``). The value is ``M(s) + D1 + cost(R1) + D2 + cost(R2)``, plus
+   ``cost(cost1(CGF))`` when the step is the first of a group ``g > 0``.
+2. ``U`` at the first position, valid when ``U`` is live. The first position
+   becomes the last position with level ``v(0, r1)``, which must be nonzero,
+   and the state there is 0. The second position is a coded position of state
+   ``trans[0][r1]`` with parity ``r2`` (chosen as in 1, lagged from ``U``), where
+   ``trans[trans[0][r1]][r2] = e``. The value is ``M(U) + D1 + cost(R1) +
+   cost(RL1) + D2 + cost(R2)``, where ``R1`` is the level rate of the last position
+   and ``RL1`` its last-position rate.
+3. ``U`` at the second position, only for ``e = 0`` and ``e = 2``. The first
+   position stays 0 in ``U``, and the second position becomes the last position
+   with level ``v(0, e >> 1)``, which must be nonzero. The value is
+   ``M(U) + D1(0) + D2 + cost(R2) + cost(RL2)``.
+4. Group zero, only at the last step of a group ``g > 0``, valid when ``e`` was
+   live after the last step of group ``g + 1`` (at the start of ``g``). The value
+   is that metric of ``e`` plus the sum of ``D(0)`` over the 16 positions of ``g``
+   plus ``cost(cost0(CGF))``. Sixteen zero levels leave every state unchanged,
+   because ``trans[s][0]`` is 0 for 0, 3 for 3, and alternates 1 and 2. The
+   survivor keeps the ``rem`` it had at the start of the group.
+
+``M(e)`` after the step is the first candidate of least value, in the order
+above, and its survivor and ``rem`` follow that candidate. ``U`` stays live with
+``M(U) + D(0)`` of both positions. A path that leaves ``U`` in group ``g`` has
+``g`` as its last group and pays no coded-group rate there. Group 0 has no
+coded-group rate and no group-zero candidate.
+
+Metrics are exact non-negative integers. Every ``D`` is at most ``2^30``, every
+rate of a step below ``2^14`` and ``Lambda`` at most ``2^32`` (QP 63, bit depth 8,
+4x4), so one step's cost is below ``2^36``. The uncoded metric is at most
+``1024 * 2^30 = 2^40``, every live coded metric exceeds the uncoded metric of two
+steps before by less than two step costs, because state 1 or 3 can always be
+reached from ``U`` in one step and every state from state 1 in one more, and a
+group-zero candidate adds at most ``2^34`` plus one step cost. Every candidate
+is therefore below ``2^41``. The hardware keeps metrics in 42 bits and compares
+by the sign of the 42-bit difference, which is exact, so a model with 64-bit
+integers and plain compares agrees.
+
+Block end and traceback
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After the step that holds ``S = 0`` the candidates are the coded states 0, 1, 2
+and 3, where live, and then the all-zero block with ``M(U) + cost(cost0(CBF))``.
+The first of least value wins. The all-zero block gives ``cbf = 0``. Otherwise
+the levels are read back along the winner's survivor: the level of every
+position, the last position where the path left ``U``, and the coded-group flag
+of each group (1 exactly when the group holds a nonzero level, so a group-zero
+decision gives 0). The block then continues exactly as a uniform block into
+the syntax, with these levels and no sign hiding.
+
+Rate shadow
+~~~~~~~~~~~
+
+Contexts 0 to 59, 128 to 223 and 256 to 307 have a shadow entry. For block
+``k``, ``pq(ctx) = ((p0 + p1) >> 1) >> 9`` of the context's estimates after the
+last bin of block ``k - 4``, and of its initial table entry for ``k < 4``. Blocks
+are numbered from 0 in the tile, and every block counts, whether or not it has
+a residual. The trellis never reads the live contexts.
+
+Floating-point reference
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rate-distortion target compares the integer trellis with a floating-point
+trellis of the C model. It has the same start group, states, candidates,
+reconstruction and tie order, with real-valued distortion, rates of
+``-log2(((p0 + p1) / 2) / 32768)`` bits (of ``1 -`` that for a 0) from the same
+shadow estimates, exact per-survivor template sums over all five template
+positions (no lag, positions of other groups taken from the survivor), the
+exact ``rem`` of each survivor, and ``lambda = Delta^2 / 8`` as a real number.
+It is used only for that target.
 
 Synthetic test frames
 ---------------------
