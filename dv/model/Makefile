@@ -3,27 +3,27 @@
 BUILD ?= ../../build/model
 CC ?= gcc
 CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
-MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
+MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c
 
 .PHONY: all test table clean
 
 all: $(BUILD)/libscp_model.a
 
-$(BUILD)/%.o: %.c scp_internal.h scp_model.h | $(BUILD)
+$(BUILD)/%.o: %.c scp_internal.h scp_model.h scp_cost_table.h | $(BUILD)
 	$(CC) $(CFLAGS) -c $< -o $@
 
 $(BUILD)/libscp_model.a: $(MODEL_SOURCES:%.c=$(BUILD)/%.o)
 	$(AR) rcs $@ $^
 
 $(BUILD)/scp_selftest: $(BUILD)/scp_selftest.o $(BUILD)/libscp_model.a
-	$(CC) $(CFLAGS) $^ -o $@
+	$(CC) $(CFLAGS) $^ -o $@ -lm
 
 test: $(BUILD)/scp_selftest
 	$(BUILD)/scp_selftest
 
 $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
-	$(CC) $(CFLAGS) $^ -o $@
+	$(CC) $(CFLAGS) $^ -o $@ -lm
 
 # Regenerate the default context table from the model's own frames
 table: $(BUILD)/table_gen

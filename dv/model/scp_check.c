@@ -15,6 +15,7 @@ int scp_opt_rate_control = 1;
 int scp_opt_cap_check = 1;
 int scp_opt_max_print = 8;
 int scp_opt_verbose = 0;
+int scp_opt_exact_trellis = 0;
 scp_frame scp_last;
 uint64_t (*scp_ctx_stats)[2];
 
@@ -83,7 +84,7 @@ static void run_frame(const int desc[16], int ring_index, scp_image *image) {
   if (scp_last.dir) {
     scp_decode_frame(&scp_last, image);
   } else {
-    scp_encode_frame(&scp_last, image, 0);
+    scp_encode_frame(&scp_last, image);
   }
 }
 

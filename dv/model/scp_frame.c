@@ -135,8 +135,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   int good = 0;
   int qp = frame->init_qp;
   scp_rng qp_rng;
+  scp_context (*shadow)[SCP_TABLE_ENTRIES] = calloc(4, sizeof(*shadow));
   int k;
 
+  if (!shadow) abort();
   scp_rng_seed(&qp_rng, frame->qp_seed + 977u * (uint32_t)t);
 
   /* Read blocks */
@@ -179,6 +181,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   syn.quant = frame->quant;
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
+  for (k = 0; k < 4; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
   enc.stats = scp_ctx_stats;
   enc.trace_base = syn.ctx;
   tile->first_qp = frame->init_qp;
@@ -220,7 +223,18 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     if (frame->qp_seed) qp = (int)(scp_rng_next(&qp_rng) % 64);
     blk->qp = qp;
 
-    scp_quantize(qparams, blk);
+    /* Quantize, the trellis with the contexts after block k - 4 */
+    if (qparams->quant == QUANT_TCQ) {
+      uint8_t pq[SCP_TABLE_ENTRIES];
+      int i;
+      scp_shadow_pq(shadow[k & 3], pq);
+      for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+        if (scp_shadow_entry(i) >= 0) blk->shadow[scp_shadow_entry(i)] = pq[i];
+      }
+      scp_trellis_block(qparams, blk, shadow[k & 3], scp_opt_exact_trellis, NULL);
+    } else {
+      scp_quantize(qparams, blk);
+    }
     blk->wbound = scp_wbound(blk);
 
     /* Check the cap */
@@ -243,8 +257,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     }
 
     scp_encode_block(&syn, &enc, blk);
+    memcpy(shadow[k & 3], syn.ctx, sizeof(syn.ctx));
     tile->final_qp = blk->qp;
   }
+  free(shadow);
   if (!tile->escaped) {
     scp_enc_term(&enc, 1);
     scp_enc_flush(&enc);
@@ -311,7 +327,7 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
   free(header);
 }
 
-int scp_encode_frame(scp_frame *frame, scp_image *image, int allow_tcq) {
+int scp_encode_frame(scp_frame *frame, scp_image *image) {
   scp_qparams qparams;
   uint32_t status = 0;
   uint64_t bytes;
@@ -323,8 +339,8 @@ int scp_encode_frame(scp_frame *frame, scp_image *image, int allow_tcq) {
   frame->table_id = scp_table_ids[frame->bank];
 
   /* Validate the descriptor */
-  if (frame->bit_depth < 8 || frame->bit_depth > 16 || frame->quant == 3 ||
-      (frame->quant == QUANT_TCQ && !allow_tcq) || frame->width == 0 || frame->height == 0 ||
+  if (frame->bit_depth < 8 || frame->bit_depth > 16 || frame->quant == 3 || frame->width == 0 ||
+      frame->height == 0 ||
       frame->tiles == 0 || frame->tiles > SCP_MAX_TILES || (frame->coef_base & 31) ||
       (frame->stream_base & 31) || (frame->scaling_base & 31) || (frame->record_base & 31)) {
     frame->frame_status = FS_DESC_ERR;

@@ -13,6 +13,7 @@
 #define SCP_MAX_STORED 1024
 #define SCP_LEVEL_MAX 32767
 #define SCP_LEVEL_MIN_NEG 32768
+#define SCP_SHADOW_ENTRIES 208
 
 /* Context map */
 #define CTX_SIG 0
@@ -177,6 +178,7 @@ typedef struct {
   int ctx_bins;
   int pass3_scan;
   int pass3_mid_group;
+  uint8_t shadow[SCP_SHADOW_ENTRIES];
   int16_t coef[SCP_MAX_STORED];
   int32_t level[SCP_MAX_STORED];
   int16_t out[SCP_MAX_STORED];
@@ -196,6 +198,31 @@ void scp_quantize_residuals(const scp_qparams *qp, scp_block *blk, int *residual
 uint32_t scp_wbound(const scp_block *blk);
 void scp_dequantize(const scp_qparams *qp, scp_block *blk);
 int scp_hiding_holds(const int32_t *group_levels);
+
+/* Trellis quantizer */
+typedef struct {
+  double metric;
+  double lambda;
+  int64_t lambda_int;
+  int start_group;
+  int pass3_scan;
+  uint64_t zero_groups;
+} scp_trellis_stats;
+
+/*
+ * Levels of a TCQ block from the rate shadow (the contexts after block k - 4).
+ * exact selects the floating-point reference, which reads the full estimates;
+ * the integer trellis reads only their quantized probabilities. stats may be
+ * NULL.
+ */
+void scp_trellis_block(const scp_qparams *qp, scp_block *blk, const scp_context *shadow, int exact,
+                       scp_trellis_stats *stats);
+/* Integer trellis from quantized probabilities, indexed by context number */
+void scp_trellis_block_pq(const scp_qparams *qp, scp_block *blk, const uint8_t *pq,
+                          scp_trellis_stats *stats);
+void scp_shadow_pq(const scp_context *ctx, uint8_t *pq);
+/* Shadow entry of a context number, -1 for none */
+int scp_shadow_entry(int ctx);
 
 /* Residual syntax */
 typedef struct {
@@ -291,7 +318,7 @@ void scp_image_store(const scp_image *image);
 
 void scp_frame_free(scp_frame *frame);
 void scp_frame_from_desc(scp_frame *frame, const int desc[16], int ring_index);
-int scp_encode_frame(scp_frame *frame, scp_image *image, int allow_tcq);
+int scp_encode_frame(scp_frame *frame, scp_image *image);
 int scp_decode_frame(scp_frame *frame, scp_image *image);
 
 /* Model state */
@@ -302,6 +329,8 @@ extern int scp_opt_rate_control;
 extern int scp_opt_cap_check;
 extern int scp_opt_max_print;
 extern int scp_opt_verbose;
+/* Encode TCQ blocks with the floating-point reference, for the rate-distortion measurement */
+extern int scp_opt_exact_trellis;
 extern scp_frame scp_last;
 extern uint64_t (*scp_ctx_stats)[2];
 extern const uint32_t scp_default_table[SCP_TABLE_ENTRIES];

@@ -343,7 +343,11 @@ static void test_blocks(void) {
       blk[k].row_start = (int)draw(2);
       blk[k].qp = draw(3) ? (int)draw(64) : start_qp;
       random_coefs(&blk[k]);
-      scp_quantize(&qp, &blk[k]);
+      if (qp.quant == QUANT_TCQ) {
+        scp_trellis_block(&qp, &blk[k], syn_enc->ctx, 0, NULL);
+      } else {
+        scp_quantize(&qp, &blk[k]);
+      }
       blk[k].wbound = scp_wbound(&blk[k]);
       start_bits[k] = enc.bitpos;
       scp_encode_block(syn_enc, &enc, &blk[k]);
@@ -419,7 +423,7 @@ static void random_params(int p[32], int seed) {
 }
 
 /* Encode a frame with the model, store it, decode it and compare */
-static int round_trip(const int p[32], int allow_tcq, long *escaped) {
+static int round_trip(const int p[32], long *escaped) {
   int desc[16];
   int dec_desc[16];
   scp_frame *enc = calloc(1, sizeof(scp_frame));
@@ -433,7 +437,7 @@ static int round_trip(const int p[32], int allow_tcq, long *escaped) {
   if (scp_model_make_encode(p, desc)) return 0;
   scp_frame_from_desc(enc, desc, 0);
   scp_image_init(&image);
-  scp_encode_frame(enc, &image, allow_tcq);
+  scp_encode_frame(enc, &image);
   if (enc->frame_status & 0xFF) {
     printf("  frame refused with status 0x%x\n", enc->frame_status);
     ok = 0;
@@ -500,43 +504,43 @@ static void test_frames(void) {
   printf("frame round trip through memory, random parameters\n");
   for (round = 0; round < 300; round++) {
     random_params(p, 1000 + round);
-    EXPECT(round_trip(p, 1, &escaped), "frame round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "frame round trip, seed %d", p[SCP_P_SEED]);
   }
 
   printf("frame round trip, dense frames and 64 tiles\n");
   base_params(p, 77);
   p[SCP_P_SHAPE] = SCP_SHAPE_DENSE;
   p[SCP_P_BLOCKS] = 40;
-  EXPECT(round_trip(p, 0, &escaped), "dense frame");
+  EXPECT(round_trip(p, &escaped), "dense frame");
   base_params(p, 78);
   p[SCP_P_TILE_COLS] = 8;
   p[SCP_P_TILE_ROWS] = 8;
   p[SCP_P_BLOCKS] = 3;
-  EXPECT(round_trip(p, 0, &escaped), "64 tiles");
+  EXPECT(round_trip(p, &escaped), "64 tiles");
 
   printf("frame round trip, tail escape under tight budgets\n");
   for (round = 0; round < 40; round++) {
     long before = escaped;
     random_params(p, 5000 + round);
-    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_QUANT] = (int)draw(3);
     p[SCP_P_BLOCKS] = 12 + (int)draw(20);
     p[SCP_P_TILE_COLS] = 1 + (int)draw(2);
     p[SCP_P_TILE_ROWS] = 1;
     p[SCP_P_CASE] = SCP_CASE_ESCAPE;
-    EXPECT(round_trip(p, 0, &escaped), "escape round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "escape round trip, seed %d", p[SCP_P_SEED]);
     EXPECT(escaped > before, "no block escaped, seed %d", p[SCP_P_SEED]);
   }
 
   printf("frame round trip, rate control with row starts\n");
   for (round = 0; round < 20; round++) {
     random_params(p, 7000 + round);
-    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_QUANT] = (int)draw(3);
     p[SCP_P_BLOCKS] = 30;
     p[SCP_P_ROW_EVERY] = 3;
     p[SCP_P_TILE_COLS] = 1;
     p[SCP_P_TILE_ROWS] = 1;
     p[SCP_P_BUDGET] = (int)(8 * (SCP_HEADER_BYTES + 3000 + draw(20000)));
-    EXPECT(round_trip(p, 0, &escaped), "rate control round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "rate control round trip, seed %d", p[SCP_P_SEED]);
   }
 }
 
@@ -559,7 +563,7 @@ static void test_cases(void) {
   scp_model_expect(desc, 0);
   printf("  longest run resolved by a carry: %u bytes\n", scp_last.longest_carry_run);
   EXPECT(scp_last.longest_carry_run >= 100, "carry run of %u bytes only", scp_last.longest_carry_run);
-  EXPECT(round_trip(p, 0, &escaped), "carry case round trip");
+  EXPECT(round_trip(p, &escaped), "carry case round trip");
 
   printf("directed case: budget runs out mid-group\n");
   base_params(p, 12);
@@ -578,13 +582,13 @@ static void test_cases(void) {
     printf("  %d blocks switch to pass 3 inside a group\n", mid);
     EXPECT(mid > 0, "budget case never ran out mid-group");
   }
-  EXPECT(round_trip(p, 0, &escaped), "budget case round trip");
+  EXPECT(round_trip(p, &escaped), "budget case round trip");
 
   printf("directed case: sign hiding at distance 3 and 4\n");
   base_params(p, 13);
   p[SCP_P_CASE] = SCP_CASE_SDH_DIST;
   p[SCP_P_BLOCKS] = 32;
-  EXPECT(round_trip(p, 0, &escaped), "distance case round trip");
+  EXPECT(round_trip(p, &escaped), "distance case round trip");
 
   printf("directed case: +1, -1, +1 at scan 0, 1 and 6\n");
   base_params(p, 14);
@@ -595,7 +599,7 @@ static void test_cases(void) {
   printf("  levels at scan 0, 1, 6: %d %d %d\n", levels[0], levels[4], levels[12]);
   EXPECT(levels[0] == 1 && levels[4] == -1 && levels[12] == 2, "parity fix chose %d %d %d",
          levels[0], levels[4], levels[12]);
-  EXPECT(round_trip(p, 0, &escaped), "review case round trip");
+  EXPECT(round_trip(p, &escaped), "review case round trip");
 
   printf("directed case: clamp at bit depth 16, QP 0, weight 1\n");
   base_params(p, 15);
@@ -604,13 +608,13 @@ static void test_cases(void) {
   scp_model_expect(desc, 0);
   scp_model_block_levels(0, 0, levels);
   EXPECT(levels[0] == 32767 || levels[0] == -32768, "level %d not clamped", levels[0]);
-  EXPECT(round_trip(p, 0, &escaped), "clamp case round trip");
+  EXPECT(round_trip(p, &escaped), "clamp case round trip");
 
   printf("directed case: sign hiding at the 16-bit limit\n");
   base_params(p, 16);
   p[SCP_P_CASE] = SCP_CASE_SDH_LIMIT;
   p[SCP_P_BLOCKS] = 16;
-  EXPECT(round_trip(p, 0, &escaped), "limit case round trip");
+  EXPECT(round_trip(p, &escaped), "limit case round trip");
 
   printf("directed case: bad block header and short directory entry\n");
   base_params(p, 17);
@@ -633,8 +637,11 @@ static void test_cases(void) {
   printf("descriptor and budget errors\n");
   base_params(p, 18);
   scp_model_make_encode(p, desc);
+  desc[0] = (desc[0] & ~(3 << 4)) | (3 << 4);
+  EXPECT(scp_model_expect(desc, 0) == 1, "quantizer 3 not refused");
   desc[0] = (desc[0] & ~(3 << 4)) | (2 << 4);
-  EXPECT(scp_model_expect(desc, 0) == 1, "TCQ encode not refused");
+  EXPECT(scp_model_expect(desc, 0) == 0, "TCQ encode refused, status 0x%llx",
+         scp_model_result(SCP_R_FRAME_STATUS));
   scp_model_make_encode(p, desc);
   desc[3] = 8 * (SCP_HEADER_BYTES + 4 * 63);
   EXPECT(scp_model_expect(desc, 0) == 2, "budget error missing, status 0x%llx",
@@ -834,7 +841,7 @@ static void test_checks(void) {
   scp_model_make_encode(p, desc);
   scp_frame_from_desc(frame, desc, 5);
   scp_image_init(&image);
-  scp_encode_frame(frame, &image, 0);
+  scp_encode_frame(frame, &image);
   for (i = 0; i < image.count; i++) {
     for (b = 0; b < image.span[i].bytes; b++) {
       uint64_t addr = image.span[i].addr + b;

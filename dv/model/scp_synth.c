@@ -337,7 +337,7 @@ static uint32_t budget_for_cap(uint64_t cap, int tiles) {
 }
 
 /* Largest substream of a frame coded with a generous budget */
-static uint64_t largest_tile(const frame_plan *plan, uint64_t generous, int allow_tcq) {
+static uint64_t largest_tile(const frame_plan *plan, uint64_t generous) {
   int desc[16];
   scp_image image;
   scp_frame *frame = calloc(1, sizeof(scp_frame));
@@ -348,7 +348,7 @@ static uint64_t largest_tile(const frame_plan *plan, uint64_t generous, int allo
   fill_desc(plan, budget_for_cap(generous, plan->tiles), desc);
   scp_frame_from_desc(frame, desc, 0);
   scp_image_init(&image);
-  scp_encode_frame(frame, &image, allow_tcq);
+  scp_encode_frame(frame, &image);
   for (t = 0; t < frame->tiles; t++) {
     if (frame->tile[t].bytes > largest) largest = frame->tile[t].bytes;
   }
@@ -378,7 +378,7 @@ static int build_input(const int params[32], frame_plan *plan, uint32_t *budget)
   if (plan->p[SCP_P_BUDGET]) {
     *budget = (uint32_t)plan->p[SCP_P_BUDGET];
   } else if (plan->p[SCP_P_CASE] == SCP_CASE_ESCAPE) {
-    uint64_t largest = largest_tile(plan, generous, plan->p[SCP_P_QUANT] == QUANT_TCQ);
+    uint64_t largest = largest_tile(plan, generous);
     uint64_t floor = (uint64_t)plan->p[SCP_P_BLOCKS] + 8;
     uint64_t cap = largest / 2;
     if (cap < floor) cap = floor;
@@ -512,7 +512,7 @@ int scp_model_make_decode(const int params[32], int desc[16]) {
   scp_frame_from_desc(frame, desc, 0);
   if (plan.p[SCP_P_QP_MODE] == 1) frame->qp_seed = (uint32_t)plan.p[SCP_P_SEED] | 1u;
   scp_image_init(&image);
-  scp_encode_frame(frame, &image, 1);
+  scp_encode_frame(frame, &image);
   if (!image.count || (frame->frame_status & 0xFF)) {
     scp_image_free(&image);
     scp_frame_free(frame);
