@@ -48,7 +48,7 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-test mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test sim elab model-test rd coverage mutant-test mutants unit formal formal-cover clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -139,6 +139,10 @@ formal-cover:
 # Reference model's own tests
 model-test:
 	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) test
+
+# Trellis rate-distortion figures against their targets, outside CI
+rd:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) rd
 
 clean:
 	rm -rf $(BUILD_DIR)

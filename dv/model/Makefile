@@ -6,7 +6,7 @@ CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c
 
-.PHONY: all test table clean
+.PHONY: all test table rd clean
 
 all: $(BUILD)/libscp_model.a
 
@@ -29,6 +29,13 @@ $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
 table: $(BUILD)/table_gen
 	$(BUILD)/table_gen > scp_table.c.new
 	mv scp_table.c.new scp_table.c
+
+$(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# Rate-distortion figures of the trellis, outside CI
+rd: $(BUILD)/rd_measure
+	$(BUILD)/rd_measure ../tests/cases/rd.txt
 
 $(BUILD):
 	mkdir -p $@

@@ -306,6 +306,22 @@ int scp_model_block_coefs(int tile, int block, int coefs[1024]) {
   return blk->stored;
 }
 
+int scp_model_block_input(int tile, int block, int coefs[1024]) {
+  const scp_block *blk = find_block(tile, block);
+  int i;
+  if (!blk) return -1;
+  for (i = 0; i < blk->stored; i++) coefs[i] = scp_last.dir ? 0 : blk->coef[i];
+  return blk->stored;
+}
+
+int scp_model_block_shadow(int tile, int block, int shadow[208]) {
+  const scp_block *blk = find_block(tile, block);
+  int i;
+  if (!blk || scp_last.dir || scp_last.quant != QUANT_TCQ) return -1;
+  for (i = 0; i < SCP_SHADOW_ENTRIES; i++) shadow[i] = blk->shadow[i];
+  return SCP_SHADOW_ENTRIES;
+}
+
 int scp_model_block_levels(int tile, int block, int levels[1024]) {
   const scp_block *blk = find_block(tile, block);
   int i;

@@ -46,7 +46,7 @@ enum scp_param {
   SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */
   SCP_P_CHROMA = 1,       /* 0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4 */
   SCP_P_BIT_DEPTH = 2,    /* 8 to 16 */
-  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ (decode only) */
+  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ */
   SCP_P_SCALING = 4,      /* scaling lists on */
   SCP_P_QP = 5,           /* initial QP */
   SCP_P_TILE_COLS = 6,
@@ -181,6 +181,15 @@ int scp_model_block_info(int tile, int block, int info[8]);
 int scp_model_block_levels(int tile, int block, int levels[1024]);
 /* Dequantized coefficients of a decoded block, also raster order */
 int scp_model_block_coefs(int tile, int block, int coefs[1024]);
+/* Input coefficients of an encoded block, raster order */
+int scp_model_block_input(int tile, int block, int coefs[1024]);
+/*
+ * Rate shadow that the trellis used for a block of a TCQ encode: the quantized
+ * probability ((p0 + p1) >> 1) >> 9 of every shadowed context after block
+ * k - 4, by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
+ * Returns 208, or -1 when the last frame run was not a TCQ encode.
+ */
+int scp_model_block_shadow(int tile, int block, int shadow[208]);
 
 enum scp_block_info {
   SCP_B_LW = 0,
@@ -216,7 +225,8 @@ enum scp_unit_cfg {
   SCP_U_QP = 2,
   SCP_U_BIT_DEPTH = 3,
   SCP_U_QUANT = 4,
-  SCP_U_SCALING = 5         /* weights[64] is the component's matrix when set */
+  SCP_U_SCALING = 5,        /* weights[64] is the component's matrix when set */
+  SCP_U_COMP = 6            /* 0 luma, 1 or 2 chroma */
 };
 
 /*
@@ -230,6 +240,17 @@ int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[
 int scp_model_wbound(int lw, int lh, const int levels[1024]);
 int scp_model_dequantize(const int cfg[8], const int weights[64], const int levels[1024],
                          int coefs[1024]);
+
+/*
+ * The integer trellis of one block from a given rate shadow (208 entries as
+ * for scp_model_block_shadow), whatever cfg names as quantizer. Returns the
+ * last scan position as scp_model_quantize does. scp_model_quantize with TCQ
+ * runs the same trellis on the initial shadow of bank 0.
+ */
+int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1024],
+                      const int shadow[208], int levels[1024]);
+/* Shadow of a bank's initial table, the one every tile starts from */
+void scp_model_initial_shadow(int bank, int shadow[208]);
 
 /* Options */
 enum scp_option {

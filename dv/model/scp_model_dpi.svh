@@ -97,6 +97,16 @@ import "DPI-C" function longint scp_model_coder_bitpos();
 import "DPI-C" function int scp_model_coder_range();
 import "DPI-C" function int scp_model_coder_bytes();
 import "DPI-C" function int scp_model_coder_byte(input int index);
+import "DPI-C" function int scp_model_block_input(
+  input int tile,
+  input int block,
+  output int coefs[1024]
+);
+import "DPI-C" function int scp_model_block_shadow(
+  input int tile,
+  input int block,
+  output int shadow[208]
+);
 import "DPI-C" function int scp_model_quantize(
   input int cfg[8],
   input int weights[64],
@@ -114,6 +124,17 @@ import "DPI-C" function int scp_model_dequantize(
   input int weights[64],
   input int levels[1024],
   output int coefs[1024]
+);
+import "DPI-C" function int scp_model_trellis(
+  input int cfg[8],
+  input int weights[64],
+  input int coefs[1024],
+  input int shadow[208],
+  output int levels[1024]
+);
+import "DPI-C" function void scp_model_initial_shadow(
+  input int bank,
+  output int shadow[208]
 );
 
 `endif

@@ -178,6 +178,171 @@ static void test_hand_worked(void) {
   scp_bitbuf_free(&enc.out);
 }
 
+/* Trellis cases worked by hand, every context at pq 32 (cost0 33, cost1 31) */
+static void trellis_block(scp_block *blk, int lw, int lh, int qp_value, int depth, int weight,
+                          const int *scan_coef, int count, scp_trellis_stats *stats) {
+  scp_qparams qp;
+  uint8_t pq[SCP_TABLE_ENTRIES];
+  int i;
+
+  memset(&qp, 0, sizeof(qp));
+  qp.bit_depth = depth;
+  qp.quant = QUANT_TCQ;
+  qp.scaling = weight != 16;
+  memset(qp.weight, weight, sizeof(qp.weight));
+  memset(pq, 32, sizeof(pq));
+  memset(blk, 0, sizeof(*blk));
+  scp_block_shape(blk, lw, lh);
+  blk->qp = qp_value;
+  for (i = 0; i < count; i += 2) {
+    scp_pos p = scp_scan_pos(blk->lws, blk->lhs, scan_coef[i]);
+    blk->coef[(p.y << blk->lws) + p.x] = (int16_t)scan_coef[i + 1];
+  }
+  scp_trellis_block_pq(&qp, blk, pq, stats);
+}
+
+static int32_t level_at(const scp_block *blk, int scan) {
+  scp_pos p = scp_scan_pos(blk->lws, blk->lhs, scan);
+  return blk->level[(p.y << blk->lws) + p.x];
+}
+
+/* Code one block with the syntax and parse it back */
+static int block_round_trip(scp_block *blk) {
+  scp_syntax *syn = calloc(2, sizeof(scp_syntax));
+  scp_block *got = calloc(1, sizeof(scp_block));
+  scp_encoder enc;
+  scp_decoder dec;
+  int same;
+  int i;
+
+  scp_ctx_init(syn[0].ctx, scp_tables[0]);
+  scp_ctx_init(syn[1].ctx, scp_tables[0]);
+  syn[0].quant = syn[1].quant = QUANT_TCQ;
+  syn[0].chroma = syn[1].chroma = 2;
+  syn[0].prev_qp = syn[1].prev_qp = blk->qp;
+  memset(&enc, 0, sizeof(enc));
+  scp_enc_start(&enc);
+  scp_encode_block(&syn[0], &enc, blk);
+  scp_enc_term(&enc, 1);
+  scp_enc_flush(&enc);
+  scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+  same = scp_decode_block(&syn[1], &dec, got, 1u << 20) == 0;
+  for (i = 0; same && i < blk->stored; i++) same = got->level[i] == blk->level[i];
+  scp_bitbuf_free(&enc.out);
+  free(got);
+  free(syn);
+  return same;
+}
+
+static void test_trellis(void) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  scp_trellis_stats stats;
+  int coefs[64];
+  int s;
+  int i;
+
+  printf("trellis cases worked by hand\n");
+
+  /*
+   * Bit depth 10, QP 3, 4x4, flat weights: the q* step is 4, z = |c| >> 2
+   * and Lambda is 256, so a cost is R / 4. A lone 40 is level 5 in Q0 with no
+   * error, and the uncoded start must place the last position on it.
+   */
+  for (s = 0; s < 16; s++) {
+    int c = (s & 1) ? -40 : 40;
+    int others = 0;
+    coefs[0] = s;
+    coefs[1] = c;
+    trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+    for (i = 0; i < 16; i++) others += i != s && level_at(blk, i) != 0;
+    EXPECT(blk->last_scan == s && level_at(blk, s) == (c < 0 ? -5 : 5) && !others,
+           "lone %d at scan %d gives last %d, level %d", c, s, blk->last_scan, level_at(blk, s));
+  }
+  EXPECT(stats.lambda_int == 256, "Lambda %lld at QP 3", (long long)stats.lambda_int);
+
+  /*
+   * Exact tie at the block end. A lone 6 at scan 0: level 1 leaves error 4,
+   * rate 65 (cost 16) and last-position rate 97 (cost 24), so 44. The zero
+   * block costs 36 plus cost0 of CBF (8), also 44. The coded state comes
+   * first and wins. A 5 and a 7 fall either side.
+   */
+  coefs[0] = 0;
+  coefs[1] = 6;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 44.0,
+         "tie gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+  coefs[1] = 5;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(!blk->cbf && stats.metric == 33.0, "5 gives cbf %d, metric %.0f", blk->cbf, stats.metric);
+  coefs[1] = 7;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 41.0,
+         "7 gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+
+  /*
+   * Zeroed group. At 8x8 the q* step is 2 and Lambda 64, so a cost is R / 16.
+   * Coding a 6 alone in group 2 costs at least 41 (CGF 1, fifteen zero sigs
+   * 30, level 2 exact at 10), while the group-zero branch costs 36 plus cost0
+   * of CGF (2). Groups 3 and 0 hold a 40 at n = 0, level 10 at the last.
+   */
+  coefs[0] = 48;
+  coefs[1] = 40;
+  coefs[2] = 32;
+  coefs[3] = 6;
+  coefs[4] = 0;
+  coefs[5] = 40;
+  trellis_block(blk, 3, 3, 3, 10, 16, coefs, 6, &stats);
+  {
+    int group2 = 0;
+    for (i = 32; i < 48; i++) group2 += level_at(blk, i) != 0;
+    EXPECT(blk->last_scan == 48 && level_at(blk, 48) == 10 && !group2 && level_at(blk, 0) != 0 &&
+               (stats.zero_groups & 4),
+           "zeroed group: last %d, level %d, %d in group 2, scan 0 %d, zero groups %llx",
+           blk->last_scan, level_at(blk, 48), group2, level_at(blk, 0),
+           (unsigned long long)stats.zero_groups);
+    EXPECT(block_round_trip(blk), "zeroed group round trip");
+  }
+
+  /*
+   * 16-bit clamp. Bit depth 16, QP 0, weight 1: z is far past the range, so
+   * every candidate is lim - 1 or lim, and Lambda is 0.
+   */
+  for (i = 0; i < 16; i++) {
+    coefs[2 * i] = i;
+    coefs[2 * i + 1] = i >= 8 ? 32767 : -32768;
+  }
+  trellis_block(blk, 2, 2, 0, 16, 1, coefs, 32, &stats);
+  {
+    int bad = 0;
+    for (i = 0; i < 16; i++) {
+      int32_t level = level_at(blk, i);
+      if (i >= 8 ? (level != 32766 && level != 32767) : (level != -32767 && level != -32768)) bad++;
+    }
+    EXPECT(!bad && blk->last_scan == 15 && stats.lambda_int == 0,
+           "clamp: %d levels off the limit, last %d, Lambda %lld", bad, blk->last_scan,
+           (long long)stats.lambda_int);
+    EXPECT(block_round_trip(blk), "clamp round trip");
+  }
+
+  /*
+   * Budget out in the middle of the group. Sixteen 40s need levels of 4 or
+   * more, so the last position takes 3 bins and the next six take 4 each,
+   * leaving 1 of 28 at scan 8.
+   */
+  for (i = 0; i < 16; i++) {
+    coefs[2 * i] = i;
+    coefs[2 * i + 1] = 40;
+  }
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 32, &stats);
+  EXPECT(stats.pass3_scan == 8 && blk->last_scan == 15, "budget: trellis pass 3 at %d, last %d",
+         stats.pass3_scan, blk->last_scan);
+  EXPECT(block_round_trip(blk), "budget round trip");
+  EXPECT(blk->pass3_scan == 8 && blk->pass3_mid_group, "budget: syntax pass 3 at %d, mid-group %d",
+         blk->pass3_scan, blk->pass3_mid_group);
+
+  free(blk);
+}
+
 /* Random bins through the coder and back */
 static void test_coder(void) {
   int round;
@@ -825,6 +990,56 @@ static void test_unit_calls(void) {
          "dequantized %d %d", out[0], out[1]);
 }
 
+/* The unit trellis call agrees with the frame on each block's own shadow */
+static void test_unit_trellis(void) {
+  static int coefs[1024];
+  static int levels[1024];
+  static int weights[64];
+  int cfg[8];
+  int i;
+
+  int p[32];
+  int desc[16];
+  int shadow[208];
+  int info[8];
+  int got[1024];
+  int k;
+  int mismatches = 0;
+  int blocks = 0;
+
+  printf("unit trellis call against TCQ frames\n");
+  base_params(p, 41);
+  p[SCP_P_QUANT] = QUANT_TCQ;
+  p[SCP_P_SCALING] = 1;
+  p[SCP_P_BLOCKS] = 12;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  for (i = 0; i < 64; i++) weights[i] = scp_mem_get8(0x0300000000ull + (uint64_t)i);
+  for (k = 0; scp_model_block_info(0, k, info) > 0; k++) {
+    int n;
+    if (info[SCP_B_COMP] != 0 || info[SCP_B_ESCAPED]) continue;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[SCP_U_LW] = info[SCP_B_LW];
+    cfg[SCP_U_LH] = info[SCP_B_LH];
+    cfg[SCP_U_QP] = info[SCP_B_QP];
+    cfg[SCP_U_BIT_DEPTH] = 10;
+    cfg[SCP_U_QUANT] = QUANT_TCQ;
+    cfg[SCP_U_SCALING] = 1;
+    n = scp_model_block_input(0, k, coefs);
+    EXPECT(scp_model_block_shadow(0, k, shadow) == 208, "no shadow for block %d", k);
+    scp_model_block_levels(0, k, levels);
+    scp_model_trellis(cfg, weights, coefs, shadow, got);
+    for (i = 0; i < n; i++) mismatches += got[i] != levels[i];
+    blocks++;
+  }
+  EXPECT(blocks > 0 && mismatches == 0, "unit trellis differs from the frame in %d levels of %d blocks",
+         mismatches, blocks);
+  scp_model_initial_shadow(0, shadow);
+  EXPECT(shadow[0] == (int)((scp_default_table[0] & 0x7FFF) >> 9) &&
+             shadow[207] == (int)((scp_default_table[307] & 0x7FFF) >> 9),
+         "initial shadow %d %d", shadow[0], shadow[207]);
+}
+
 /* The checks pass on the model's own output and catch planted faults */
 static void test_checks(void) {
   int p[32];
@@ -895,12 +1110,14 @@ int main(int argc, char **argv) {
 
   test_fixed_values();
   test_hand_worked();
+  test_trellis();
   test_coder();
   test_blocks();
   test_frames();
   test_cases();
   test_corruption();
   test_unit_calls();
+  test_unit_trellis();
   test_checks();
 
   printf("%ld checks, %ld failures\n", checks, failures);

@@ -58,9 +58,10 @@ static void unit_block(const int cfg[8], const int weights[64], scp_qparams *qpa
   qparams->bit_depth = cfg[SCP_U_BIT_DEPTH];
   qparams->quant = cfg[SCP_U_QUANT];
   qparams->scaling = cfg[SCP_U_SCALING];
-  for (i = 0; i < 64; i++) qparams->weight[0][i] = (uint8_t)weights[i];
+  for (i = 0; i < 3 * 64; i++) qparams->weight[i / 64][i % 64] = (uint8_t)weights[i % 64];
   scp_block_shape(blk, cfg[SCP_U_LW], cfg[SCP_U_LH]);
   blk->qp = cfg[SCP_U_QP];
+  blk->comp = cfg[SCP_U_COMP];
 }
 
 static int unit_cfg_valid(const int cfg[8], const int weights[64]) {
@@ -69,6 +70,7 @@ static int unit_cfg_valid(const int cfg[8], const int weights[64]) {
   if (cfg[SCP_U_QP] < 0 || cfg[SCP_U_QP] > 63) return 0;
   if (cfg[SCP_U_BIT_DEPTH] < 8 || cfg[SCP_U_BIT_DEPTH] > 16) return 0;
   if (cfg[SCP_U_QUANT] < 0 || cfg[SCP_U_QUANT] > 2) return 0;
+  if (cfg[SCP_U_COMP] < 0 || cfg[SCP_U_COMP] > 2) return 0;
   for (i = 0; cfg[SCP_U_SCALING] && i < 64; i++) {
     if (weights[i] < 1 || weights[i] > 255) return 0;
   }
@@ -90,7 +92,14 @@ int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[
 
   /* Quantize twice, since the residuals come from the levels before sign hiding */
   scp_quantize_residuals(&qparams, blk, residuals);
-  scp_quantize(&qparams, blk);
+  if (qparams.quant == QUANT_TCQ) {
+    scp_context initial[SCP_TABLE_ENTRIES];
+    scp_tables_ensure();
+    scp_ctx_init(initial, scp_tables[0]);
+    scp_trellis_block(&qparams, blk, initial, 0, NULL);
+  } else {
+    scp_quantize(&qparams, blk);
+  }
 
   for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
   last = blk->last_scan;
@@ -133,4 +142,46 @@ int scp_model_dequantize(const int cfg[8], const int weights[64], const int leve
   stored = blk->stored;
   free(blk);
   return stored;
+}
+
+int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1024],
+                      const int shadow[208], int levels[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  uint8_t pq[SCP_TABLE_ENTRIES];
+  int last;
+  int i;
+
+  if (!unit_cfg_valid(cfg, weights)) return -2;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  unit_block(cfg, weights, &qparams, blk);
+  qparams.quant = QUANT_TCQ;
+  for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)coefs[i];
+
+  /* Contexts without a shadow entry are never read by the trellis */
+  memset(pq, 0, sizeof(pq));
+  for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+    int entry = scp_shadow_entry(i);
+    if (entry >= 0) pq[i] = (uint8_t)(shadow[entry] & 63);
+  }
+  scp_trellis_block_pq(&qparams, blk, pq, NULL);
+
+  for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
+  last = blk->last_scan;
+  free(blk);
+  return last;
+}
+
+void scp_model_initial_shadow(int bank, int shadow[208]) {
+  scp_context initial[SCP_TABLE_ENTRIES];
+  uint8_t pq[SCP_TABLE_ENTRIES];
+  int i;
+
+  scp_tables_ensure();
+  scp_ctx_init(initial, scp_tables[bank & 1]);
+  scp_shadow_pq(initial, pq);
+  for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+    if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
+  }
 }
