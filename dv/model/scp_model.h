@@ -226,7 +226,8 @@ enum scp_unit_cfg {
   SCP_U_BIT_DEPTH = 3,
   SCP_U_QUANT = 4,
   SCP_U_SCALING = 5,        /* weights[64] is the component's matrix when set */
-  SCP_U_COMP = 6            /* 0 luma, 1 or 2 chroma */
+  SCP_U_COMP = 6,           /* 0 luma, 1 or 2 chroma */
+  SCP_U_ROW_START = 7       /* row start flag, for scp_model_lane_block */
 };
 
 /*
@@ -251,6 +252,18 @@ int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1
                       const int shadow[208], int levels[1024]);
 /* Shadow of a bank's initial table, the one every tile starts from */
 void scp_model_initial_shadow(int bank, int shadow[208]);
+
+/*
+ * One encoder lane's tile, block by block, for the quantizer's own testbench.
+ * scp_model_lane_start starts a tile from a table bank with the frame's
+ * chroma format and start QP. scp_model_lane_block quantizes a block as the
+ * lane does (the trellis with the contexts after block k - 4 for TCQ), codes
+ * it so that the contexts move on, and returns the last scan position, the
+ * levels and the shadow of the block (the one the trellis uses with TCQ). Both quantizer and QP come from cfg for every block.
+ */
+void scp_model_lane_start(int bank, int chroma, int init_qp);
+int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
+                         int levels[1024], int shadow[208]);
 
 /* Options */
 enum scp_option {

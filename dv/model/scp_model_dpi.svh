@@ -136,5 +136,17 @@ import "DPI-C" function void scp_model_initial_shadow(
   input int bank,
   output int shadow[208]
 );
+import "DPI-C" function void scp_model_lane_start(
+  input int bank,
+  input int chroma,
+  input int init_qp
+);
+import "DPI-C" function int scp_model_lane_block(
+  input int cfg[8],
+  input int weights[64],
+  input int coefs[1024],
+  output int levels[1024],
+  output int shadow[208]
+);
 
 `endif

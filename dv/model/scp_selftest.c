@@ -1034,6 +1034,37 @@ static void test_unit_trellis(void) {
   }
   EXPECT(blocks > 0 && mismatches == 0, "unit trellis differs from the frame in %d levels of %d blocks",
          mismatches, blocks);
+
+  /* The lane session on the same blocks, every component */
+  mismatches = 0;
+  blocks = 0;
+  scp_model_expect(desc, 0);
+  scp_model_lane_start(0, 2, 24);
+  for (k = 0; scp_model_block_info(0, k, info) > 0 && !info[SCP_B_ESCAPED]; k++) {
+    int expected_shadow[208];
+    int n;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[SCP_U_LW] = info[SCP_B_LW];
+    cfg[SCP_U_LH] = info[SCP_B_LH];
+    cfg[SCP_U_QP] = info[SCP_B_QP];
+    cfg[SCP_U_BIT_DEPTH] = 10;
+    cfg[SCP_U_QUANT] = QUANT_TCQ;
+    cfg[SCP_U_SCALING] = 1;
+    cfg[SCP_U_COMP] = info[SCP_B_COMP];
+    cfg[SCP_U_ROW_START] = info[SCP_B_ROW_START];
+    for (i = 0; i < 64; i++) {
+      weights[i] = scp_mem_get8(0x0300000000ull + 64 * (uint64_t)info[SCP_B_COMP] + (uint64_t)i);
+    }
+    n = scp_model_block_input(0, k, coefs);
+    scp_model_block_levels(0, k, levels);
+    scp_model_block_shadow(0, k, expected_shadow);
+    scp_model_lane_block(cfg, weights, coefs, got, shadow);
+    for (i = 0; i < n; i++) mismatches += got[i] != levels[i];
+    for (i = 0; i < 208; i++) mismatches += shadow[i] != expected_shadow[i];
+    blocks++;
+  }
+  EXPECT(blocks > 4 && mismatches == 0, "lane session differs from the frame in %d values of %d blocks",
+         mismatches, blocks);
   scp_model_initial_shadow(0, shadow);
   EXPECT(shadow[0] == (int)((scp_default_table[0] & 0x7FFF) >> 9) &&
              shadow[207] == (int)((scp_default_table[307] & 0x7FFF) >> 9),

@@ -8,6 +8,16 @@
 
 static scp_encoder coder;
 
+/* Encoder lane session for unit tests of the quantizer */
+typedef struct {
+  scp_syntax syn;
+  scp_encoder enc;
+  scp_context shadow[4][SCP_TABLE_ENTRIES];
+  int block;
+} lane_session;
+
+static lane_session *lane;
+
 /* Arithmetic encoder */
 
 void scp_model_coder_reset(void) {
@@ -184,4 +194,60 @@ void scp_model_initial_shadow(int bank, int shadow[208]) {
   for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
     if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
   }
+}
+
+void scp_model_lane_start(int bank, int chroma, int init_qp) {
+  int k;
+
+  scp_tables_ensure();
+  if (!lane) lane = calloc(1, sizeof(lane_session));
+  if (!lane) abort();
+  scp_bitbuf_free(&lane->enc.out);
+  memset(lane, 0, sizeof(*lane));
+  scp_ctx_init(lane->syn.ctx, scp_tables[bank & 1]);
+  lane->syn.chroma = chroma & 3;
+  lane->syn.prev_qp = init_qp;
+  for (k = 0; k < 4; k++) memcpy(lane->shadow[k], lane->syn.ctx, sizeof(lane->syn.ctx));
+  scp_enc_start(&lane->enc);
+}
+
+int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
+                         int levels[1024], int shadow[208]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  uint8_t pq[SCP_TABLE_ENTRIES];
+  int last;
+  int i;
+
+  if (!lane || !unit_cfg_valid(cfg, weights) || cfg[SCP_U_ROW_START] < 0 || cfg[SCP_U_ROW_START] > 1) {
+    return -2;
+  }
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  unit_block(cfg, weights, &qparams, blk);
+  blk->row_start = cfg[SCP_U_ROW_START];
+  for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)coefs[i];
+
+  /* Quantize with the contexts after block k - 4, then code the block */
+  scp_shadow_pq(lane->shadow[lane->block & 3], pq);
+  for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+    if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
+  }
+  if (qparams.quant == QUANT_TCQ) {
+    scp_trellis_block(&qparams, blk, lane->shadow[lane->block & 3], 0, NULL);
+  } else {
+    scp_quantize(&qparams, blk);
+  }
+  lane->syn.quant = qparams.quant;
+  scp_encode_block(&lane->syn, &lane->enc, blk);
+  memcpy(lane->shadow[lane->block & 3], lane->syn.ctx, sizeof(lane->syn.ctx));
+  lane->block++;
+
+  /* Keep the coder's output from growing over a long session */
+  if (lane->enc.out.bytes > (1u << 20)) lane->enc.out.bytes = 0;
+
+  for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
+  last = blk->last_scan;
+  free(blk);
+  return last;
 }
