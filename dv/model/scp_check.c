@@ -15,6 +15,7 @@ int scp_opt_rate_control = 1;
 int scp_opt_cap_check = 1;
 int scp_opt_max_print = 8;
 int scp_opt_verbose = 0;
+int scp_opt_exact_trellis = 0;
 scp_frame scp_last;
 uint64_t (*scp_ctx_stats)[2];
 
@@ -83,7 +84,7 @@ static void run_frame(const int desc[16], int ring_index, scp_image *image) {
   if (scp_last.dir) {
     scp_decode_frame(&scp_last, image);
   } else {
-    scp_encode_frame(&scp_last, image, 0);
+    scp_encode_frame(&scp_last, image);
   }
 }
 
@@ -303,6 +304,22 @@ int scp_model_block_coefs(int tile, int block, int coefs[1024]) {
   if (!blk) return -1;
   for (i = 0; i < blk->stored; i++) coefs[i] = scp_last.dir ? blk->out[i] : 0;
   return blk->stored;
+}
+
+int scp_model_block_input(int tile, int block, int coefs[1024]) {
+  const scp_block *blk = find_block(tile, block);
+  int i;
+  if (!blk) return -1;
+  for (i = 0; i < blk->stored; i++) coefs[i] = scp_last.dir ? 0 : blk->coef[i];
+  return blk->stored;
+}
+
+int scp_model_block_shadow(int tile, int block, int shadow[208]) {
+  const scp_block *blk = find_block(tile, block);
+  int i;
+  if (!blk || scp_last.dir || scp_last.quant != QUANT_TCQ) return -1;
+  for (i = 0; i < SCP_SHADOW_ENTRIES; i++) shadow[i] = blk->shadow[i];
+  return SCP_SHADOW_ENTRIES;
 }
 
 int scp_model_block_levels(int tile, int block, int levels[1024]) {
