@@ -6,8 +6,10 @@ unit=$1
 seed=$2
 build=$3
 
-# Run the unit's own script and report in the regression's words
-if BUILD_DIR="$build" SEED="$seed" bash "dv/unit/$unit/run.sh"; then
+# Run the unit's own script (unit_variant runs run_variant.sh) and report in the regression's words
+script=dv/unit/$unit/run.sh
+[ -f "$script" ] || script=dv/unit/${unit%%_*}/run_${unit#*_}.sh
+if BUILD_DIR="$build" SEED="$seed" bash "$script"; then
   echo "TEST PASSED $unit seed $seed"
 else
   echo "TEST FAILED $unit seed $seed"

@@ -74,7 +74,7 @@ enum scp_param {
   SCP_P_AMPLITUDE = 28,   /* coefficient amplitude, 0 gives the dense 4095 */
   SCP_P_QP_MODE = 29,     /* decode only: 0 rate control, 1 random QP per block */
   SCP_P_COEF_SIZE = 30,   /* decode only: output buffer size, 0 gives exact fit */
-  SCP_P_RESERVED = 31
+  SCP_P_WEIGHT = 31       /* encode: every scaling weight, 0 draws them at random */
 };
 
 enum scp_shape {

@@ -102,6 +102,7 @@ static int params_valid(const int *p) {
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
   if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_FIXED) return 0;
+  if (p[SCP_P_WEIGHT] < 0 || p[SCP_P_WEIGHT] > 255) return 0;
   if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED &&
       (p[SCP_P_LW] < 2 || p[SCP_P_LW] > 6 || p[SCP_P_LH] < 2 || p[SCP_P_LH] > 6)) {
     return 0;
@@ -236,6 +237,8 @@ static uint64_t write_frame(frame_plan *plan) {
       weights[i] = 1;
     } else if (p[SCP_P_CASE] == SCP_CASE_DEQ_CLIP) {
       weights[i] = 255;
+    } else if (p[SCP_P_WEIGHT]) {
+      weights[i] = (uint8_t)p[SCP_P_WEIGHT];
     } else {
       weights[i] = (uint8_t)(1 + scp_rng_next(&aux) % 255);
     }

@@ -848,7 +848,7 @@ class scp_tb_env;
         0: desc[D_CTRL][12:8] = 5'd7;
         1: desc[D_CTRL][12:8] = 5'd17;
         2: desc[D_CTRL][5:4] = 2'd3;
-        3: desc[D_CTRL][5:4] = 2'd2;
+        3: desc[D_SIZE][15:0] = 16'd0;
         4: desc[D_SIZE][31:16] = 16'd0;
         5: desc[D_TILES] = 32'h0;
         6: desc[D_TILES] = 32'h0909;
@@ -1171,6 +1171,7 @@ class scp_tb_env;
     params[P_TILE_ROWS] = 1;
     params[P_BLOCKS] = 12;
     make_frame(params, 1'b0, encoded);
+    encoded[D_CTRL][5:4] = 2'(throughput_quant);
     clear_perf();
     run_frame(encoded, 1'b0);
     decode_of(encoded, decoded);
@@ -1207,6 +1208,8 @@ class scp_tb_env;
     end
   endfunction
 
+`include "scp_tb_tests_tcq.svh"
+
   task run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1226,6 +1229,11 @@ class scp_tb_env;
       "apb_reset": test_apb_reset();
       "axi_errors": test_axi_errors();
       "throughput": test_throughput();
+      "enc_tcq_frames": test_enc_tcq_frames();
+      "enc_tcq_sweep": test_enc_tcq_sweep();
+      "enc_tcq_dec": test_enc_tcq_dec();
+      "enc_tcq_rate": test_enc_tcq_rate();
+      "throughput_tcq": test_throughput_tcq();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

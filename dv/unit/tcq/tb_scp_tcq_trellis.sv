@@ -1,0 +1,872 @@
+// Trellis quantizer unit testbench
+
+`include "scp_model_dpi.svh"
+
+module tb_scp_tcq_trellis;
+  import scp_pkg::*;
+
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned MaxCycles = 6_000_000;
+  localparam int unsigned ShadowEntries = 208;
+
+  // Required sustained rate of the quantizer, dense QP-4 10-bit blocks
+  localparam real MinRate = 1.8;
+
+  localparam quant_e QuantTcq = quant_e'(2);
+
+  typedef struct {
+    int lw;
+    int lh;
+    int comp;
+    bit row_start;
+    int coef[32][32];
+  } block_t;
+
+  typedef struct {
+    block_meta_t meta;
+    logic [GROUP_WORD_W-1:0] groups[64];
+  } expect_t;
+
+  typedef int shadow_list_t[ShadowEntries];
+
+  logic clk;
+  logic rst_n;
+
+  frame_cfg_t cfg;
+  logic scale_wr_valid;
+  scale_wr_t scale_wr;
+  logic job_valid;
+  logic job_ready;
+  tile_job_t job;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  rd_req_t rd_req;
+  logic rd_item_valid;
+  logic rd_item_ready;
+  rd_item_t rd_item;
+  logic rd_abort;
+  logic tile_start;
+  tile_job_t tile_job;
+  logic retire_valid;
+  logic tile_done;
+  logic tq_valid;
+  logic tq_ready;
+  tq_item_t tq_item;
+  logic [1:0] perf_coefs;
+  logic perf_eligible;
+  shadow_t shadow;
+  logic shadow_merge;
+  logic [1:0] shadow_block;
+  logic pool_wr_valid;
+  pool_wr_t pool_wr;
+  logic release_valid;
+  logic [POOL_ADDR_W:0] release_words;
+  logic meta_valid;
+  logic meta_ready;
+  block_meta_t meta;
+
+  scp_tcq u_tcq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .scale_wr_valid_i(scale_wr_valid),
+      .scale_wr_i      (scale_wr),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (job_ready),
+      .job_i           (job),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_item_valid_i (rd_item_valid),
+      .rd_item_ready_o (rd_item_ready),
+      .rd_item_i       (rd_item),
+      .rd_abort_o      (rd_abort),
+      .tile_start_o    (tile_start),
+      .tile_job_o      (tile_job),
+      .retire_valid_i  (retire_valid),
+      .tile_done_i     (tile_done),
+      .item_valid_o    (tq_valid),
+      .item_ready_i    (tq_ready),
+      .item_o          (tq_item),
+      .perf_coefs_o    (perf_coefs),
+      .perf_eligible_o (perf_eligible),
+      .shadow_i        (shadow),
+      .shadow_merge_o  (shadow_merge),
+      .shadow_block_o  (shadow_block)
+  );
+
+  scp_sdh u_sdh (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .item_valid_i        (tq_valid),
+      .item_ready_o        (tq_ready),
+      .item_i              (tq_item),
+      .pool_wr_valid_o     (pool_wr_valid),
+      .pool_wr_o           (pool_wr),
+      .pool_release_valid_i(release_valid),
+      .pool_release_words_i(release_words),
+      .meta_valid_o        (meta_valid),
+      .meta_ready_i        (meta_ready),
+      .meta_o              (meta)
+  );
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // Test state
+  int unsigned seed;
+  int failures;
+  int checks;
+  int weights[3][8][8];
+  rd_item_t items[$];
+  expect_t expected[$];
+  shadow_list_t tile_shadows[$];
+  shadow_list_t initial_shadow;
+  bit tcq_tile;
+  logic [GROUP_WORD_W-1:0] pool_model[POOL_WORDS];
+  int release_due[$];
+  int release_size[$];
+  int retire_due[$];
+  int done_due;
+  int cycle;
+  int gap_percent;
+  int meta_stall_percent;
+  int retire_delay;
+  int release_delay;
+  bit tile_finished;
+  int merges;
+  int retired;
+  longint coef_count;
+  longint eligible_count;
+  int lone_levels;
+  int zero_groups;
+
+  function automatic int next_random();
+    seed ^= seed << 13;
+    seed ^= seed >> 17;
+    seed ^= seed << 5;
+    return int'(seed & 32'h7fff_ffff);
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + (next_random() % (high - low + 1));
+  endfunction
+
+  function automatic int scan_x4(int n);
+    int count = 0;
+    for (int d = 0; d < 7; d++) begin
+      for (int x = 0; x < 4; x++) begin
+        int y = d - x;
+        if (y >= 0 && y < 4) begin
+          if (count == n) return x;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int scan_y4(int n);
+    int count = 0;
+    for (int d = 0; d < 7; d++) begin
+      for (int x = 0; x < 4; x++) begin
+        int y = d - x;
+        if (y >= 0 && y < 4) begin
+          if (count == n) return y;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int stored_w(block_t blk);
+    return (blk.lw > 5) ? 32 : (1 << blk.lw);
+  endfunction
+
+  function automatic int stored_h(block_t blk);
+    return (blk.lh > 5) ? 32 : (1 << blk.lh);
+  endfunction
+
+  // Block coordinates of scan position s
+  function automatic void scan_pos(block_t blk, int s, output int x, output int y);
+    int gw = stored_w(blk) / 4;
+    int gh = stored_h(blk) / 4;
+    int count = 0;
+    x = 0;
+    y = 0;
+    for (int d = 0; d < gw + gh - 1; d++) begin
+      for (int gx = 0; gx < gw; gx++) begin
+        int gy = d - gx;
+        if (gy >= 0 && gy < gh) begin
+          if (count == s / 16) begin
+            x = 4 * gx + scan_x4(s % 16);
+            y = 4 * gy + scan_y4(s % 16);
+            return;
+          end
+          count++;
+        end
+      end
+    end
+  endfunction
+
+  // Expected metadata and group words from the model's levels
+  function automatic expect_t reference(block_t blk, int qp, int levels[1024], bit last_of_tile);
+    expect_t result;
+    int ws;
+    int hs;
+    int groups;
+    int last_s;
+    int last_x;
+    int last_y;
+    ws = stored_w(blk);
+    hs = stored_h(blk);
+    groups = ws * hs / 16;
+
+    last_s = -1;
+    for (int s = 0; s < 16 * groups; s++) begin
+      int x;
+      int y;
+      scan_pos(blk, s, x, y);
+      if (levels[y*ws+x] != 0) last_s = s;
+    end
+
+    result.meta = '0;
+    result.meta.hdr.log2w = 3'(blk.lw);
+    result.meta.hdr.log2h = 3'(blk.lh);
+    result.meta.hdr.comp = comp_e'(blk.comp);
+    result.meta.hdr.row_start = blk.row_start;
+    result.meta.hdr.stored = 11'(ws * hs);
+    result.meta.qp = QP_W'(qp);
+    result.meta.tile_last = last_of_tile;
+    if (last_s < 0) begin
+      result.meta.cbf = 1'b0;
+      result.meta.wbound = WBOUND_W'(264);
+      return result;
+    end
+
+    for (int g = 0; g <= last_s / 16; g++) begin
+      logic [GROUP_WORD_W-1:0] word = '0;
+      bit coded = 1'b0;
+      for (int n = 0; n < 16; n++) begin
+        int x;
+        int y;
+        int value;
+        scan_pos(blk, 16 * g + n, x, y);
+        value = levels[y*ws+x];
+        word[(4*(y%4)+x%4)*16+:16] = 16'(value);
+        if (value != 0) coded = 1'b1;
+      end
+      result.groups[g] = word;
+      result.meta.cg_flags[g] = coded;
+      if (!coded && g != last_s / 16) zero_groups++;
+    end
+    scan_pos(blk, last_s, last_x, last_y);
+    result.meta.cbf = 1'b1;
+    result.meta.last_group = GROUP_IDX_W'(last_s / 16);
+    result.meta.last_n = 4'(last_s % 16);
+    result.meta.last_x = POS_W'(last_x);
+    result.meta.last_y = POS_W'(last_y);
+    result.meta.wbound = WBOUND_W'(scp_model_wbound(blk.lw, blk.lh, levels));
+    return result;
+  endfunction
+
+  function automatic string show(block_meta_t m);
+    return $sformatf(
+        {
+          "shape %0dx%0d comp %0d row %0d stored %0d qp %0d cbf %0d last (%0d,%0d)",
+          " group %0d n %0d flags %h bound %0d last %0d none %0d status %h"
+        },
+        m.hdr.log2w,
+        m.hdr.log2h,
+        m.hdr.comp,
+        m.hdr.row_start,
+        m.hdr.stored,
+        m.qp,
+        m.cbf,
+        m.last_x,
+        m.last_y,
+        m.last_group,
+        m.last_n,
+        m.cg_flags,
+        m.wbound,
+        m.tile_last,
+        m.no_block,
+        m.status
+    );
+  endfunction
+
+  // Coefficient patterns
+  typedef enum int {
+    STYLE_DENSE,
+    STYLE_SPARSE,
+    STYLE_ZERO,
+    STYLE_EXTREME,
+    STYLE_SMALL,
+    STYLE_GROUPS,
+    STYLE_FLAT40
+  } style_e;
+
+  function automatic block_t empty_block(int lw, int lh, int comp);
+    block_t blk;
+    blk.lw = lw;
+    blk.lh = lh;
+    blk.comp = comp;
+    blk.row_start = 1'b0;
+    foreach (blk.coef[y, x]) blk.coef[y][x] = 0;
+    return blk;
+  endfunction
+
+  function automatic block_t make_block(style_e style, int lw = -1, int lh = -1);
+    block_t blk;
+    int ws;
+    int hs;
+    blk = empty_block((lw < 0) ? pick(2, 6) : lw, (lh < 0) ? pick(2, 6) : lh, pick(0, 2));
+    blk.row_start = 1'(pick(0, 1));
+    ws = stored_w(blk);
+    hs = stored_h(blk);
+    for (int y = 0; y < hs; y++) begin
+      for (int x = 0; x < ws; x++) begin
+        int value = 0;
+        unique case (style)
+          STYLE_DENSE: begin
+            int amp = 4095 >> (((x + y) >> 3) > 8 ? 8 : ((x + y) >> 3));
+            value = next_random() % (amp + 1);
+            if (next_random() & 1) value = -value;
+          end
+          STYLE_SPARSE: if (pick(0, 99) < 6) value = pick(-200, 200);
+          STYLE_ZERO: value = 0;
+          STYLE_EXTREME: begin
+            unique case (pick(0, 3))
+              0: value = 32767;
+              1: value = -32768;
+              2: value = pick(-32768, 32767);
+              default: value = pick(-3, 3);
+            endcase
+          end
+          STYLE_SMALL: if (pick(0, 99) < 30) value = pick(-6, 6);
+          STYLE_GROUPS: begin
+            // Strong groups beside groups of small values that should be zeroed
+            if (((x >> 2) + (y >> 2)) % 2 == 0) begin
+              if (pick(0, 99) < 40) value = pick(-60, 60);
+            end else if (pick(0, 99) < 15) begin
+              value = pick(-7, 7);
+            end
+          end
+          default: value = 40;
+        endcase
+        blk.coef[y][x] = value;
+      end
+    end
+    return blk;
+  endfunction
+
+  // Shape mix of the dense test frames
+  function automatic block_t dense_block();
+    int draw = next_random() % 100;
+    int ends[9] = '{10, 30, 55, 75, 80, 85, 90, 95, 100};
+    int log_w[9] = '{2, 3, 4, 5, 6, 3, 2, 4, 3};
+    int log_h[9] = '{2, 3, 4, 5, 6, 2, 3, 3, 4};
+    int i = 0;
+    while (draw >= ends[i]) i++;
+    return make_block(STYLE_DENSE, log_w[i], log_h[i]);
+  endfunction
+
+  function automatic void push_block_items(block_t blk);
+    rd_item_t item;
+    int ws;
+    int hs;
+    ws = stored_w(blk);
+    hs = stored_h(blk);
+    item.kind = RD_ITEM_HEADER;
+    item.data = '0;
+    item.data[7:0] = 8'(blk.lw);
+    item.data[15:8] = 8'(blk.lh);
+    item.data[23:16] = 8'(blk.comp);
+    item.data[24] = blk.row_start;
+    item.data[47:32] = 16'(ws * hs);
+    items.push_back(item);
+    for (int y = 0; y < hs; y++) begin
+      for (int x = 0; x < ws; x += 4) begin
+        item.kind = RD_ITEM_DATA;
+        for (int j = 0; j < 4; j++) begin
+          item.data[16*j+:16] = 16'(blk.coef[y][x+j]);
+        end
+        items.push_back(item);
+      end
+    end
+  endfunction
+
+  // Weights: 0 flat 16, 1 random, 2 all 1, 3 all 255
+  task automatic load_weights(int kind);
+    for (int c = 0; c < 3; c++) begin
+      for (int row = 0; row < 8; row++) begin
+        @(posedge clk);
+        scale_wr_valid <= 1'b1;
+        scale_wr.comp  <= comp_e'(c);
+        scale_wr.row   <= 3'(row);
+        for (int col = 0; col < 8; col++) begin
+          unique case (kind)
+            0: weights[c][row][col] = 16;
+            1: weights[c][row][col] = pick(0, 9) == 0 ? (pick(0, 1) ? 1 : 255) : pick(1, 255);
+            2: weights[c][row][col] = 1;
+            default: weights[c][row][col] = 255;
+          endcase
+          scale_wr.weights[8*col+:8] <= 8'(weights[c][row][col]);
+        end
+      end
+    end
+    @(posedge clk);
+    scale_wr_valid <= 1'b0;
+  endtask
+
+  // Levels and shadow of each block from the model's lane session
+  function automatic void model_block(block_t blk, int qp, int depth, quant_e mode,
+                                      output int levels[1024], output shadow_list_t used);
+    int model_cfg[8];
+    int model_weights[64];
+    int coefs[1024];
+    int ws;
+    ws = stored_w(blk);
+    model_cfg = '{default: 0};
+    model_cfg[0] = blk.lw;
+    model_cfg[1] = blk.lh;
+    model_cfg[2] = qp;
+    model_cfg[3] = depth;
+    model_cfg[4] = int'(mode);
+    model_cfg[5] = 1;
+    model_cfg[6] = blk.comp;
+    model_cfg[7] = int'(blk.row_start);
+    for (int i = 0; i < 64; i++) model_weights[i] = weights[blk.comp][i/8][i%8];
+    coefs = '{default: 0};
+    for (int y = 0; y < stored_h(blk); y++) begin
+      for (int x = 0; x < ws; x++) coefs[y*ws+x] = blk.coef[y][x];
+    end
+    if (scp_model_lane_block(model_cfg, model_weights, coefs, levels, used) < -1) begin
+      $error("model refused a block");
+      failures++;
+    end
+  endfunction
+
+  // Run a tile of given blocks through both units and wait for its report
+  task automatic run_blocks(string name, block_t blocks[$], int qp, int depth, quant_e mode,
+                            int bank = 0);
+    int errors_before = failures;
+    int levels[1024];
+    shadow_list_t used;
+    cfg.bit_depth = 5'(depth);
+    cfg.quant = mode;
+    items.delete();
+    expected.delete();
+    tile_shadows.delete();
+    tcq_tile = mode == QuantTcq;
+    scp_model_lane_start(bank, 2, qp);
+    scp_model_initial_shadow(bank, initial_shadow);
+    foreach (blocks[k]) begin
+      push_block_items(blocks[k]);
+      model_block(blocks[k], qp, depth, mode, levels, used);
+      tile_shadows.push_back(used);
+      expected.push_back(reference(blocks[k], qp, levels, k == blocks.size() - 1));
+    end
+    begin
+      rd_item_t fin;
+      fin.kind = RD_ITEM_END;
+      fin.data = '0;
+      items.push_back(fin);
+    end
+    if (blocks.size() == 0) begin
+      expect_t last_meta;
+      last_meta.meta = '0;
+      last_meta.meta.qp = QP_W'(qp);
+      last_meta.meta.no_block = 1'b1;
+      last_meta.meta.tile_last = 1'b1;
+      expected.push_back(last_meta);
+    end
+
+    $display("[%0d] %s: %0d blocks, qp %0d, depth %0d, %s", cycle, name, blocks.size(), qp, depth,
+             mode.name());
+    @(posedge clk);
+    job_valid <= 1'b1;
+    job.tile <= TILE_IDX_W'(pick(0, 63));
+    job.src_addr <= addr_t'(pick(0, 1 << 20) * 8);
+    job.src_bytes <= 32'(8 * items.size());
+    job.block_count <= 32'(blocks.size());
+    job.coef_count <= '0;
+    job.dst_addr <= '0;
+    job.dst_bytes <= '0;
+    job.qp <= QP_W'(qp);
+    do @(posedge clk); while (!job_ready);
+    job_valid <= 1'b0;
+    tile_finished = 1'b0;
+    while (!tile_finished) @(posedge clk);
+    checks++;
+    if (tcq_tile && merges != blocks.size()) begin
+      $error("%s: %0d shadow merges for %0d blocks", name, merges, blocks.size());
+      failures++;
+    end
+    if (failures == errors_before) begin
+      $display("[%0d] %s: passed", cycle, name);
+    end
+  endtask
+
+  task automatic run_tile(string name, int count, int style, int qp, int depth, quant_e mode,
+                          int bank = 0);
+    block_t blocks[$];
+    for (int k = 0; k < count; k++) begin
+      blocks.push_back(make_block(style_e'((style < 0) ? pick(0, 5) : style)));
+    end
+    run_blocks(name, blocks, qp, depth, mode, bank);
+  endtask
+
+  // Request acceptance and item delivery
+  bit range_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_ready <= 1'b0;
+      rd_item_valid <= 1'b0;
+      rd_item <= '0;
+      range_open <= 1'b0;
+    end else begin
+      rd_req_ready <= rd_req_valid && !rd_req_ready && (next_random() % 4 == 0);
+      if (tile_start) begin
+        range_open <= 1'b0;
+      end
+      if (rd_req_valid && rd_req_ready) begin
+        range_open <= 1'b1;
+        if (rd_req.mode != RD_MODE_BLOCK || rd_req.bytes != 32'(8 * items.size())) begin
+          $error("unexpected read request %p", rd_req);
+          failures++;
+        end
+      end
+      if (rd_item_valid && rd_item_ready) begin
+        rd_item_valid <= 1'b0;
+      end
+      if ((!rd_item_valid || rd_item_ready) && items.size() != 0
+          && (next_random() % 100) >= gap_percent && range_open) begin
+        rd_item <= items[0];
+        rd_item_valid <= 1'b1;
+        if (items[0].kind != RD_ITEM_DATA && items[0].kind != RD_ITEM_HEADER) begin
+          range_open <= 1'b0;
+        end
+        void'(items.pop_front());
+      end
+    end
+  end
+
+  // Rate shadow as scp_ctx keeps it: the initial table at tile start, block k's at its merge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= '0;
+      merges <= 0;
+    end else begin
+      if (tile_start) begin
+        for (int i = 0; i < ShadowEntries; i++) shadow[i] <= PQ_W'(initial_shadow[i]);
+        merges <= 0;
+      end else if (shadow_merge && tcq_tile) begin
+        checks++;
+        if (int'(shadow_block) != merges % 4) begin
+          $error("merge %0d names block %0d mod 4", merges, shadow_block);
+          failures++;
+        end
+
+        // Block k may start only after block k - 4 has retired
+        if (retired < merges - 3) begin
+          $error("block %0d started with %0d blocks retired", merges, retired);
+          failures++;
+        end
+        if (merges < tile_shadows.size()) begin
+          for (int i = 0; i < ShadowEntries; i++) shadow[i] <= PQ_W'(tile_shadows[merges][i]);
+        end else begin
+          $error("merge for block %0d of %0d", merges, tile_shadows.size());
+          failures++;
+        end
+        merges <= merges + 1;
+      end
+    end
+  end
+
+  // Check metadata and pool words, then retire and release like scp_bin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_ready <= 1'b0;
+      release_valid <= 1'b0;
+      release_words <= '0;
+      retire_valid <= 1'b0;
+      tile_done <= 1'b0;
+      cycle <= 0;
+      done_due <= -1;
+      retired <= 0;
+      release_due.delete();
+      release_size.delete();
+      retire_due.delete();
+    end else begin
+      cycle <= cycle + 1;
+      meta_ready <= (next_random() % 100) >= meta_stall_percent;
+      if (tile_start) retired <= 0;
+      if (pool_wr_valid) begin
+        pool_model[pool_wr.addr] <= pool_wr.levels;
+      end
+      if (meta_valid && meta_ready) begin
+        expect_t exp;
+        checks++;
+        if (expected.size() == 0) begin
+          $error("unexpected metadata");
+          failures++;
+        end else begin
+          block_meta_t got;
+          exp = expected.pop_front();
+          got = meta;
+          got.base = '0;
+          if (got != exp.meta) begin
+            $error("metadata mismatch\n  got  %s\n  want %s", show(got), show(exp.meta));
+            failures++;
+          end
+          if (meta.cbf && !meta.no_block) begin
+            for (int g = 0; g <= int'(meta.last_group); g++) begin
+              logic [POOL_ADDR_W-1:0] addr;
+              addr = meta.base + POOL_ADDR_W'(int'(meta.last_group) - g);
+              if (pool_model[addr] !== exp.groups[g]) begin
+                $error("group %0d mismatch\n  got  %h\n  want %h", g, pool_model[addr],
+                       exp.groups[g]);
+                failures++;
+              end
+            end
+            release_due.push_back(cycle + release_delay);
+            release_size.push_back(int'(meta.last_group) + 1);
+          end
+          if (!meta.no_block) begin
+            retire_due.push_back(cycle + retire_delay);
+          end
+          if (meta.tile_last) begin
+            done_due <= cycle + retire_delay + 4;
+          end
+        end
+      end
+      release_valid <= 1'b0;
+      if (release_due.size() != 0 && release_due[0] <= cycle) begin
+        void'(release_due.pop_front());
+        release_valid <= 1'b1;
+        release_words <= (POOL_ADDR_W + 1)'(release_size.pop_front());
+      end
+      retire_valid <= 1'b0;
+      if (retire_due.size() != 0 && retire_due[0] <= cycle) begin
+        void'(retire_due.pop_front());
+        retire_valid <= 1'b1;
+        if (!tile_start) retired <= retired + 1;
+      end
+      tile_done <= 1'b0;
+      if (done_due >= 0 && cycle >= done_due && retire_due.size() == 0
+          && release_due.size() == 0) begin
+        tile_done <= 1'b1;
+        done_due  <= -1;
+        tile_finished = 1'b1;
+        if (expected.size() != 0) begin
+          $error("%0d metadata items missing", expected.size());
+          failures++;
+        end
+      end
+      if (perf_eligible) eligible_count++;
+      coef_count += longint'(perf_coefs);
+    end
+  end
+
+  // Directed tiles
+  task automatic lone_coefficients();
+    block_t blocks[$];
+    int shapes[3][2] = '{'{2, 2}, '{3, 2}, '{2, 3}};
+
+    // One 40 at every scan position of the small shapes, so the uncoded start ends everywhere
+    foreach (shapes[i]) begin
+      blocks.delete();
+      for (int s = 0; s < 16 * (1 << (shapes[i][0] + shapes[i][1] - 4)); s++) begin
+        block_t blk;
+        int x;
+        int y;
+        blk = empty_block(shapes[i][0], shapes[i][1], 0);
+        scan_pos(blk, s, x, y);
+        blk.coef[y][x] = (s % 2 == 0) ? 40 : -40;
+        blocks.push_back(blk);
+        lone_levels++;
+      end
+      run_blocks($sformatf("lone coefficient at every position of %0dx%0d", 1 << shapes[i][0],
+                           1 << shapes[i][1]), blocks, 3, 10, QuantTcq);
+    end
+  endtask
+
+  task automatic zeroed_groups();
+    block_t blocks[$];
+    block_t blk;
+
+    // The worked case: 40 at group 3 and group 0, a lone 6 in group 2
+    blk = empty_block(3, 3, 0);
+    blk.coef[4][4] = 40;
+    blk.coef[0][4] = 6;
+    blk.coef[0][0] = 40;
+    blocks.push_back(blk);
+    for (int k = 0; k < 15; k++) blocks.push_back(make_block(STYLE_GROUPS, pick(3, 6), pick(3, 6)));
+    run_blocks("zeroed groups", blocks, 3, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 16; k++) blocks.push_back(make_block(STYLE_GROUPS, pick(3, 6), pick(3, 6)));
+    run_blocks("zeroed groups at QP 22", blocks, 22, 10, QuantTcq);
+  endtask
+
+  // Every context at pq 32 for the first four blocks, from bank 1
+  task automatic exact_ties();
+    block_t blocks[$];
+    int values[4] = '{6, 5, 7, 6};
+    for (int i = 0; i < 512; i++) scp_model_set_table_word(1, i, 32'h0074_4000);
+    foreach (values[i]) begin
+      block_t blk;
+      blk = empty_block(2, 2, 0);
+      blk.coef[0][0] = values[i];
+      blocks.push_back(blk);
+    end
+    run_blocks("exact tie at the block end", blocks, 3, 10, QuantTcq, 1);
+    scp_model_reset_tables();
+  endtask
+
+  task automatic clamp_cases();
+    block_t blocks[$];
+    for (int k = 0; k < 12; k++) begin
+      block_t blk;
+      blk = make_block(STYLE_EXTREME, (k < 4) ? 2 : -1, (k < 4) ? 2 : -1);
+      if (k == 0) begin
+        foreach (blk.coef[y, x]) blk.coef[y][x] = (y < 2) ? 32767 : -32768;
+      end
+      blocks.push_back(blk);
+    end
+    run_blocks("16-bit clamp at QP 0", blocks, 0, 16, QuantTcq);
+  endtask
+
+  task automatic budget_cases();
+    block_t blocks[$];
+    for (int k = 0; k < 4; k++) blocks.push_back(make_block(STYLE_FLAT40, 2, 2));
+    for (int k = 0; k < 8; k++) blocks.push_back(make_block(STYLE_DENSE, pick(2, 4), pick(2, 4)));
+    run_blocks("budget out in mid-group", blocks, 3, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 10; k++) blocks.push_back(make_block(STYLE_DENSE));
+    run_blocks("dense budget at QP 4", blocks, 4, 10, QuantTcq);
+  endtask
+
+  // Largest metrics: uncoded sums near 2^40 and costs at their widest
+  task automatic wide_metrics();
+    block_t blocks[$];
+    for (int k = 0; k < 6; k++) begin
+      block_t blk;
+      blk = make_block(STYLE_EXTREME, 5 + k % 2, 5 + (k / 2) % 2);
+      foreach (blk.coef[y, x]) if (k < 2) blk.coef[y][x] = (x + y) % 2 ? 32767 : -32768;
+      blocks.push_back(blk);
+    end
+    run_blocks("wide metrics at QP 63, depth 16", blocks, 63, 16, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 6; k++) blocks.push_back(make_block(STYLE_EXTREME, 6, 5 + k % 2));
+    run_blocks("64-wide blocks at QP 0, depth 16", blocks, 0, 16, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 6; k++) blocks.push_back(make_block(STYLE_DENSE, 2, 2));
+    run_blocks("4x4 at QP 63, depth 8", blocks, 63, 8, QuantTcq);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (seed == 0) seed = 1;
+    failures = 0;
+    checks = 0;
+    gap_percent = 20;
+    meta_stall_percent = 20;
+    retire_delay = 40;
+    release_delay = 10;
+    cfg = '0;
+    cfg.chroma = CHROMA_422;
+    scale_wr_valid = 1'b0;
+    scale_wr = '0;
+    job_valid = 1'b0;
+    job = '0;
+    initial_shadow = '{default: 0};
+    scp_model_reset_tables();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    $display("loading flat weights");
+    load_weights(0);
+    lone_coefficients();
+    exact_ties();
+    zeroed_groups();
+    budget_cases();
+    run_tile("mixed TCQ", 30, -1, 22, 10, QuantTcq);
+    run_tile("sign hiding between trellis tiles", 8, -1, 22, 10, QUANT_SDH);
+    run_tile("sparse TCQ", 20, 1, 30, 12, QuantTcq);
+    run_tile("small steps", 20, 4, 0, 8, QuantTcq);
+    run_tile("empty tile", 0, 0, 10, 10, QuantTcq);
+    run_tile("all zero blocks", 8, 2, 40, 10, QuantTcq);
+
+    $display("loading weights of 1");
+    load_weights(2);
+    clamp_cases();
+    run_tile("weight 1", 12, -1, 20, 12, QuantTcq);
+
+    $display("loading weights of 255");
+    load_weights(3);
+    wide_metrics();
+    run_tile("weight 255", 12, -1, 20, 12, QuantTcq);
+
+    $display("loading random weights");
+    load_weights(1);
+    for (int t = 0; t < 8; t++) begin
+      meta_stall_percent = pick(0, 60);
+      gap_percent = pick(0, 50);
+      retire_delay = pick(1, 300);
+      release_delay = pick(1, 100);
+      run_tile($sformatf("random TCQ tile %0d", t), pick(1, 40), -1, pick(0, 63), pick(8, 16),
+               QuantTcq, pick(0, 1));
+    end
+
+    // Small blocks with slow retirement hold the trellis at the four-block lag
+    meta_stall_percent = 0;
+    gap_percent = 0;
+    retire_delay = 400;
+    begin
+      block_t blocks[$];
+      for (int k = 0; k < 24; k++) blocks.push_back(make_block(STYLE_DENSE, 2, pick(2, 3)));
+      run_blocks("lag of four blocks", blocks, 4, 10, QuantTcq);
+    end
+
+    // Back to back with an always-ready consumer
+    $display("measuring throughput on dense TCQ blocks");
+    load_weights(0);
+    meta_stall_percent = 0;
+    gap_percent = 0;
+    retire_delay = 1;
+    release_delay = 1;
+    coef_count = 0;
+    eligible_count = 0;
+    begin
+      block_t blocks[$];
+      for (int k = 0; k < 120; k++) blocks.push_back(dense_block());
+      run_blocks("throughput", blocks, 4, 10, QuantTcq);
+    end
+    $display("throughput: %0d coefficients in %0d eligible cycles, %.3f a cycle", coef_count,
+             eligible_count, real'(coef_count) / real'(eligible_count));
+    checks++;
+    if (real'(coef_count) < MinRate * real'(eligible_count)) begin
+      $error("throughput below %.2f coefficients a cycle", MinRate);
+      failures++;
+    end
+
+    $display("lone-coefficient blocks: %0d, uncoded groups below the last: %0d", lone_levels,
+             zero_groups);
+    $display("%0d checks, %0d passed, %0d failed", checks, checks - failures, failures);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(MaxCycles) * ClockPeriod);
+    $error("timeout");
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule
