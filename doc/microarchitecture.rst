@@ -144,13 +144,23 @@ runs while block ``k`` is traced back. The level buffer (``scp_ram_1r1w``,
 128 group words) has two block slots, taken by the traceback and freed when
 the block item leaves.
 
-The rate shadow is merged (``shadow_merge_o`` with ``shadow_block_o``, block
-number modulo 4) for every block from block 4 on, when the block's first
-token is one stage ahead of the stage that reads ``shadow_i``. The block has
-then passed the retirement wait, and the last token of the previous block has
-read the shadow. Metrics are 42 bits. The rate stage and the add-compare-select
-are one cycle each, and the rate stage reads the survivor registers of the
-step before the one in the add-compare-select.
+The front end registers ``shadow_i`` before its context lookups, so that the
+lookups and the last-position sums start from a flop. The rate shadow is
+merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for
+every block from block 4 on, when the block's first token is two stages ahead
+of the stage that reads the registered shadow. The block has then passed the
+retirement wait, and the last token of the previous block reads the old
+shadow. Metrics are 42 bits.
+
+The rate stage and the add-compare-select are one cycle each, and the rate
+stage reads the survivor registers of the step before the one in the
+add-compare-select. The lagged template sums do not depend on the step being
+rated, only on the survivor two steps back, so the add-compare-select forms
+them for the step two ahead: for every end state and every candidate it adds
+the two levels of the candidate to the sums of its predecessor's window,
+turns them into the context indices (``fs``, ``fg`` and both Rice
+parameters), and keeps the winner's indices with the survivor. The rate stage
+then starts from registered indices.
 
 Decoder lane
 ------------

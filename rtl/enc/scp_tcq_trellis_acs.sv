@@ -23,6 +23,23 @@ module scp_tcq_trellis_acs
 
   typedef logic [METRIC_W-1:0] metric_t;
 
+  // Context indices of one position from its lagged template
+  typedef struct packed {
+    logic [1:0] fs;
+    logic [2:0] fg;
+    logic [1:0] rice_rem;
+    logic [1:0] rice_abs;
+  } index_t;
+
+  typedef index_t [1:0] sums_t;
+
+  // Raw template sums, before the indices are formed
+  typedef struct packed {
+    logic [4:0] partial;
+    logic [2:0] nonzero;
+    logic [6:0] capped;
+  } raw_t;
+
   // Survivor registers after the last step, and one step before it for the lag
   metric_t [States-1:0]              metric_q;
   logic    [States-1:0]              live_q;
@@ -31,7 +48,8 @@ module scp_tcq_trellis_acs
   window_t [States-1:0]              window_q;
   logic    [States-1:0]              lag_live_q;
   logic    [States-1:0][REM_W-1:0]   lag_rem_q;
-  window_t [States-1:0]              lag_window_q;
+  sums_t   [States-1:0]              sums_q;
+  sums_t   [States-1:0]              lag_sums_q;
   metric_t [States-1:0]              start_metric_q;
   logic    [States-1:0]              start_live_q;
   logic    [States-1:0][REM_W-1:0]   start_rem_q;
@@ -80,30 +98,53 @@ module scp_tcq_trellis_acs
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lagged template sums of one position
-  function automatic void template_sums(input window_t window, input logic [3:0] pos,
-                                        input logic [2:0] step_in_group,
-                                        output logic [1:0] fs, output logic [2:0] fg,
-                                        output logic [1:0] rice_rem,
-                                        output logic [1:0] rice_abs);
-    logic [4:0] partial;
-    logic [2:0] nonzero;
-    logic [6:0] capped;
-    partial = '0;
-    nonzero = '0;
-    capped = '0;
+  // Template positions of a position that lie in a step before the limit
+  function automatic raw_t window_sums(input window_t window, input logic [3:0] pos,
+                                       input logic [2:0] limit);
+    raw_t sums;
+    sums = '0;
     for (int other = 0; other < 16; other++) begin
-      if (in_template(pos, 4'(other)) && (4'((15 - other) >> 1) + 4'd2 <= {1'b0, step_in_group}))
-      begin
-        partial += 5'(window.partial[other]);
-        nonzero += 3'(window.partial[other] != '0);
-        capped += 7'(window.capped[other]);
+      if (in_template(pos, 4'(other)) && (3'((15 - other) >> 1) < limit)) begin
+        sums.partial += 5'(window.partial[other]);
+        sums.nonzero += 3'(window.partial[other] != '0);
+        sums.capped += 7'(window.capped[other]);
       end
     end
-    fs = ((5'd1 + partial) >> 1 > 5'd3) ? 2'd3 : 2'(((5'd1 + partial) >> 1));
-    fg = (partial - 5'(nonzero) > 5'd4) ? 3'd4 : 3'(partial - 5'(nonzero));
-    rice_rem = rice_param($signed({2'b0, capped}) - 9'sd20);
-    rice_abs = rice_param($signed({2'b0, capped}));
+    return sums;
+  endfunction
+
+  function automatic index_t indices_of(input raw_t sums);
+    index_t index;
+    index.fs = ((5'd1 + sums.partial) >> 1 > 5'd3) ? 2'd3 : 2'(((5'd1 + sums.partial) >> 1));
+    index.fg = (sums.partial - 5'(sums.nonzero) > 5'd4) ? 3'd4
+        : 3'(sums.partial - 5'(sums.nonzero));
+    index.rice_rem = rice_param($signed({2'b0, sums.capped}) - 9'sd20);
+    index.rice_abs = rice_param($signed({2'b0, sums.capped}));
+    return index;
+  endfunction
+
+  // Add a level placed in this step when it lies in the template
+  function automatic raw_t add_level(input raw_t sums, input logic hit,
+                                     input logic [ZC_W-1:0] level);
+    raw_t total;
+    total = sums;
+    if (hit) begin
+      total.partial += 5'(partial_of(level));
+      total.nonzero += 3'(level != '0);
+      total.capped += 7'(capped_of(level));
+    end
+    return total;
+  endfunction
+
+  // Even level beats 0: the sign of one difference, so that a single carry chain decides
+  function automatic logic even_wins(input logic [DIST_W-1:0] even_dist,
+                                     input logic [COST_W-1:0] even_charge,
+                                     input logic [DIST_W-1:0] zero_dist,
+                                     input logic [COST_W-1:0] zero_charge);
+    logic [COST_W+1:0] difference;
+    difference = (COST_W + 2)'(even_dist) + (COST_W + 2)'(even_charge) - (COST_W + 2)'(zero_dist)
+        - (COST_W + 2)'(zero_charge);
+    return difference[COST_W+1];
   endfunction
 
   // Branch costs of every coded source state
@@ -117,10 +158,9 @@ module scp_tcq_trellis_acs
 
   always_comb begin
     for (int s = 0; s < States; s++) begin
-      window_t window;
+      sums_t sums;
       logic [REM_W-1:0] rem;
       logic lag_live;
-      logic signed [REM_W:0] base;
       logic pass3_first;
       logic pass3_second;
       logic [1:0] fs;
@@ -129,52 +169,56 @@ module scp_tcq_trellis_acs
       logic [1:0] rice_abs;
       logic [1:0] band;
       logic k;
-      logic [COST_W-1:0] zero_cost;
-      logic [COST_W-1:0] even_cost;
+      logic [COST_W-1:0] zero_charge;
+      logic [COST_W-1:0] even_charge;
 
       lag_live = lag_from_current ? live_q[s] : lag_live_q[s];
-      window = lag_from_current ? window_q[s] : lag_window_q[s];
+      sums = lag_from_current ? sums_q[s] : lag_sums_q[s];
       rem = lag_from_current ? rem_q[s] : lag_rem_q[s];
       if (!lag_live || step_i.step < STEP_W'(2)) begin
-        window = '0;
+        sums = '0;
         rem = step_i.rem0;
       end
-      base = $signed({1'b0, rem}) - (REM_W + 1)'(8);
-      pass3_first = (base < (REM_W + 1)'(4));
-      pass3_second = (base < (REM_W + 1)'(8));
+      // Compare the budget itself: base = rem - 8 goes negative, and base < 4 holds there
+      pass3_first = (rem < REM_W'(12));
+      pass3_second = (rem < REM_W'(16));
 
       // First position in state s
       k = s[1];
       band = (s == 0) ? 2'd0 : 2'(s - 1);
-      template_sums(window, step_i.scan[0], step_i.step_in_group, fs, fg, rice_rem, rice_abs);
-      zero_cost = COST_W'(step_i.dist0[0]) + rate_cost(step_i.lambda, step_i.lambda_shift,
+      {fs, fg, rice_rem, rice_abs} = sums[0];
+      zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
           position_rate(1'b1, step_i.cand[0][k][0], step_i.costs[0], band, fs, fg, rice_rem,
                         rice_abs, pass3_first, k));
-      even_cost = COST_W'(step_i.cand[0][k][0].distortion) + rate_cost(step_i.lambda,
-          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][0], step_i.costs[0], band,
-                                             fs, fg, rice_rem, rice_abs, pass3_first, k));
-      first_even[s] = step_i.cand[0][k][0].nonzero && (even_cost < zero_cost);
-      first_cost[s][0] = first_even[s] ? even_cost : zero_cost;
+      even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
+          position_rate(1'b0, step_i.cand[0][k][0], step_i.costs[0], band, fs, fg, rice_rem,
+                        rice_abs, pass3_first, k));
+      first_even[s] = step_i.cand[0][k][0].nonzero && even_wins(step_i.cand[0][k][0].distortion,
+          even_charge, step_i.dist0[0], zero_charge);
+      first_cost[s][0] = first_even[s] ? COST_W'(step_i.cand[0][k][0].distortion) + even_charge
+          : COST_W'(step_i.dist0[0]) + zero_charge;
       first_cost[s][1] = COST_W'(step_i.cand[0][k][1].distortion) + rate_cost(step_i.lambda,
           step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][1], step_i.costs[0], band,
                                              fs, fg, rice_rem, rice_abs, pass3_first, k));
 
       // Second position in the state after the first
-      template_sums(window, step_i.scan[1], step_i.step_in_group, fs, fg, rice_rem, rice_abs);
+      {fs, fg, rice_rem, rice_abs} = sums[1];
       for (int r1 = 0; r1 < 2; r1++) begin
         logic [1:0] middle;
         middle = tcq_next(2'(s), r1[0]);
         k = middle[1];
         band = (middle == 2'd0) ? 2'd0 : middle - 2'd1;
-        zero_cost = COST_W'(step_i.dist0[1]) + rate_cost(step_i.lambda, step_i.lambda_shift,
+        zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
             position_rate(1'b1, step_i.cand[1][k][0], step_i.costs[1], band, fs, fg, rice_rem,
                           rice_abs, pass3_second, k));
-        even_cost = COST_W'(step_i.cand[1][k][0].distortion) + rate_cost(step_i.lambda,
-            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][0], step_i.costs[1],
-                                               band, fs, fg, rice_rem, rice_abs, pass3_second,
-                                               k));
-        second_even[s][r1] = step_i.cand[1][k][0].nonzero && (even_cost < zero_cost);
-        second_cost[s][r1][0] = second_even[s][r1] ? even_cost : zero_cost;
+        even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
+            position_rate(1'b0, step_i.cand[1][k][0], step_i.costs[1], band, fs, fg, rice_rem,
+                          rice_abs, pass3_second, k));
+        second_even[s][r1] = step_i.cand[1][k][0].nonzero && even_wins(
+            step_i.cand[1][k][0].distortion, even_charge, step_i.dist0[1], zero_charge);
+        second_cost[s][r1][0] = second_even[s][r1]
+            ? COST_W'(step_i.cand[1][k][0].distortion) + even_charge
+            : COST_W'(step_i.dist0[1]) + zero_charge;
         second_cost[s][r1][1] = COST_W'(step_i.cand[1][k][1].distortion) + rate_cost(step_i.lambda,
             step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][1], step_i.costs[1],
                                                band, fs, fg, rice_rem, rice_abs, pass3_second,
@@ -182,6 +226,7 @@ module scp_tcq_trellis_acs
       end
     end
   end
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,6 +260,8 @@ module scp_tcq_trellis_acs
   logic       [States-1:0]              new_live;
   logic       [States-1:0][REM_W-1:0]   new_rem;
   window_t    [States-1:0]              new_window;
+  sums_t      [States-1:0][Cands-1:0]   cand_sums;
+  sums_t      [States-1:0]              new_sums;
   logic       [States-1:0][2:0]         new_decision;
   logic       [States-1:0][1:0]         new_even;
   metric_t                              new_uncoded;
@@ -292,6 +339,28 @@ module scp_tcq_trellis_acs
       cand_rem[e][6] = start_rem_q[e];
     end
 
+    // Indices of the step two ahead, from each candidate's window
+    for (int p = 0; p < 2; p++) begin
+      logic [3:0] target;
+      logic hit_first;
+      logic hit_second;
+      raw_t [4:0] base;
+      target = a_step_q.scan[p] - 4'd4;
+      hit_first = in_template(target, a_step_q.scan[0]);
+      hit_second = in_template(target, a_step_q.scan[1]);
+      for (int i = 0; i < 5; i++) begin
+        base[i] = (i < States) ? window_sums(window_q[i], target, a_step_q.step_in_group) : '0;
+      end
+      for (int e = 0; e < States; e++) begin
+        for (int i = 0; i < Cands; i++) begin
+          raw_t sums;
+          sums = add_level(base[(i < States) ? i : 4], hit_first, cand_level[e][i][0]);
+          sums = add_level(sums, hit_second, cand_level[e][i][1]);
+          cand_sums[e][i][p] = (a_step_q.step_in_group < 3'd6) ? indices_of(sums) : '0;
+        end
+      end
+    end
+
     // First candidate of least value wins
     for (int e = 0; e < States; e++) begin
       for (int i = 0; i < Cands; i++) begin
@@ -315,6 +384,7 @@ module scp_tcq_trellis_acs
       new_metric[e] = '0;
       new_rem[e] = '0;
       new_window[e] = '0;
+      new_sums[e] = '0;
       new_decision[e] = '0;
       new_even[e] = '0;
       new_live[e] = |cand_valid[e];
@@ -324,6 +394,7 @@ module scp_tcq_trellis_acs
           new_rem[e] = cand_rem[e][i];
           new_decision[e] = 3'(i);
           new_even[e] = cand_even[e][i];
+          new_sums[e] = cand_sums[e][i];
           if (i < States) begin
             new_window[e] = window_q[i];
           end
@@ -356,7 +427,8 @@ module scp_tcq_trellis_acs
       window_q       <= '0;
       lag_live_q     <= '0;
       lag_rem_q      <= '0;
-      lag_window_q   <= '0;
+      sums_q         <= '0;
+      lag_sums_q     <= '0;
       start_metric_q <= '0;
       start_live_q   <= '0;
       start_rem_q    <= '0;
@@ -373,7 +445,8 @@ module scp_tcq_trellis_acs
       window_q     <= new_window;
       lag_live_q   <= pred_live;
       lag_rem_q    <= rem_q;
-      lag_window_q <= window_q;
+      sums_q       <= new_sums;
+      lag_sums_q   <= sums_q;
       if (a_step_q.group_first) begin
         start_metric_q <= pred_metric;
         start_live_q   <= pred_live;

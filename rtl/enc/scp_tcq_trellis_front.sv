@@ -281,18 +281,24 @@ module scp_tcq_trellis_front
   logic                   t5_first;
   // Only the block marks of the earlier stage are read
   /* verilator lint_off UNUSEDSIGNAL */
-  token_t                 t4;
+  token_t                 t3;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   t4_block;
+  logic                   t3_block;
+  shadow_t                shadow_q;
 
   assign t5 = token_q[5];
-  assign t4 = token_q[4];
+  assign t3 = token_q[3];
   assign t5_pair = valid_q[5] && t5.tap.pair;
   assign t5_first = t5_pair && (t5.tap.group == t5.tap.start_group) && (t5.tap.scan[0] == 4'd15);
 
-  // Merge the shadow one cycle before a block's first token reads it
-  assign t4_block = valid_q[4] && new_block_q && !t4.tap.final_item;
-  assign merge_o = t4_block && (block_count_q >= 32'(RETIRE_LAG));
+  // Register the shadow, so that its lookups start from a flop
+  always_ff @(posedge clk_i) begin
+    shadow_q <= shadow_i;
+  end
+
+  // Merge two cycles before a block's first token reads the registered shadow
+  assign t3_block = valid_q[3] && new_block_q && !t3.tap.final_item;
+  assign merge_o = t3_block && (block_count_q >= 32'(RETIRE_LAG));
   assign merge_block_o = block_count_q[1:0];
   assign block_count_o = block_count_q;
 
@@ -303,11 +309,11 @@ module scp_tcq_trellis_front
     end else if (tile_start_i) begin
       new_block_q   <= 1'b1;
       block_count_q <= '0;
-    end else if (valid_q[4] && !t4.tap.final_item) begin
+    end else if (valid_q[3] && !t3.tap.final_item) begin
       if (new_block_q) begin
         block_count_q <= block_count_q + 32'd1;
       end
-      new_block_q <= t4.tap.block_end || t4.tap.solo;
+      new_block_q <= t3.tap.block_end || t3.tap.solo;
     end
   end
 
@@ -361,10 +367,60 @@ module scp_tcq_trellis_front
     return bin_cost(shadow[index], bin);
   endfunction
 
+  // Rates of the exit candidates and of the position after an exit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RATE_W-1:0] exit_level_rate(input cand_t cand,
+                                                        input logic [2:0][1:0][7:0] ctx);
+    logic [RATE_W-1:0] rate;
+    rate = RATE_W'(ctx[0][cand.gt1]) + RATE_W'(32);
+    if (cand.gt1) begin
+      rate += RATE_W'(ctx[1][cand.par]) + RATE_W'(ctx[2][cand.gt3]);
+    end
+    if (cand.gt3) begin
+      rate += RATE_W'({cand.rice1[0], 5'd0});
+    end
+    return rate;
+  endfunction
+
+  // Rate of a coded pass-1 position with an empty template
+  function automatic logic [RATE_W-1:0] plain_rate(input cand_t cand, input logic zero,
+                                                   input pos_costs_t pos_costs,
+                                                   input logic [1:0] band);
+    logic [RATE_W-1:0] rate;
+    if (zero) begin
+      rate = RATE_W'(pos_costs.sig[band][0][0]);
+    end else begin
+      rate = RATE_W'(pos_costs.sig[band][0][1]) + RATE_W'(pos_costs.gt1[0][cand.gt1]) + RATE_W'(32);
+      if (cand.gt1) begin
+        rate += RATE_W'(pos_costs.par[0][cand.par]) + RATE_W'(pos_costs.gt3[0][cand.gt3]);
+      end
+      if (cand.gt3) begin
+        rate += RATE_W'({cand.rice1[0], 5'd0});
+      end
+    end
+    return rate;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Level facts that the exit rates need, ahead of the candidate register
+  function automatic cand_t level_facts(input logic [ZC_W-1:0] level);
+    cand_t facts;
+    facts = '0;
+    facts.nonzero = (level != '0);
+    facts.gt1 = (level > 16'd1);
+    facts.par = level[0];
+    facts.gt3 = (level > 16'd3);
+    facts.rice1[0] = rice_length(17'((level - 16'd4) >> 1), 2'd0);
+    return facts;
+  endfunction
+
   pos_costs_t [1:0] costs;
   logic [1:0][1:0][7:0][7:0] unused_last;
   logic [1:0][RATE_W-1:0] last_rate;
   logic [1:0][2:0][1:0][7:0] exit_ctx;
+  logic [1:0][1:0][RATE_W-1:0] exit_rate;
+  logic [1:0][2:0][RATE_W-1:0] after_rate;
 
   // The last-position prefix contexts of one coordinate
   function automatic logic [RATE_W-1:0] last_coord_rate(input shadow_t shadow,
@@ -439,26 +495,36 @@ module scp_tcq_trellis_front
       for (int t = 0; t < 3; t++) begin
         for (int fs = 0; fs < 4; fs++) begin
           for (int b = 0; b < 2; b++) begin
-            costs[lane].sig[t][fs][b] = entry_cost(shadow_i,
+            costs[lane].sig[t][fs][b] = entry_cost(shadow_q,
                 8'(SH_SIG) + sig_base + 8'((chroma ? 8 : 12) * t) + 8'(fs), b[0]);
           end
         end
       end
       for (int fg = 0; fg < 5; fg++) begin
         for (int b = 0; b < 2; b++) begin
-          costs[lane].gt1[fg][b] = entry_cost(shadow_i, 8'(SH_GT1) + gt_base + 8'(fg), b[0]);
-          costs[lane].par[fg][b] = entry_cost(shadow_i, 8'(SH_PAR) + gt_base + 8'(fg), b[0]);
-          costs[lane].gt3[fg][b] = entry_cost(shadow_i, 8'(SH_GT3) + gt_base + 8'(fg), b[0]);
+          costs[lane].gt1[fg][b] = entry_cost(shadow_q, 8'(SH_GT1) + gt_base + 8'(fg), b[0]);
+          costs[lane].par[fg][b] = entry_cost(shadow_q, 8'(SH_PAR) + gt_base + 8'(fg), b[0]);
+          costs[lane].gt3[fg][b] = entry_cost(shadow_q, 8'(SH_GT3) + gt_base + 8'(fg), b[0]);
         end
       end
       for (int b = 0; b < 2; b++) begin
-        exit_ctx[lane][0][b] = entry_cost(shadow_i, 8'(SH_GT1) + gt_zero, b[0]);
-        exit_ctx[lane][1][b] = entry_cost(shadow_i, 8'(SH_PAR) + gt_zero, b[0]);
-        exit_ctx[lane][2][b] = entry_cost(shadow_i, 8'(SH_GT3) + gt_zero, b[0]);
+        exit_ctx[lane][0][b] = entry_cost(shadow_q, 8'(SH_GT1) + gt_zero, b[0]);
+        exit_ctx[lane][1][b] = entry_cost(shadow_q, 8'(SH_PAR) + gt_zero, b[0]);
+        exit_ctx[lane][2][b] = entry_cost(shadow_q, 8'(SH_GT3) + gt_zero, b[0]);
       end
-      last_rate[lane] = last_coord_rate(shadow_i, x, t5.tap.log2w, 8'(SH_LAST_X), chroma)
-          + last_coord_rate(shadow_i, y, t5.tap.log2h, 8'(SH_LAST_Y), chroma)
-          + RATE_W'(entry_cost(shadow_i, cbf_index, 1'b1));
+      last_rate[lane] = last_coord_rate(shadow_q, x, t5.tap.log2w, 8'(SH_LAST_X), chroma)
+          + last_coord_rate(shadow_q, y, t5.tap.log2h, 8'(SH_LAST_Y), chroma)
+          + RATE_W'(entry_cost(shadow_q, cbf_index, 1'b1));
+      for (int r = 0; r < 2; r++) begin
+        exit_rate[lane][r] = exit_level_rate(level_facts(level2_q[lane][0][r]), exit_ctx[lane]);
+      end
+    end
+
+    // The position after an exit at the first one is in state 0 or 2 with an empty template
+    for (int k = 0; k < 2; k++) begin
+      after_rate[k][0] = plain_rate(level_facts(level2_q[1][k][0]), 1'b1, costs[1], 2'(k));
+      after_rate[k][1] = plain_rate(level_facts(level2_q[1][k][0]), 1'b0, costs[1], 2'(k));
+      after_rate[k][2] = plain_rate(level_facts(level2_q[1][k][1]), 1'b0, costs[1], 2'(k));
     end
   end
 
@@ -470,7 +536,8 @@ module scp_tcq_trellis_front
   logic [STEP_W-1:0]       s6_step_q;
   pos_costs_t [1:0]        s6_costs_q;
   logic [1:0][RATE_W-1:0]  s6_last_rate_q;
-  logic [1:0][2:0][1:0][7:0] s6_exit_ctx_q;
+  logic [1:0][1:0][RATE_W-1:0] s6_exit_rate_q;
+  logic [1:0][2:0][RATE_W-1:0] s6_after_rate_q;
   logic [7:0]              s6_cgf0_q;
   logic [7:0]              s6_cgf1_q;
   logic [7:0]              s6_cbf0_q;
@@ -492,10 +559,11 @@ module scp_tcq_trellis_front
     s6_step_q <= t5_first ? '0 : step_q;
     s6_costs_q <= costs;
     s6_last_rate_q <= last_rate;
-    s6_exit_ctx_q <= exit_ctx;
-    s6_cgf0_q <= entry_cost(shadow_i, cgf_index, 1'b0);
-    s6_cgf1_q <= entry_cost(shadow_i, cgf_index, 1'b1);
-    s6_cbf0_q <= entry_cost(shadow_i, cbf_index, 1'b0);
+    s6_exit_rate_q <= exit_rate;
+    s6_after_rate_q <= after_rate;
+    s6_cgf0_q <= entry_cost(shadow_q, cgf_index, 1'b0);
+    s6_cgf1_q <= entry_cost(shadow_q, cgf_index, 1'b1);
+    s6_cbf0_q <= entry_cost(shadow_q, cbf_index, 1'b0);
   end
 
   // Sum the unquantized distortion over each group
@@ -509,42 +577,6 @@ module scp_tcq_trellis_front
       group_acc_q <= group_sum;
     end
   end
-
-  // Exit candidates and the step word
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RATE_W-1:0] exit_level_rate(input cand_t cand,
-                                                        input logic [2:0][1:0][7:0] ctx);
-    logic [RATE_W-1:0] rate;
-    rate = RATE_W'(ctx[0][cand.gt1]) + RATE_W'(32);
-    if (cand.gt1) begin
-      rate += RATE_W'(ctx[1][cand.par]) + RATE_W'(ctx[2][cand.gt3]);
-    end
-    if (cand.gt3) begin
-      rate += RATE_W'({cand.rice1[0], 5'd0});
-    end
-    return rate;
-  endfunction
-
-  // Rate of a coded pass-1 position with an empty template
-  function automatic logic [RATE_W-1:0] plain_rate(input cand_t cand, input logic zero,
-                                                   input pos_costs_t pos_costs,
-                                                   input logic [1:0] band);
-    logic [RATE_W-1:0] rate;
-    if (zero) begin
-      rate = RATE_W'(pos_costs.sig[band][0][0]);
-    end else begin
-      rate = RATE_W'(pos_costs.sig[band][0][1]) + RATE_W'(pos_costs.gt1[0][cand.gt1]) + RATE_W'(32);
-      if (cand.gt1) begin
-        rate += RATE_W'(pos_costs.par[0][cand.par]) + RATE_W'(pos_costs.gt3[0][cand.gt3]);
-      end
-      if (cand.gt3) begin
-        rate += RATE_W'({cand.rice1[0], 5'd0});
-      end
-    end
-    return rate;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   step_t step;
   logic [LAMBDA_W-1:0] lambda;
@@ -583,26 +615,26 @@ module scp_tcq_trellis_front
       for (int r = 0; r < 2; r++) begin
         step.exit_ok[lane][r] = cand_q[lane][0][r].nonzero;
         step.exit_cost[lane][r] = COST_W'(cand_q[lane][0][r].distortion)
-            + rate_cost(lambda, lambda_shift,
-                        exit_level_rate(cand_q[lane][0][r], s6_exit_ctx_q[lane]))
+            + rate_cost(lambda, lambda_shift, s6_exit_rate_q[lane][r])
             + rate_cost(lambda, lambda_shift, s6_last_rate_q[lane]);
       end
     end
-    // After an exit at the first position the state is 0 or 2 and the template is empty
+
+    // Choose 0 or the even level by the sign of one difference, to keep a single carry chain
     for (int k = 0; k < 2; k++) begin
-      logic [COST_W-1:0] zero_cost;
-      logic [COST_W-1:0] even_cost;
-      zero_cost = COST_W'(dist0_q[1])
-          + rate_cost(lambda, lambda_shift, plain_rate(cand_q[1][k][0], 1'b1,
-                                                       s6_costs_q[1], 2'(k)));
-      even_cost = COST_W'(cand_q[1][k][0].distortion)
-          + rate_cost(lambda, lambda_shift, plain_rate(cand_q[1][k][0], 1'b0,
-                                                       s6_costs_q[1], 2'(k)));
-      step.after_exit_even[k] = cand_q[1][k][0].nonzero && (even_cost < zero_cost);
-      step.after_exit_cost[k][0] = step.after_exit_even[k] ? even_cost : zero_cost;
+      logic [COST_W-1:0] zero_rate_cost;
+      logic [COST_W-1:0] even_rate_cost;
+      logic [COST_W+1:0] difference;
+      zero_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][0]);
+      even_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][1]);
+      difference = (COST_W + 2)'(cand_q[1][k][0].distortion) + (COST_W + 2)'(even_rate_cost)
+          - (COST_W + 2)'(dist0_q[1]) - (COST_W + 2)'(zero_rate_cost);
+      step.after_exit_even[k] = cand_q[1][k][0].nonzero && difference[COST_W+1];
+      step.after_exit_cost[k][0] = step.after_exit_even[k]
+          ? COST_W'(cand_q[1][k][0].distortion) + even_rate_cost
+          : COST_W'(dist0_q[1]) + zero_rate_cost;
       step.after_exit_cost[k][1] = COST_W'(cand_q[1][k][1].distortion)
-          + rate_cost(lambda, lambda_shift, plain_rate(cand_q[1][k][1], 1'b0,
-                                                       s6_costs_q[1], 2'(k)));
+          + rate_cost(lambda, lambda_shift, s6_after_rate_q[k][2]);
     end
   end
 

@@ -175,7 +175,7 @@ module scp_tcq_trellis_out
       push = 1'b1;
       push_item.kind = TQ_ITEM_BLOCK;
       push_item.meta = block_meta_q;
-    end else if (issue_block) begin
+    end else if (issue_block && !issue_group) begin
       push = 1'b1;
       push_item.kind = TQ_ITEM_BLOCK;
       push_item.meta = meta;

@@ -219,8 +219,9 @@ package scp_tcq_trellis_pkg;
     rest = value - (17'd6 << param);
     quotient = (rest >> (param + 2'd1)) + 17'd1;
     ones = '0;
+    // Find the leading one, which is the count of Exp-Golomb prefix ones
     for (int i = 1; i < 17; i++) begin
-      if (quotient >= (17'd1 << i)) begin
+      if (quotient[i]) begin
         ones = 5'(i);
       end
     end
