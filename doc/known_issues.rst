@@ -14,9 +14,6 @@ Not built
 - The cap check and the tail escape are not built in the encoder. The tail flag
   is always coded as 0, and a tile that outgrows its slot is cut at the cap
   with the cap-overflow status. The decoder handles the escape.
-- The rate shadow in ``scp_ctx`` is built and passes its unit test
-  (``dv/unit/ctx``), but no top-level test reaches it, because its merges come
-  from the trellis.
 - A write error is recorded in the frame status only. The tile status bit for
   a write error is not set for encoder tiles, because the packer does not track
   which tile a failed burst belonged to.
@@ -31,8 +28,9 @@ because neither is built.
 
 - The trellis tests ``enc_tcq_frames``, ``enc_tcq_sweep``, ``enc_tcq_dec``,
   ``enc_tcq_rate`` and ``throughput_tcq``, and the unit testbench
-  ``tcq_trellis``, fail until the trellis RTL is integrated. ``enc_tcq_rate``
-  also needs rate control and the cap check.
+  ``tcq_trellis``, fail against the C model because of the model's template
+  table, described below. ``enc_tcq_rate`` also needs rate control and the
+  cap check.
 - The trellis misses its second rate-distortion target (``make rd``): 76.9% of
   the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. The floating-point reference trellis reaches 76.2% on
@@ -65,23 +63,42 @@ because neither is built.
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
 
-- TCQ frames have not been compared with the C model, which does not contain
-  the trellis yet, and no TCQ test is in the regression.
-- ``scp_tcq`` alone misses the 2.78 ns clock (``make synth-unit
-  SYNTH_UNIT=scp_tcq``): worst slack -624 ps with ideal wires, and 277 ps by
-  the layout estimate, in 211,081 cells. Two groups of paths fail. The first
-  runs from ``shadow_i`` through the last-position rate of the trellis front
-  end (up to 20 context costs summed in one stage), and needs that sum split
-  over two stages. The second is the trellis rate stage, which by the
-  specification's one-step lag has one cycle for the lagged template sums,
-  the context costs, the product with ``Lambda`` and the zero-or-even choice
-  of every coded source state. Closing it needs the rate terms precomputed as
-  ``Lambda`` times each context cost, or a two-step lag in the specification.
-  The add-compare-select itself is not among the failing paths.
-- The trellis emits a block only after its traceback, and it holds two blocks
-  in its survivor memory, so the output of block ``k`` must finish before the
-  forward pass of block ``k + 2`` starts. The quantizer rate in TCQ mode has
-  not been measured.
+- The trellis tests disagree with the C model because the model's integer
+  trellis builds its template table with the group index function applied to
+  a 4x4 group (``scp_group_index(2, 2, ...)``), which gives -1 for every
+  position of the group but its top-left one. The model therefore rates every
+  position with empty lagged template sums, where the trellis specification
+  counts the positions of steps at or before ``t - 2`` in the current group.
+  The RTL follows the specification. The floating-point reference takes its
+  template from the same table, so the ``make rd`` figures above carry the
+  same error.
+- With that table corrected in a private copy of the model (scan index of
+  ``(x & 3, y & 3)`` inside the group), and the merge numbering below, the
+  unit testbench ``tcq_trellis`` (seed 1) passes every case up to and
+  including 64-wide blocks at QP 0 and bit depth 16, except one block of its
+  ``small steps`` tile (8x32, QP 0, bit depth 8), where the trellis places the
+  last position in group 12 and the model in group 11. The cause is not found
+  yet.
+- The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
+  4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
+  range assertion allows it.
+- The unit testbench ``tcq_trellis`` expects a rate-shadow merge for every
+  block from block 0, while the port description of ``scp_ctx`` asks for a
+  merge from block 4 on, which the RTL gives. With the merge count and block
+  numbers of that description the testbench passes the blocks it reaches, up
+  to the template difference above.
+- ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``) meets 2.78 ns by
+  the layout estimate with 2 ps to spare, in 202,531 cells. The worst slack
+  with ideal wires is -378 ps, in the front end's exit costs (a product with
+  ``Lambda`` followed by the zero-or-even choice of the position after an
+  exit). The target is 2.78 ns at the slow corner.
+- Two port paths of ``scp_tcq`` are tight in the unit synthesis, because they
+  are combinational from input to output under the 40% port budget: the read
+  item to ``rd_item_ready_o`` and the retirement count to
+  ``perf_eligible_o``.
+- The trellis emits a block only after its traceback, and its level buffer
+  holds two blocks, so the output of block ``k`` must finish before the
+  traceback of block ``k + 2`` starts. The output takes two cycles a group.
 
 Surviving mutants
 -----------------

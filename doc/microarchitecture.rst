@@ -135,12 +135,16 @@ Module                      Job
                             group down to 0 with the final metadata
 =========================== ================================================
 
-The survivor memory (``scp_ram_1r1w``, 1,024 words) holds two blocks of 512
-steps. A word holds both positions' ``z`` capped at 16 bits, their signs, the
-group coordinates and, for every end state, the 3-bit decision and the two
-zero-or-even bits. A coded block takes a slot when ``scp_tcq_quant`` takes it,
-and frees it when its traceback ends, so the forward pass of block ``k + 1``
-runs while block ``k`` is traced back. The level buffer (``scp_ram_1r1w``,
+The survivor memory (``scp_ram_1r1w``, 1,024 words) is a ring of steps. A
+word holds both positions' ``z`` capped at 16 bits, their signs, the group
+coordinates and, for every end state, the 3-bit decision and the two
+zero-or-even bits. A coded block takes eight words a group when
+``scp_tcq_quant`` takes it, which it may do only while that many words are
+free, and gives them back when its traceback ends (an all-zero block gives
+them back when the traceback takes it). The add-compare-select writes each
+block from its own base address, which advances by the block's step count,
+so the forward passes of several small blocks, or of one 32x32 block, run
+while an earlier block is traced back. The level buffer (``scp_ram_1r1w``,
 128 group words) has two block slots, taken by the traceback and freed when
 the block item leaves.
 

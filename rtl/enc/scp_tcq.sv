@@ -369,6 +369,7 @@ module scp_tcq
       .shadow_block_o(shadow_block_o),
       .merge_count_o (merge_count),
       .take_i        (tcq && rec_take && rec_cbf),
+      .take_group_i  (rec_group),
       .take_ok_o     (trellis_take_ok),
       .quant_valid_i (tcq && quant_valid),
       .quant_ready_o (trellis_quant_ready),

@@ -15,6 +15,7 @@ module scp_tcq_trellis
     output logic [1:0]             shadow_block_o,
     output logic [31:0]            merge_count_o,
     input  logic                   take_i,
+    input  logic [GROUP_IDX_W-1:0] take_group_i,
     output logic                   take_ok_o,
     input  logic                   quant_valid_i,
     output logic                   quant_ready_o,
@@ -25,6 +26,9 @@ module scp_tcq_trellis
 );
 
   `include "scp_assert.svh"
+
+  // Blocks between take and the end of their traceback, which bounds the forward results waiting
+  localparam int unsigned BlocksInFlight = 4;
 
   logic  step_valid;
   step_t step;
@@ -50,7 +54,6 @@ module scp_tcq_trellis
   logic                   surv_re;
   logic [SURV_ADDR_W-1:0] surv_raddr;
   surv_word_t             surv_rdata;
-  logic                   fwd_slot;
   logic                   fwd_valid;
   fwd_done_t              fwd;
 
@@ -63,13 +66,12 @@ module scp_tcq_trellis
       .surv_we_o    (surv_we),
       .surv_waddr_o (surv_waddr),
       .surv_wdata_o (surv_wdata),
-      .block_slot_o (fwd_slot),
       .done_valid_o (fwd_valid),
       .done_o       (fwd)
   );
 
   scp_ram_1r1w #(
-      .DEPTH(SURV_SLOTS * SURV_STEPS),
+      .DEPTH(SURV_WORDS),
       .WIDTH($bits(surv_word_t))
   ) u_survivors (
       .clk_i  (clk_i),
@@ -87,10 +89,10 @@ module scp_tcq_trellis
   logic      fwd_q_ready;
   fwd_done_t fwd_q;
   logic      fwd_in_ready;
-  logic [1:0] unused_fwd_count;
+  logic [$clog2(BlocksInFlight+1)-1:0] unused_fwd_count;
 
   scp_fifo #(
-      .DEPTH(2),
+      .DEPTH(BlocksInFlight),
       .WIDTH($bits(fwd_done_t))
   ) u_fwd_fifo (
       .clk_i      (clk_i),
@@ -109,8 +111,8 @@ module scp_tcq_trellis
   logic [1:0]  level_used_q;
   logic        level_take;
   logic        level_release;
-  logic        trace_busy;
-  logic        trace_slot;
+  logic        surv_release;
+  logic [SURV_ADDR_W:0] surv_release_steps;
   logic        level_we;
   logic [POOL_ADDR_W-1:0] level_waddr;
   logic [GROUP_WORD_W-1:0] level_wdata;
@@ -146,8 +148,8 @@ module scp_tcq_trellis
       .level_we_o   (level_we),
       .level_waddr_o(level_waddr),
       .level_wdata_o(level_wdata),
-      .busy_o       (trace_busy),
-      .busy_slot_o  (trace_slot),
+      .release_valid_o(surv_release),
+      .release_steps_o(surv_release_steps),
       .done_valid_o (trace_valid),
       .done_o       (trace)
   );
@@ -207,32 +209,35 @@ module scp_tcq_trellis
       .item_o         (item_o)
   );
 
-  // Survivor slots: a block holds one from its take until its traceback ends
-  logic [1:0] open_q;
-  logic       surv_release;
+  // Survivor words: a block holds eight a group from its take until its traceback ends
+  logic [SURV_ADDR_W:0] surv_free_q;
+  logic [SURV_ADDR_W:0] take_steps;
+  logic [2:0]           open_q;
 
-  assign surv_release = trace_valid;
-  assign take_ok_o = (open_q < 2'd2);
+  assign take_steps = (SURV_ADDR_W + 1)'({take_group_i, 3'b000}) + (SURV_ADDR_W + 1)'(8);
+  assign take_ok_o = (surv_free_q >= take_steps) && (open_q < 3'(BlocksInFlight));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
+      surv_free_q <= (SURV_ADDR_W + 1)'(SURV_WORDS);
+      open_q      <= '0;
     end else if (tile_start_i) begin
-      open_q <= '0;
+      surv_free_q <= (SURV_ADDR_W + 1)'(SURV_WORDS);
+      open_q      <= '0;
     end else begin
-      open_q <= open_q + 2'(take_i) - 2'(surv_release);
+      surv_free_q <= surv_free_q - (take_i ? take_steps : '0)
+          + (surv_release ? surv_release_steps : '0);
+      open_q <= open_q + 3'(take_i) - 3'(surv_release);
     end
   end
-
-  logic unused_fwd_slot;
-  assign unused_fwd_slot = fwd_slot;
 
   `SCP_ASSERT(take_allowed, take_i |-> take_ok_o)
   `SCP_ASSERT(fwd_room, fwd_valid |-> fwd_in_ready)
   `SCP_ASSERT(done_room, trace_valid |-> done_in_ready)
   `SCP_ASSERT(level_count, level_used_q <= 2'd2 && !(level_release && level_used_q == '0))
-  `SCP_ASSERT(open_count, open_q <= 2'd2 && !(surv_release && open_q == '0 && !take_i))
-  // The forward pass never writes the slot that the traceback is reading
-  `SCP_ASSERT(trace_overlap, trace_busy && surv_we |-> surv_waddr[SURV_ADDR_W-1] != trace_slot)
+  `SCP_ASSERT(surv_count, 32'(surv_free_q) <= SURV_WORDS)
+  `SCP_ASSERT(open_count, 32'(open_q) <= BlocksInFlight && !(surv_release && open_q == '0 && !take_i))
+  `SCP_ASSERT(surv_release_held,
+              surv_release |-> 32'(surv_free_q) + 32'(surv_release_steps) <= SURV_WORDS)
 
 endmodule

@@ -12,7 +12,6 @@ module scp_tcq_trellis_acs
     output logic                   surv_we_o,
     output logic [SURV_ADDR_W-1:0] surv_waddr_o,
     output surv_word_t             surv_wdata_o,
-    output logic                   block_slot_o,
     output logic                   done_valid_o,
     output fwd_done_t              done_o
 );
@@ -53,7 +52,7 @@ module scp_tcq_trellis_acs
   metric_t [States-1:0]              start_metric_q;
   logic    [States-1:0]              start_live_q;
   logic    [States-1:0][REM_W-1:0]   start_rem_q;
-  logic                              slot_q;
+  logic    [SURV_ADDR_W-1:0]         base_q;
 
   // Rate stage
   logic                              a_valid_q;
@@ -432,11 +431,11 @@ module scp_tcq_trellis_acs
       start_metric_q <= '0;
       start_live_q   <= '0;
       start_rem_q    <= '0;
-      slot_q         <= 1'b0;
+      base_q         <= '0;
     end else if (tile_start_i) begin
       live_q     <= '0;
       lag_live_q <= '0;
-      slot_q     <= 1'b0;
+      base_q     <= '0;
     end else if (a_valid_q) begin
       metric_q     <= new_metric;
       live_q       <= new_live;
@@ -453,15 +452,14 @@ module scp_tcq_trellis_acs
         start_rem_q    <= rem_q;
       end
       if (a_step_q.block_last) begin
-        slot_q <= !slot_q;
+        base_q <= base_q + SURV_ADDR_W'(a_step_q.step) + SURV_ADDR_W'(1);
       end
     end
   end
 
   // Survivor word of the step
   assign surv_we_o = a_valid_q;
-  assign surv_waddr_o = {slot_q, a_step_q.step};
-  assign block_slot_o = slot_q;
+  assign surv_waddr_o = base_q + SURV_ADDR_W'(a_step_q.step);
 
   always_comb begin
     surv_wdata_o = '0;
@@ -494,7 +492,7 @@ module scp_tcq_trellis_acs
     end_zero_q <= new_uncoded + metric_t'(a_step_q.cbf0_cost);
     end_info_q.last_step <= a_step_q.step;
     end_info_q.start_group <= a_step_q.start_group;
-    end_info_q.slot <= slot_q;
+    end_info_q.base <= base_q;
     end_info_q.end_choice <= '0;
   end
 

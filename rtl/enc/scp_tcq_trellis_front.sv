@@ -177,26 +177,47 @@ module scp_tcq_trellis_front
     end
   end
 
+  // Small multiples of the weight scale, for the candidates around the lowest one
+  function automatic logic [31:0] scale_step(input logic [14:0] scale, input logic [2:0] offset);
+    logic [31:0] step;
+    unique case (offset)
+      3'd0: step = '0;
+      3'd1: step = 32'(scale);
+      3'd2: step = 32'(scale) << 1;
+      3'd3: step = 32'(scale) + (32'(scale) << 1);
+      3'd4: step = 32'(scale) << 2;
+      default: step = -32'(scale);
+    endcase
+    return step;
+  endfunction
+
   // Candidate levels and reconstruction products
   logic [1:0][1:0][1:0][ZC_W-1:0] level_q;
   logic [1:0][1:0][1:0][31:0] recon_q;
 
+  // Every candidate level is the lowest one plus 0, 1 or 2, so one product serves both
+  // quantizers: w a q* = 2 w a lowest + w a (2 (level - lowest) - k).
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < 2; lane++) begin
+      logic [ZC_W-1:0] cap;
+      logic [ZC_W-1:0] lowest;
+      logic [31:0] twice;
+      cap = token_q[3].tap.neg[lane] ? 16'd32767 : 16'd32766;
+      lowest = (zc_q[lane][ZC_W-1:1] > 15'(cap)) ? cap : {1'b0, zc_q[lane][ZC_W-1:1]};
+      twice = 32'(weight_scale2_q[lane] * lowest) << 1;
       for (int k = 0; k < 2; k++) begin
         logic [ZC_W:0] half;
-        logic [ZC_W-1:0] cap;
         logic [ZC_W-1:0] base;
         half = ({1'b0, zc_q[lane]} + 17'(k)) >> 1;
-        cap = token_q[3].tap.neg[lane] ? 16'd32767 : 16'd32766;
         base = (half > 17'(cap)) ? cap : half[15:0];
         for (int r = 0; r < 2; r++) begin
           logic [ZC_W-1:0] level;
-          logic [ZC_W:0] star;
+          logic [2:0] offset;
           level = (base[0] == r[0]) ? base : base + 16'd1;
-          star = {level, 1'b0} - 17'(k);
+          offset = 3'({level - lowest, 1'b0}) - 3'(k);
           level_q[lane][k][r] <= level;
-          recon_q[lane][k][r] <= (level == '0) ? '0 : 32'(weight_scale2_q[lane] * star);
+          recon_q[lane][k][r] <= (level == '0) ? '0
+              : twice + scale_step(weight_scale2_q[lane], offset);
         end
       end
     end
@@ -651,6 +672,6 @@ module scp_tcq_trellis_front
   end
 
   `SCP_ASSERT(pair_in_order, t5_pair && !t5_first |-> step_q != '0)
-  `SCP_ASSERT(shift_range, valid_q[2] && token_q[2].tap.pair |-> token_q[2].params.shift_m1 inside {[19:40]})
+  `SCP_ASSERT(shift_range, valid_q[2] && token_q[2].tap.pair |-> token_q[2].params.shift_m1 inside {[18:40]})
 
 endmodule

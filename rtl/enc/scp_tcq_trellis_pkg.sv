@@ -14,8 +14,7 @@ package scp_tcq_trellis_pkg;
   localparam int unsigned STEP_W = 9;
   localparam int unsigned ZC_W = 16;
   localparam int unsigned RICE_LEN_W = 6;
-  localparam int unsigned SURV_SLOTS = 2;
-  localparam int unsigned SURV_STEPS = 512;
+  localparam int unsigned SURV_WORDS = 1024;
   localparam int unsigned SURV_ADDR_W = 10;
 
   // Survivor decisions
@@ -131,7 +130,7 @@ package scp_tcq_trellis_pkg;
     logic [STEP_W-1:0]      last_step;
     logic [GROUP_IDX_W-1:0] start_group;
     logic [2:0]             end_choice;
-    logic                   slot;
+    logic [SURV_ADDR_W-1:0] base;
   } fwd_done_t;
 
   // Traceback result handed to the output
@@ -217,7 +216,7 @@ package scp_tcq_trellis_pkg;
       return RICE_LEN_W'(prefix) + RICE_LEN_W'(param) + RICE_LEN_W'(1);
     end
     rest = value - (17'd6 << param);
-    quotient = (rest >> (param + 2'd1)) + 17'd1;
+    quotient = (rest >> (3'(param) + 3'd1)) + 17'd1;
     ones = '0;
     // Find the leading one, which is the count of Exp-Golomb prefix ones
     for (int i = 1; i < 17; i++) begin

@@ -17,8 +17,8 @@ module scp_tcq_trellis_trace
     output logic                     level_we_o,
     output logic [POOL_ADDR_W-1:0]   level_waddr_o,
     output logic [GROUP_WORD_W-1:0]  level_wdata_o,
-    output logic                     busy_o,
-    output logic                     busy_slot_o,
+    output logic                     release_valid_o,
+    output logic [SURV_ADDR_W:0]     release_steps_o,
     output logic                     done_valid_o,
     output trace_done_t              done_o
 );
@@ -91,9 +91,12 @@ module scp_tcq_trellis_trace
   end
 
   assign surv_re_o = reading_q;
-  assign surv_raddr_o = {job_q.slot, read_step_q};
-  assign busy_o = run_q;
-  assign busy_slot_o = job_q.slot;
+  assign surv_raddr_o = job_q.base + SURV_ADDR_W'(read_step_q);
+
+  // Free the block's survivor words when its traceback ends, or at once for an all-zero block
+  assign release_valid_o = (start && zero_block) || finish;
+  assign release_steps_o = start ? (SURV_ADDR_W + 1)'(fwd_i.last_step) + 1'b1
+      : (SURV_ADDR_W + 1)'(job_q.last_step) + 1'b1;
 
   // Follow the survivor decisions back to the start of the block
   logic [1:0]                      state_q;
