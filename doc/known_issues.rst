@@ -77,8 +77,7 @@ because neither is built.
   unit testbench ``tcq_trellis`` (seed 1) passes every case up to and
   including 64-wide blocks at QP 0 and bit depth 16, except one block of its
   ``small steps`` tile (8x32, QP 0, bit depth 8), where the trellis places the
-  last position in group 12 and the model in group 11. The cause is not found
-  yet.
+  last position in group 12 and the model in group 11.
 - The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
   4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
   range assertion allows it.
@@ -87,15 +86,18 @@ because neither is built.
   merge from block 4 on, which the RTL gives. With the merge count and block
   numbers of that description the testbench passes the blocks it reaches, up
   to the template difference above.
-- ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``) meets 2.78 ns by
-  the layout estimate with 2 ps to spare, in 202,531 cells. The worst slack
-  with ideal wires is -378 ps, in the front end's exit costs (a product with
-  ``Lambda`` followed by the zero-or-even choice of the position after an
-  exit). The target is 2.78 ns at the slow corner.
-- Two port paths of ``scp_tcq`` are tight in the unit synthesis, because they
-  are combinational from input to output under the 40% port budget: the read
-  item to ``rd_item_ready_o`` and the retirement count to
-  ``perf_eligible_o``.
+- ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``, target 2.78 ns
+  at the slow corner) has 203,599 cells and misses by 16 ps in the layout
+  estimate. The only failing path there is the port path from ``rd_item_i``
+  to ``rd_item_ready_o`` in ``scp_tcq_ingest``, which is combinational from
+  input to output and so has 20% of the cycle under the 40% port budgets.
+  Every path from a register meets the estimate: the add-compare-select loop
+  and the trellis rate stage have 86 ps to spare. With ideal wires the worst
+  slack is -193 ps, in the front end's reconstruction stage.
+- With the corrected model, ``enc_tcq_frames``, ``enc_tcq_dec`` and
+  ``throughput_tcq`` pass on the small build (seed 1). ``enc_tcq_sweep``
+  fails on block 4 of its 64x32 frame, where one level is -1 against 0 in the
+  model. Its cause is not found, like that of the ``small steps`` block above.
 - The trellis emits a block only after its traceback, and its level buffer
   holds two blocks, so the output of block ``k`` must finish before the
   traceback of block ``k + 2`` starts. The output takes two cycles a group.

@@ -98,6 +98,7 @@ module scp_enc_lane
       .perf_coefs_o    (perf_q_coefs_o),
       .perf_eligible_o (perf_q_eligible_o),
       .shadow_i        (shadow),
+      .shadow_ready_i  (ctx_ready),
       .shadow_merge_o  (shadow_merge),
       .shadow_block_o  (shadow_block)
   );

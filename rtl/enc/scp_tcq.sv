@@ -28,6 +28,8 @@ module scp_tcq
     output logic       [1:0] perf_coefs_o,
     output logic             perf_eligible_o,
     input  shadow_t          shadow_i,
+    // The lane connects the context copy's done flag; a quantizer test alone may leave it
+    input  logic             shadow_ready_i = 1'b1,
     output logic             shadow_merge_o,
     output logic       [1:0] shadow_block_o
 );
@@ -299,7 +301,15 @@ module scp_tcq
   logic                            quant_ready;
   tq_item_t                        quant_item;
 
-  assign tcq = (cfg_i.quant == QUANT_TCQ);
+  // Register the mode, so that the output select does not run from a port. The frame
+  // parameters are latched long before the first tile starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tcq <= 1'b0;
+    end else begin
+      tcq <= (cfg_i.quant == QUANT_TCQ);
+    end
+  end
 
   scp_tcq_quant u_quant (
       .clk_i          (clk_i),
@@ -338,7 +348,7 @@ module scp_tcq
       .perf_coefs_o   (perf_coefs_o),
       .perf_eligible_o(perf_eligible_o),
       .tcq_i          (tcq),
-      .take_ok_i      (trellis_take_ok),
+      .take_ok_i      (trellis_take_ok && shadow_ready_i),
       .tap_valid_o    (tap_valid),
       .tap_o          (tap)
   );
@@ -402,6 +412,7 @@ module scp_tcq
               shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1)
               && merge_count >= 32'(RETIRE_LAG))
   `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
+  `SCP_ASSERT(mode_steady, !$stable(tcq) |-> !item_valid_o && !quant_valid)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
   `SCP_COVER(retire_wait,
              block_valid && landed > prep_index_q && prep_index_q > retired_q + 32'(RETIRE_LAG - 1))

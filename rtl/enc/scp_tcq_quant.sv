@@ -599,9 +599,6 @@ module scp_tcq_quant
       .side_o     (sc_tag1)
   );
 
-  logic unused_marks;
-  assign unused_marks = ^{sc_token.walk_flag, sc_token.final_item};
-
   // Assemble groups and block items
   logic        [     15:0][LEVEL_W-1:0] acc_level_q;
   logic        [     15:0][        9:0] acc_residual_q;
@@ -770,6 +767,9 @@ module scp_tcq_quant
       (meta_count == unused_out_count) && (meta_in_ready == out_ready) && (meta_out_valid == item_valid_o))
 
   assign out_pop = item_valid_o && item_ready_i;
+
+  logic unused_marks;
+  assign unused_marks = ^{sc_token.walk_flag, sc_token.final_item};
 
   // Performance counts
   assign perf_coefs_o = issue_pair ? 2'd2 : 2'd0;

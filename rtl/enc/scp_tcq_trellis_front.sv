@@ -383,9 +383,9 @@ module scp_tcq_trellis_front
   end
 
   // Context costs of both positions from the shadow
-  function automatic logic [7:0] entry_cost(input shadow_t shadow, input logic [7:0] index,
+  function automatic logic [7:0] entry_cost(input shadow_t entries, input logic [7:0] index,
                                             input logic bin);
-    return bin_cost(shadow[index], bin);
+    return bin_cost(entries[index], bin);
   endfunction
 
   // Rates of the exit candidates and of the position after an exit
@@ -444,7 +444,7 @@ module scp_tcq_trellis_front
   logic [1:0][2:0][RATE_W-1:0] after_rate;
 
   // The last-position prefix contexts of one coordinate
-  function automatic logic [RATE_W-1:0] last_coord_rate(input shadow_t shadow,
+  function automatic logic [RATE_W-1:0] last_coord_rate(input shadow_t entries,
                                                         input logic [4:0] value,
                                                         input logic [2:0] log2_size,
                                                         input logic [7:0] base,
@@ -478,11 +478,11 @@ module scp_tcq_trellis_front
     rate = '0;
     for (int i = 0; i < 9; i++) begin
       if (4'(i) < prefix) begin
-        rate += RATE_W'(bin_cost(shadow[base + 8'(offset) + 8'(4'(i) >> shift)], 1'b1));
+        rate += RATE_W'(bin_cost(entries[base + 8'(offset) + 8'(4'(i) >> shift)], 1'b1));
       end
     end
     if (prefix < cmax) begin
-      rate += RATE_W'(bin_cost(shadow[base + 8'(offset) + 8'(prefix >> shift)], 1'b0));
+      rate += RATE_W'(bin_cost(entries[base + 8'(offset) + 8'(prefix >> shift)], 1'b0));
     end
     if (prefix > 4'd3) begin
       rate += RATE_W'({(prefix >> 1) - 4'd1, 5'd0});

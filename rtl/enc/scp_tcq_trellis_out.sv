@@ -87,6 +87,8 @@ module scp_tcq_trellis_out
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic                   out_in_ready;
   logic                   start_emit;
+  logic                   pend1_q;
+  logic                   pend2_q;
 
   assign start_emit = !emit_q && ready_block && coded && trace_i.cbf && !read_q;
 
@@ -131,8 +133,6 @@ module scp_tcq_trellis_out
   // Output queue
   tq_item_t    push_item;
   logic        push;
-  logic        pend1_q;
-  logic        pend2_q;
   block_meta_t block_meta_q;
   block_meta_t group_meta_q;
 
