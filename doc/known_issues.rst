@@ -87,17 +87,23 @@ because neither is built.
   numbers of that description the testbench passes the blocks it reaches, up
   to the template difference above.
 - ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``, target 2.78 ns
-  at the slow corner) has 203,599 cells and misses by 16 ps in the layout
-  estimate. The only failing path there is the port path from ``rd_item_i``
-  to ``rd_item_ready_o`` in ``scp_tcq_ingest``, which is combinational from
-  input to output and so has 20% of the cycle under the 40% port budgets.
-  Every path from a register meets the estimate: the add-compare-select loop
-  and the trellis rate stage have 86 ps to spare. With ideal wires the worst
-  slack is -193 ps, in the front end's reconstruction stage.
-- With the corrected model, ``enc_tcq_frames``, ``enc_tcq_dec`` and
-  ``throughput_tcq`` pass on the small build (seed 1). ``enc_tcq_sweep``
-  fails on block 4 of its 64x32 frame, where one level is -1 against 0 in the
-  model. Its cause is not found, like that of the ``small steps`` block above.
+  at the slow corner) meets the target by the layout estimate with 7 ps to
+  spare, in 199,590 cells. The latest paths are the trellis rate stage and
+  the port path from ``rd_item_i`` to ``rd_item_ready_o`` in
+  ``scp_tcq_ingest``, which is combinational from input to output. Runs of
+  the same flow on nearby versions of the RTL ranged from 7 ps met to 46 ps
+  missed, by that port path. With ideal wires the worst slack is -260 ps, in
+  the front end's exit costs (a product with ``Lambda`` and the zero-or-even
+  choice of the position after an exit). No layout has been run.
+- With the corrected model, ``enc_tcq_dec`` passes on both builds (seed 1),
+  ``throughput_tcq`` matches the model on both, and the uniform
+  ``enc_frames`` still passes.
+  ``enc_tcq_sweep`` matches 97 of its 98 frames and fails on block 4 of its
+  64x32 frame, where one level is -1 against 0 in the model.
+  ``enc_tcq_frames`` matches 9 of its 10 frames and fails on the frame of 25
+  tiles of two blocks (4:2:2, bit depth 9, QP 34), where single levels differ
+  by one in four tiles, on both builds. The cause of these and of the
+  ``small steps`` block above is not found.
 - The trellis emits a block only after its traceback, and its level buffer
   holds two blocks, so the output of block ``k`` must finish before the
   traceback of block ``k + 2`` starts. The output takes two cycles a group.

@@ -148,6 +148,12 @@ while an earlier block is traced back. The level buffer (``scp_ram_1r1w``,
 128 group words) has two block slots, taken by the traceback and freed when
 the block item leaves.
 
+In TCQ mode ``scp_tcq_quant`` takes a coded block only when the trellis has
+survivor words for it and the lane's context copy is done (``shadow_ready_i``
+from ``init_done_o`` of ``scp_ctx``). The first blocks of a tile are rated
+from the initial shadow, which the copy writes, and in the large build a lane
+can wait for the shared table longer than its first fetch takes.
+
 The front end registers ``shadow_i`` before its context lookups, so that the
 lookups and the last-position sums start from a flop. The rate shadow is
 merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for

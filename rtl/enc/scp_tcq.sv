@@ -294,6 +294,7 @@ module scp_tcq
   );
 
   logic                            tcq;
+  logic                            quant_eligible;
   logic                            trellis_take_ok;
   logic                            tap_valid;
   scp_tcq_trellis_pkg::tap_t       tap;
@@ -346,7 +347,7 @@ module scp_tcq
       .item_ready_i   (quant_ready),
       .item_o         (quant_item),
       .perf_coefs_o   (perf_coefs_o),
-      .perf_eligible_o(perf_eligible_o),
+      .perf_eligible_o(quant_eligible),
       .tcq_i          (tcq),
       .take_ok_i      (trellis_take_ok && shadow_ready_i),
       .tap_valid_o    (tap_valid),
@@ -411,6 +412,10 @@ module scp_tcq
   `SCP_ASSERT(merge_after_retire,
               shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1)
               && merge_count >= 32'(RETIRE_LAG))
+  // A TCQ block waiting for the context copy waits like one held by the retirement wait,
+  // because blocks 0 to 3 are rated from the copied table
+  assign perf_eligible_o = quant_eligible && (!tcq || shadow_ready_i);
+
   `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
   `SCP_ASSERT(mode_steady, !$stable(tcq) |-> !item_valid_o && !quant_valid)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
