@@ -257,4 +257,6 @@ Performance ports
 ``scp_tcq`` drives ``perf_coefs_o`` (coefficients taken this cycle) and
 ``perf_eligible_o``; ``scp_bace`` drives ``perf_bins_o`` and ``perf_eligible_o``;
 ``scp_bacd`` drives ``perf_bins_o`` and ``perf_eligible_o``. The lanes bring them to
-their own ports. The testbench sums them.
+their own ports. The testbench sums them. In TCQ mode ``scp_tcq`` is not
+eligible while a block waits for the lane's context copy, which is the
+retirement wait of blocks 0 to 3.
