@@ -27,6 +27,6 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
 }
 
 echo "running with seed $seed"
-"$build/tb_scp_tcq_trellis" +seed="$seed" +verilator+error+limit+20 +verilator+rand+reset+2 \
+"$build/tb_scp_tcq_trellis" +seed="$seed" +verilator+error+limit+20000 +verilator+rand+reset+2 \
   +verilator+seed+"$seed" | tee "$build/run.log"
 grep -q " 0 failed" "$build/run.log"
