@@ -178,6 +178,9 @@ static void test_hand_worked(void) {
   scp_bitbuf_free(&enc.out);
 }
 
+static void random_weights(scp_qparams *qp);
+static void random_coefs(scp_block *blk);
+
 /* Trellis cases worked by hand, every context at pq 32 (cost0 33, cost1 31) */
 static void trellis_block(scp_block *blk, int lw, int lh, int qp_value, int depth, int weight,
                           const int *scan_coef, int count, scp_trellis_stats *stats) {
@@ -339,6 +342,45 @@ static void test_trellis(void) {
   EXPECT(block_round_trip(blk), "budget round trip");
   EXPECT(blk->pass3_scan == 8 && blk->pass3_mid_group, "budget: syntax pass 3 at %d, mid-group %d",
          blk->pass3_scan, blk->pass3_mid_group);
+
+  /*
+   * Negated coefficients give negated levels where equation (4) rounds both
+   * signs alike: flat weights and a step of whole units (4 + p' >= b), no clip.
+   */
+  {
+    scp_block *mirror = calloc(1, sizeof(scp_block));
+    scp_qparams qp;
+    uint8_t pq[SCP_TABLE_ENTRIES];
+    int round;
+    int differ = 0;
+    memset(&qp, 0, sizeof(qp));
+    qp.quant = QUANT_TCQ;
+    qp.bit_depth = 8;
+    for (round = 0; round < 200; round++) {
+      int lw = 2 + (int)draw(3);
+      int lh = 2 + (int)draw(3);
+      int beta = (lw + lh + 1) >> 1;
+      for (i = 0; i < SCP_TABLE_ENTRIES; i++) pq[i] = (uint8_t)draw(64);
+      memset(blk, 0, sizeof(*blk));
+      scp_block_shape(blk, lw, lh);
+      blk->comp = (int)draw(3);
+      blk->qp = 6 * beta - 1 + (int)draw((uint32_t)(65 - 6 * beta));
+      random_coefs(blk);
+      for (i = 0; i < blk->stored; i++) {
+        if (blk->coef[i] > 30000) blk->coef[i] = 30000;
+        if (blk->coef[i] < -30000) blk->coef[i] = -30000;
+      }
+      memcpy(mirror, blk, sizeof(*blk));
+      for (i = 0; i < blk->stored; i++) mirror->coef[i] = (int16_t)-blk->coef[i];
+      scp_trellis_block_pq(&qp, blk, pq, NULL);
+      scp_trellis_block_pq(&qp, mirror, pq, NULL);
+      for (i = 0; i < blk->stored; i++) {
+        differ += blk->coef[i] ? blk->level[i] != -mirror->level[i] : blk->level[i] != mirror->level[i];
+      }
+    }
+    EXPECT(!differ, "negated coefficients changed %d levels beyond their sign", differ);
+    free(mirror);
+  }
 
   free(blk);
 }
