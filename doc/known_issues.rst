@@ -34,12 +34,12 @@ because neither is built.
   ``enc_tcq_rate`` and ``throughput_tcq``, and the unit testbench
   ``tcq_trellis``, fail until the trellis RTL is integrated. ``enc_tcq_rate``
   also needs rate control and the cap check.
-- The trellis misses its second rate-distortion target (``make rd``): 76.9% of
+- The trellis misses its second rate-distortion target (``make rd``): 78.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
-  against at least 90%. The floating-point reference trellis reaches 76.2% on
-  the same blocks, so the shortfall lies in the trellis as specified rather
-  than in its integer rates. The average cost excess over the reference is
-  0.08%, within the 1.5% target.
+  against at least 90%. The floating-point reference trellis reaches 80.9% on
+  the same blocks, so most of the shortfall lies in the trellis as specified
+  rather than in its integer rates. The average cost excess over the reference
+  is 0.38%, within the 1.5% target.
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
   builds its own testbench) and the regression.

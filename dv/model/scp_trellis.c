@@ -433,7 +433,7 @@ static void setup(trellis *tr, const scp_qparams *qp, const scp_block *blk) {
       if (tx < tr->ws && ty < tr->hs) {
         tr->tmpl_scan[s][i] =
             (int16_t)(16 * scp_group_index(tr->lws, tr->lhs, tx >> 2, ty >> 2) +
-                      scp_group_index(2, 2, tx & 3, ty & 3));
+                      scp_group_index(4, 4, tx & 3, ty & 3));
       }
     }
   }
