@@ -6,7 +6,7 @@ CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c
 
-.PHONY: all test table rd clean
+.PHONY: all test table rd trellis-check clean
 
 all: $(BUILD)/libscp_model.a
 
@@ -19,8 +19,9 @@ $(BUILD)/libscp_model.a: $(MODEL_SOURCES:%.c=$(BUILD)/%.o)
 $(BUILD)/scp_selftest: $(BUILD)/scp_selftest.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-test: $(BUILD)/scp_selftest
+test: $(BUILD)/scp_selftest $(BUILD)/trellis_check
 	$(BUILD)/scp_selftest
+	$(MAKE) trellis-check
 
 $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
@@ -36,6 +37,14 @@ $(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
 # Rate-distortion figures of the trellis, outside CI
 rd: $(BUILD)/rd_measure
 	$(BUILD)/rd_measure ../tests/cases/rd.txt
+
+$(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# The integer trellis against a second implementation on 4x4 blocks, both shadow kinds
+trellis-check: $(BUILD)/trellis_check
+	$(BUILD)/trellis_check 2000 2 | python3 trellis_check.py
+	$(BUILD)/trellis_check 2000 3 | python3 trellis_check.py
 
 $(BUILD):
 	mkdir -p $@
