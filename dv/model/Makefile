@@ -41,10 +41,10 @@ rd: $(BUILD)/rd_measure
 $(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-# The integer trellis against a second implementation on 4x4 blocks, both shadow kinds
+# The integer trellis against a second implementation, both shadow kinds
 trellis-check: $(BUILD)/trellis_check
-	$(BUILD)/trellis_check 2000 2 | python3 trellis_check.py
-	$(BUILD)/trellis_check 2000 3 | python3 trellis_check.py
+	$(BUILD)/trellis_check 300 2 | python3 trellis_check.py
+	$(BUILD)/trellis_check 300 3 | python3 trellis_check.py
 
 $(BUILD):
 	mkdir -p $@

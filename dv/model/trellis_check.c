@@ -8,9 +8,10 @@
 #include "scp_model.h"
 
 /*
- * Prints a line of shadow probabilities, then one line a block: bit depth,
- * QP, 16 coefficients and the model's 16 levels, all 4x4 luma with flat
- * weights. Half the rounds use the default table's shadow, half random ones.
+ * Prints a line of shadow probabilities, then one line a block: log2 width and
+ * height, chroma, bit depth, QP, the stored coefficients and the model's levels
+ * in raster order, with flat weights. Odd seeds use a random shadow, even ones
+ * the default table's.
  */
 int main(int argc, char **argv) {
   int count = argc > 1 ? atoi(argv[1]) : 2000;
@@ -41,19 +42,24 @@ int main(int argc, char **argv) {
     qp.quant = QUANT_TCQ;
     qp.bit_depth = 8 + (int)(scp_rng_next(&rng) % 9);
     memset(blk, 0, sizeof(*blk));
-    scp_block_shape(blk, 2, 2);
+    scp_block_shape(blk, 2 + (int)(scp_rng_next(&rng) % 5), 2 + (int)(scp_rng_next(&rng) % 5));
+    if (k % 3) scp_block_shape(blk, 2 + (int)(scp_rng_next(&rng) % 2), 2 + (int)(scp_rng_next(&rng) % 2));
+    blk->comp = (int)(scp_rng_next(&rng) % 3);
     blk->qp = (int)(scp_rng_next(&rng) % 64);
-    for (i = 0; i < 16; i++) {
+    for (i = 0; i < blk->stored; i++) {
+      int x = i & ((1 << blk->lws) - 1);
+      int y = i >> blk->lws;
+      int limit = amplitude >> ((x + y) >> 2 > 8 ? 8 : (x + y) >> 2);
       int c = 0;
       if (dense || scp_rng_next(&rng) % 4 == 0) {
-        c = (int)(scp_rng_next(&rng) % (uint32_t)(2 * amplitude + 1)) - amplitude;
+        c = (int)(scp_rng_next(&rng) % (uint32_t)(2 * limit + 1)) - limit;
       }
       blk->coef[i] = (int16_t)(c < -32768 ? -32768 : c > 32767 ? 32767 : c);
     }
     scp_trellis_block_pq(&qp, blk, pq, NULL);
-    printf("%d %d", qp.bit_depth, blk->qp);
-    for (i = 0; i < 16; i++) printf(" %d", blk->coef[i]);
-    for (i = 0; i < 16; i++) printf(" %d", blk->level[i]);
+    printf("%d %d %d %d %d", blk->lw, blk->lh, blk->comp != 0, qp.bit_depth, blk->qp);
+    for (i = 0; i < blk->stored; i++) printf(" %d", blk->coef[i]);
+    for (i = 0; i < blk->stored; i++) printf(" %d", blk->level[i]);
     printf("\n");
   }
   free(blk);
