@@ -843,8 +843,11 @@ module tb_scp_tcq_trellis;
     wide_metrics();
     run_tile("weight 255", 12, -1, 20, 12, QuantTcq);
 
-    $display("loading random weights");
+    $display("loading random weights, and a random table into bank 1");
     load_weights(1);
+    for (int i = 0; i < 512; i++) begin
+      scp_model_set_table_word(1, i, pick(1024, 31743) | (pick(1, 7) << 16) | (pick(4, 9) << 20));
+    end
     for (int t = 0; t < 8; t++) begin
       meta_stall_percent = pick(0, 60);
       gap_percent = pick(0, 50);
