@@ -28,15 +28,16 @@ because neither is built.
 
 - The trellis tests ``enc_tcq_frames``, ``enc_tcq_sweep``, ``enc_tcq_dec``,
   ``enc_tcq_rate`` and ``throughput_tcq``, and the unit testbench
-  ``tcq_trellis``, fail against the C model because of the model's template
-  table, described below. ``enc_tcq_rate`` also needs rate control and the
-  cap check.
-- The trellis misses its second rate-distortion target (``make rd``): 76.9% of
+  ``tcq_trellis``, are listed there while their first runs against the
+  corrected model are checked, and ``enc_tcq_frames`` and ``enc_tcq_sweep``
+  each fail on one frame (below). ``enc_tcq_rate`` also needs rate control
+  and the cap check.
+- The trellis misses its second rate-distortion target (``make rd``): 78.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
-  against at least 90%. The floating-point reference trellis reaches 76.2% on
-  the same blocks, so the shortfall lies in the trellis as specified rather
-  than in its integer rates. The average cost excess over the reference is
-  0.08%, within the 1.5% target.
+  against at least 90%. The floating-point reference trellis reaches 80.9% on
+  the same blocks, so most of the shortfall lies in the trellis as specified
+  rather than in its integer rates. The average cost excess over the reference
+  is 0.38%, within the 1.5% target.
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
   builds its own testbench) and the regression.
@@ -63,29 +64,14 @@ because neither is built.
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
 
-- The trellis tests disagree with the C model because the model's integer
-  trellis builds its template table with the group index function applied to
-  a 4x4 group (``scp_group_index(2, 2, ...)``), which gives -1 for every
-  position of the group but its top-left one. The model therefore rates every
-  position with empty lagged template sums, where the trellis specification
-  counts the positions of steps at or before ``t - 2`` in the current group.
-  The RTL follows the specification. The floating-point reference takes its
-  template from the same table, so the ``make rd`` figures above carry the
-  same error.
-- With that table corrected in a private copy of the model (scan index of
-  ``(x & 3, y & 3)`` inside the group), and the merge numbering below, the
-  unit testbench ``tcq_trellis`` (seed 1) passes every case up to and
-  including 64-wide blocks at QP 0 and bit depth 16, except one block of its
-  ``small steps`` tile (8x32, QP 0, bit depth 8), where the trellis places the
-  last position in group 12 and the model in group 11.
+- With the template table of the model corrected, the unit testbench
+  ``tcq_trellis`` (seed 1, before its latest changes) passed every case up to
+  and including 64-wide blocks at QP 0 and bit depth 16, except one block of
+  its ``small steps`` tile (8x32, QP 0, bit depth 8), where the trellis places
+  the last position in group 12 and the model in group 11.
 - The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
   4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
   range assertion allows it.
-- The unit testbench ``tcq_trellis`` expects a rate-shadow merge for every
-  block from block 0, while the port description of ``scp_ctx`` asks for a
-  merge from block 4 on, which the RTL gives. With the merge count and block
-  numbers of that description the testbench passes the blocks it reaches, up
-  to the template difference above.
 - ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``, target 2.78 ns
   at the slow corner) meets the target by the layout estimate with 7 ps to
   spare, in 199,590 cells. The latest paths are the trellis rate stage and
