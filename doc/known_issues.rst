@@ -81,9 +81,10 @@ because neither is built.
   missed, by that port path. With ideal wires the worst slack is -260 ps, in
   the front end's exit costs (a product with ``Lambda`` and the zero-or-even
   choice of the position after an exit). No layout has been run.
-- With the corrected model, ``enc_tcq_dec`` passes on both builds (seed 1),
-  ``throughput_tcq`` matches the model on both, and the uniform
-  ``enc_frames`` still passes.
+- Against a copy of the model with the same template correction as the
+  committed one, ``enc_tcq_dec`` passed on both builds (seed 1),
+  ``throughput_tcq`` matched the model on both, and the uniform
+  ``enc_frames`` still passed.
   ``enc_tcq_sweep`` matches 97 of its 98 frames and fails on block 4 of its
   64x32 frame, where one level is -1 against 0 in the model.
   ``enc_tcq_frames`` matches 9 of its 10 frames and fails on the frame of 25
