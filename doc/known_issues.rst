@@ -26,12 +26,15 @@ The list of tests that fail and do not fail ``make test`` is
 ``enc_rate``, which runs rate control and the cap check in the model, and fails
 because neither is built.
 
-- The trellis tests ``enc_tcq_frames``, ``enc_tcq_sweep``, ``enc_tcq_dec``,
-  ``enc_tcq_rate`` and ``throughput_tcq``, and the unit testbench
-  ``tcq_trellis``, are listed there while their first runs against the
-  corrected model are checked, and ``enc_tcq_frames`` and ``enc_tcq_sweep``
-  each fail on one frame (below). ``enc_tcq_rate`` also needs rate control
-  and the cap check.
+- ``enc_tcq_frames`` and ``enc_tcq_sweep`` each fail on one frame against
+  the model (below), and ``enc_tcq_rate`` needs rate control and the cap
+  check. ``enc_tcq_dec`` and ``throughput_tcq`` pass (seed 1, small build).
+- The unit testbench ``tcq_trellis`` (seed 1) passes 561 of its 562 checks,
+  every level and metadata check among them. It fails its back-to-back rate:
+  1.705 coefficients a cycle on dense QP-4 blocks with an always-ready
+  consumer, against 1.8. The top-level ``throughput_tcq`` meets 1.8 on both
+  builds. The output still spends two cycles a group, and the traceback and
+  the level buffer hold two blocks, which small blocks feel most.
 - The trellis misses its second rate-distortion target (``make rd``): 78.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. The floating-point reference trellis reaches 80.9% on
@@ -64,11 +67,6 @@ because neither is built.
   front of each macro, because the macro Liberty files define neither a read of
   the word being written nor the output after a cycle without a read.
 
-- With the template table of the model corrected, the unit testbench
-  ``tcq_trellis`` (seed 1, before its latest changes) passed every case up to
-  and including 64-wide blocks at QP 0 and bit depth 16, except one block of
-  its ``small steps`` tile (8x32, QP 0, bit depth 8), where the trellis places
-  the last position in group 12 and the model in group 11.
 - The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
   4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
   range assertion allows it.
@@ -89,8 +87,7 @@ because neither is built.
   64x32 frame, where one level is -1 against 0 in the model.
   ``enc_tcq_frames`` matches 9 of its 10 frames and fails on the frame of 25
   tiles of two blocks (4:2:2, bit depth 9, QP 34), where single levels differ
-  by one in four tiles, on both builds. The cause of these and of the
-  ``small steps`` block above is not found.
+  by one in four tiles, on both builds. The cause of both is not found.
 - The trellis emits a block only after its traceback, and its level buffer
   holds two blocks, so the output of block ``k`` must finish before the
   traceback of block ``k + 2`` starts. The output takes two cycles a group.
