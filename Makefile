@@ -54,7 +54,7 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test coverage mutant-gen mutants unit formal formal-cover \
+.PHONY: all lint test sim elab model-test rd coverage mutant-gen mutants unit formal formal-cover \
 	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
@@ -163,6 +163,10 @@ example: $(BUILD_DIR)/large/Vtb
 		+timeout=4000000000 $(EXAMPLE_FLAGS); echo $$? > $(BUILD_DIR)/logs/example.status; } \
 		| tee $(BUILD_DIR)/logs/example.log
 	@exit $$(cat $(BUILD_DIR)/logs/example.status)
+
+# Trellis rate-distortion figures against their targets, outside CI
+rd:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) rd
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -28,6 +28,21 @@ testbench reads those signals only when ``SCP_PERF_COUNTED`` is defined, so
 that it builds without them. That guard is to be removed once they are in.
 The rates over eligible cycles, which the same test prints, meet their targets.
 
+- ``enc_tcq_frames`` and ``enc_tcq_sweep`` each fail on one frame against
+  the model (below), and ``enc_tcq_rate`` needs rate control and the cap
+  check. ``enc_tcq_dec`` and ``throughput_tcq`` pass (seed 1, small build).
+- The unit testbench ``tcq_trellis`` (seed 1) passes 561 of its 562 checks,
+  every level and metadata check among them. It fails its back-to-back rate:
+  1.705 coefficients a cycle on dense QP-4 blocks with an always-ready
+  consumer, against 1.8. The top-level ``throughput_tcq`` meets 1.8 on both
+  builds. The output still spends two cycles a group, and the traceback and
+  the level buffer hold two blocks, which small blocks feel most.
+- The trellis misses its second rate-distortion target (``make rd``): 78.0% of
+  the measured blocks have a cost at or below sign hiding at the same QP,
+  against at least 90%. The floating-point reference trellis reaches 80.9% on
+  the same blocks, so most of the shortfall lies in the trellis as specified
+  rather than in its integer rates. The average cost excess over the reference
+  is 0.38%, within the 1.5% target.
 - ``.ci/run`` took 22 minutes on an 8-core machine that was running other
   builds, against the aim of ten minutes. Most of it is the mutant runs (each
   builds its own testbench) and the regression.
@@ -88,6 +103,31 @@ The rates over eligible cycles, which the same test prints, meet their targets.
   ``large-macro`` suite of ``make test`` simulates them with the macro models,
   which turn both cases into random values. It runs under Verilator only, which
   has no x, so an x that reaches a port would show only as a wrong value.
+
+- The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
+  4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
+  range assertion allows it.
+- ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``, target 2.78 ns
+  at the slow corner) meets the target by the layout estimate with 7 ps to
+  spare, in 199,590 cells. The latest paths are the trellis rate stage and
+  the port path from ``rd_item_i`` to ``rd_item_ready_o`` in
+  ``scp_tcq_ingest``, which is combinational from input to output. Runs of
+  the same flow on nearby versions of the RTL ranged from 7 ps met to 46 ps
+  missed, by that port path. With ideal wires the worst slack is -260 ps, in
+  the front end's exit costs (a product with ``Lambda`` and the zero-or-even
+  choice of the position after an exit). No layout has been run.
+- Against a copy of the model with the same template correction as the
+  committed one, ``enc_tcq_dec`` passed on both builds (seed 1),
+  ``throughput_tcq`` matched the model on both, and the uniform
+  ``enc_frames`` still passed.
+  ``enc_tcq_sweep`` matches 97 of its 98 frames and fails on block 4 of its
+  64x32 frame, where one level is -1 against 0 in the model.
+  ``enc_tcq_frames`` matches 9 of its 10 frames and fails on the frame of 25
+  tiles of two blocks (4:2:2, bit depth 9, QP 34), where single levels differ
+  by one in four tiles, on both builds. The cause of both is not found.
+- The trellis emits a block only after its traceback, and its level buffer
+  holds two blocks, so the output of block ``k`` must finish before the
+  traceback of block ``k + 2`` starts. The output takes two cycles a group.
 
 Surviving mutants
 -----------------

@@ -165,6 +165,72 @@ The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
 32 bits, and the products are compared in 68 bits (72 for the lower bound).
 
+Trellis quantizer
+~~~~~~~~~~~~~~~~~
+
+With the TCQ quantizer ``scp_tcq_quant`` issues every group from the start
+group down to 0 as pairs, and its fourth pipeline stage (``|c|`` times the
+reciprocal, the weight and the block facts) is tapped into ``scp_tcq_trellis``.
+Its own levels are discarded. Its output items are read by the trellis, which
+drops the group items and keeps the block items in order, so that blocks
+without a residual and the tile's final item stay in sequence with the coded
+blocks.
+
+=========================== ================================================
+Module                      Job
+=========================== ================================================
+``scp_tcq_trellis_front``   six stages: ``z``, candidates, reconstruction by
+                            equation (4), distortions, Rice lengths, context
+                            costs from the rate shadow, last-position and
+                            group rates, and the exit costs that do not
+                            depend on a survivor
+``scp_tcq_trellis_acs``     the rate stage (lagged template sums and budget,
+                            one cycle) and the add-compare-select of one step
+                            a cycle, with the survivor registers
+``scp_tcq_trellis_trace``   traceback from the survivor memory, one step a
+                            cycle, writing each finished group to the level
+                            buffer
+``scp_tcq_trellis_out``     the block items, and the groups from the last
+                            group down to 0 with the final metadata
+=========================== ================================================
+
+The survivor memory (``scp_ram_1r1w``, 1,024 words) is a ring of steps. A
+word holds both positions' ``z`` capped at 16 bits, their signs, the group
+coordinates and, for every end state, the 3-bit decision and the two
+zero-or-even bits. A coded block takes eight words a group when
+``scp_tcq_quant`` takes it, which it may do only while that many words are
+free, and gives them back when its traceback ends (an all-zero block gives
+them back when the traceback takes it). The add-compare-select writes each
+block from its own base address, which advances by the block's step count,
+so the forward passes of several small blocks, or of one 32x32 block, run
+while an earlier block is traced back. The level buffer (``scp_ram_1r1w``,
+128 group words) has two block slots, taken by the traceback and freed when
+the block item leaves.
+
+In TCQ mode ``scp_tcq_quant`` takes a coded block only when the trellis has
+survivor words for it and the lane's context copy is done (``shadow_ready_i``
+from ``init_done_o`` of ``scp_ctx``). The first blocks of a tile are rated
+from the initial shadow, which the copy writes, and in the large build a lane
+can wait for the shared table longer than its first fetch takes.
+
+The front end registers ``shadow_i`` before its context lookups, so that the
+lookups and the last-position sums start from a flop. The rate shadow is
+merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for
+every block from block 4 on, when the block's first token is two stages ahead
+of the stage that reads the registered shadow. The block has then passed the
+retirement wait, and the last token of the previous block reads the old
+shadow. Metrics are 42 bits.
+
+The rate stage and the add-compare-select are one cycle each, and the rate
+stage reads the survivor registers of the step before the one in the
+add-compare-select. The lagged template sums do not depend on the step being
+rated, only on the survivor two steps back, so the add-compare-select forms
+them for the step two ahead: for every end state and every candidate it adds
+the two levels of the candidate to the sums of its predecessor's window,
+turns them into the context indices (``fs``, ``fg`` and both Rice
+parameters), and keeps the winner's indices with the survivor. The rate stage
+then starts from registered indices.
+
 Decoder lane
 ------------
 
@@ -238,6 +304,62 @@ write in the same cycle as the read. The two reads of a cycle address different
 banks or the same index. ``init_start_i`` starts the copy of the frame's table
 bank, and ``init_done_o`` rises when it is complete.
 
+Rate shadow
+~~~~~~~~~~~
+
+The encoder instance also keeps the rate shadow, from which ``scp_tcq`` takes the
+trellis rates of a block. It holds a 6-bit quantized probability
+``pq = ((p0 + p1) >> 1) >> 9`` for each of 208 contexts, and changes only between
+trellis blocks, so the trellis reads it directly.
+
+================== ========= ==================================================
+Port               Direction Use
+================== ========= ==================================================
+``shadow_o``       output    ``shadow_t``, the ``pq`` of every shadow entry
+``shadow_merge_i`` input     one-cycle pulse, the trellis starts block ``k``
+``shadow_block_i`` input     ``k mod 4``, valid with ``shadow_merge_i``
+================== ========= ==================================================
+
+Only the contexts that the trellis rates use have an entry. Every other context
+has none.
+
+============= ============= ======================================
+Shadow entry  Context       Syntax
+============= ============= ======================================
+0 to 59       0 to 59       SIG, luma and chroma
+60 to 155     128 to 223    GT1, PAR, GT3
+156 to 207    256 to 307    LAST_X, LAST_Y, CGF, CBF
+============= ============= ======================================
+
+The blocks of a tile are numbered from 0 in packet order, and a block ends with
+the packet marked ``block_end``. Four pending arrays ``P[0]`` to ``P[3]`` hold a
+valid bit and a ``pq`` for every entry. When a context-coded bin of block ``b``
+updates a context that has an entry, ``P[b mod 4]`` of that entry becomes valid
+with the ``pq`` of the updated estimates, so the latest write of a block wins.
+On the clock edge where ``shadow_merge_i`` is high, every valid entry of
+``P[shadow_block_i]`` is copied into the shadow and every valid bit of that
+array is cleared. ``shadow_o`` shows the merged values from the next cycle.
+
+During the tile-start copy every shadow entry is set to the ``pq`` of its table
+entry (the top six bits of the table estimate) and every pending valid bit is
+cleared, so nothing carries from one tile to the next.
+
+The trellis must pulse ``shadow_merge_i`` for block ``k`` only for ``k >= 4``,
+only after the retirement of block ``k - 4`` and before any packet of block ``k``
+reaches ``scp_ctx``, and never during the tile-start copy. For ``k < 4`` the
+shadow is the tile's initial state. Concurrent assertions check these rules, that
+merges come in block order, and that no pending write lands in the array being
+merged.
+
+The shadow (1,248 bits) and the pending arrays (4 x 208 x 7 bits) are flops,
+because a merge takes one cycle and the trellis reads many entries a cycle. A
+pending write is made one cycle after its context update, from the forwarding
+register, which keeps the probability sum out of the read-modify-write loop.
+Retirement comes later than that, so a merge always sees the write. The decoder
+instance (``DECODER`` set) leaves the shadow out and drives ``shadow_o`` to 0.
+``dv/unit/ctx`` tests the shadow on its own against a reference written from
+this section.
+
 Performance ports
 -----------------
 
@@ -245,9 +367,24 @@ Performance ports
 ``perf_eligible_o``; ``scp_bace`` drives ``perf_bins_o`` and ``perf_eligible_o``;
 ``scp_bacd`` drives ``perf_bins_o``, ``perf_eligible_o`` and ``perf_counted_o``.
 The lanes bring them to their own ports. The testbench sums them. Every
-performance output is registered, so it follows the cycle it counts by one.
+performance output of ``scp_bacd`` is registered, so it follows the cycle it
+counts by one. In TCQ mode ``scp_tcq`` is not eligible while a block waits for
+the lane's context copy, which is the retirement wait of blocks 0 to 3.
 
-==================== ===============================================================
+==================== ======================================================================
+Port of scp_bacd     Asserted
+==================== ======================================================================
+``perf_bins_o``      bins decoded this cycle (0 to 4)
+``perf_eligible_o``  parsing, with substream bits in the window and room at the output
+``perf_counted_o``   every cycle from the tile's first substream read request to its last
+                     bin, except the cycles in which the output to ``scp_deq`` is full
+==================== ======================================================================
+
+``scp_dec_lane`` brings these out as ``perf_d_bins_o``, ``perf_d_eligible_o``
+and ``perf_d_counted_o``, and ``scp_top`` collects them in ``perf_d_bins``,
+``perf_d_eligible`` and ``perf_d_counted`` (``NUM_LANES`` wide), which the
+testbench reads hierarchically.
+
 Both encoder units also drive ``perf_counted_o``, which an encoder lane brings
 out as ``perf_q_counted_o`` and ``perf_c_counted_o`` and ``scp_top`` gathers in
 ``perf_q_counted`` and ``perf_c_counted``.

@@ -5,27 +5,28 @@ CC ?= gcc
 CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
 CPPFLAGS += -I../../sw
 CTX_TABLES := ../../sw/scp_ctx_tables.h
-MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
+MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c scp_ctx_class.c
 
-.PHONY: all test table ctx-tables ctx-measure clean
+.PHONY: all test table rd trellis-check ctx-tables ctx-measure clean
 
 all: $(BUILD)/libscp_model.a
 
-$(BUILD)/%.o: %.c scp_internal.h scp_model.h $(CTX_TABLES) | $(BUILD)
+$(BUILD)/%.o: %.c scp_internal.h scp_model.h scp_cost_table.h $(CTX_TABLES) | $(BUILD)
 	$(CC) $(CPPFLAGS) $(CFLAGS) -c $< -o $@
 
 $(BUILD)/libscp_model.a: $(MODEL_SOURCES:%.c=$(BUILD)/%.o)
 	$(AR) rcs $@ $^
 
 $(BUILD)/scp_selftest: $(BUILD)/scp_selftest.o $(BUILD)/libscp_model.a
-	$(CC) $(CFLAGS) $^ -o $@
+	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-test: $(BUILD)/scp_selftest
+test: $(BUILD)/scp_selftest $(BUILD)/trellis_check
 	$(BUILD)/scp_selftest
+	$(MAKE) trellis-check
 
 $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
-	$(CC) $(CFLAGS) $^ -o $@
+	$(CC) $(CFLAGS) $^ -o $@ -lm
 
 # Regenerate the default context table from the model's own frames
 table: $(BUILD)/table_gen
@@ -43,6 +44,21 @@ ctx-tables: $(BUILD)/ctx_class_gen
 # Bytes on frames the tables were not made from, class tables against one table
 ctx-measure: $(BUILD)/ctx_class_gen
 	$(BUILD)/ctx_class_gen measure
+
+$(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# Rate-distortion figures of the trellis, outside CI
+rd: $(BUILD)/rd_measure
+	$(BUILD)/rd_measure ../tests/cases/rd.txt
+
+$(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# The integer trellis against a second implementation, both shadow kinds
+trellis-check: $(BUILD)/trellis_check
+	$(BUILD)/trellis_check 300 2 | python3 trellis_check.py
+	$(BUILD)/trellis_check 300 3 | python3 trellis_check.py
 
 $(BUILD):
 	mkdir -p $@

@@ -51,7 +51,7 @@ enum scp_param {
   SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */
   SCP_P_CHROMA = 1,       /* 0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4 */
   SCP_P_BIT_DEPTH = 2,    /* 8 to 16 */
-  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ (decode only) */
+  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ */
   SCP_P_SCALING = 4,      /* scaling lists on */
   SCP_P_QP = 5,           /* initial QP */
   SCP_P_TILE_COLS = 6,
@@ -79,7 +79,7 @@ enum scp_param {
   SCP_P_AMPLITUDE = 28,   /* coefficient amplitude, 0 gives the dense 4095 */
   SCP_P_QP_MODE = 29,     /* decode only: 0 rate control, 1 random QP per block */
   SCP_P_COEF_SIZE = 30,   /* decode only: output buffer size, 0 gives exact fit */
-  SCP_P_RESERVED = 31
+  SCP_P_WEIGHT = 31       /* encode: every scaling weight, 0 draws them at random */
 };
 
 enum scp_shape {
@@ -186,6 +186,15 @@ int scp_model_block_info(int tile, int block, int info[8]);
 int scp_model_block_levels(int tile, int block, int levels[1024]);
 /* Dequantized coefficients of a decoded block, also raster order */
 int scp_model_block_coefs(int tile, int block, int coefs[1024]);
+/* Input coefficients of an encoded block, raster order */
+int scp_model_block_input(int tile, int block, int coefs[1024]);
+/*
+ * Rate shadow that the trellis used for a block of a TCQ encode: the quantized
+ * probability ((p0 + p1) >> 1) >> 9 of every shadowed context after block
+ * k - 4, by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
+ * Returns 208, or -1 when the last frame run was not a TCQ encode.
+ */
+int scp_model_block_shadow(int tile, int block, int shadow[208]);
 
 enum scp_block_info {
   SCP_B_LW = 0,
@@ -221,7 +230,9 @@ enum scp_unit_cfg {
   SCP_U_QP = 2,
   SCP_U_BIT_DEPTH = 3,
   SCP_U_QUANT = 4,
-  SCP_U_SCALING = 5         /* weights[64] is the component's matrix when set */
+  SCP_U_SCALING = 5,        /* weights[64] is the component's matrix when set */
+  SCP_U_COMP = 6,           /* 0 luma, 1 or 2 chroma */
+  SCP_U_ROW_START = 7       /* row start flag, for scp_model_lane_block */
 };
 
 /*
@@ -235,6 +246,29 @@ int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[
 int scp_model_wbound(int lw, int lh, const int levels[1024]);
 int scp_model_dequantize(const int cfg[8], const int weights[64], const int levels[1024],
                          int coefs[1024]);
+
+/*
+ * The integer trellis of one block from a given rate shadow (208 entries as
+ * for scp_model_block_shadow), whatever cfg names as quantizer. Returns the
+ * last scan position as scp_model_quantize does. scp_model_quantize with TCQ
+ * runs the same trellis on the initial shadow of bank 0.
+ */
+int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1024],
+                      const int shadow[208], int levels[1024]);
+/* Shadow of a bank's initial table, the one every tile starts from */
+void scp_model_initial_shadow(int bank, int shadow[208]);
+
+/*
+ * One encoder lane's tile, block by block, for the quantizer's own testbench.
+ * scp_model_lane_start starts a tile from a table bank with the frame's
+ * chroma format and start QP. scp_model_lane_block quantizes a block as the
+ * lane does (the trellis with the contexts after block k - 4 for TCQ), codes
+ * it so that the contexts move on, and returns the last scan position, the
+ * levels and the shadow of the block (the one the trellis uses with TCQ). Both quantizer and QP come from cfg for every block.
+ */
+void scp_model_lane_start(int bank, int chroma, int init_qp);
+int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
+                         int levels[1024], int shadow[208]);
 
 /* Options */
 enum scp_option {

@@ -178,6 +178,213 @@ static void test_hand_worked(void) {
   scp_bitbuf_free(&enc.out);
 }
 
+static void random_weights(scp_qparams *qp);
+static void random_coefs(scp_block *blk);
+
+/* Trellis cases worked by hand, every context at pq 32 (cost0 33, cost1 31) */
+static void trellis_block(scp_block *blk, int lw, int lh, int qp_value, int depth, int weight,
+                          const int *scan_coef, int count, scp_trellis_stats *stats) {
+  scp_qparams qp;
+  uint8_t pq[SCP_TABLE_ENTRIES];
+  int i;
+
+  memset(&qp, 0, sizeof(qp));
+  qp.bit_depth = depth;
+  qp.quant = QUANT_TCQ;
+  qp.scaling = weight != 16;
+  memset(qp.weight, weight, sizeof(qp.weight));
+  memset(pq, 32, sizeof(pq));
+  memset(blk, 0, sizeof(*blk));
+  scp_block_shape(blk, lw, lh);
+  blk->qp = qp_value;
+  for (i = 0; i < count; i += 2) {
+    scp_pos p = scp_scan_pos(blk->lws, blk->lhs, scan_coef[i]);
+    blk->coef[(p.y << blk->lws) + p.x] = (int16_t)scan_coef[i + 1];
+  }
+  scp_trellis_block_pq(&qp, blk, pq, stats);
+}
+
+static int32_t level_at(const scp_block *blk, int scan) {
+  scp_pos p = scp_scan_pos(blk->lws, blk->lhs, scan);
+  return blk->level[(p.y << blk->lws) + p.x];
+}
+
+/* Code one block with the syntax and parse it back */
+static int block_round_trip(scp_block *blk) {
+  scp_syntax *syn = calloc(2, sizeof(scp_syntax));
+  scp_block *got = calloc(1, sizeof(scp_block));
+  scp_encoder enc;
+  scp_decoder dec;
+  int same;
+  int i;
+
+  scp_ctx_init(syn[0].ctx, scp_tables[0]);
+  scp_ctx_init(syn[1].ctx, scp_tables[0]);
+  syn[0].quant = syn[1].quant = QUANT_TCQ;
+  syn[0].chroma = syn[1].chroma = 2;
+  syn[0].prev_qp = syn[1].prev_qp = blk->qp;
+  memset(&enc, 0, sizeof(enc));
+  scp_enc_start(&enc);
+  scp_encode_block(&syn[0], &enc, blk);
+  scp_enc_term(&enc, 1);
+  scp_enc_flush(&enc);
+  scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+  same = scp_decode_block(&syn[1], &dec, got, 1u << 20) == 0;
+  for (i = 0; same && i < blk->stored; i++) same = got->level[i] == blk->level[i];
+  scp_bitbuf_free(&enc.out);
+  free(got);
+  free(syn);
+  return same;
+}
+
+static void test_trellis(void) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  scp_trellis_stats stats;
+  int coefs[64];
+  int s;
+  int i;
+
+  printf("trellis cases worked by hand\n");
+
+  /*
+   * Bit depth 10, QP 3, 4x4, flat weights: the q* step is 4, z = |c| >> 2
+   * and Lambda is 256, so a cost is R / 4. A lone 40 is level 5 in Q0 with no
+   * error, and the uncoded start must place the last position on it.
+   */
+  for (s = 0; s < 16; s++) {
+    int c = (s & 1) ? -40 : 40;
+    int others = 0;
+    coefs[0] = s;
+    coefs[1] = c;
+    trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+    for (i = 0; i < 16; i++) others += i != s && level_at(blk, i) != 0;
+    EXPECT(blk->last_scan == s && level_at(blk, s) == (c < 0 ? -5 : 5) && !others,
+           "lone %d at scan %d gives last %d, level %d", c, s, blk->last_scan, level_at(blk, s));
+  }
+  EXPECT(stats.lambda_int == 256, "Lambda %lld at QP 3", (long long)stats.lambda_int);
+
+  /*
+   * Exact tie at the block end. A lone 6 at scan 0: level 1 leaves error 4,
+   * rate 65 (cost 16) and last-position rate 97 (cost 24), so 44. The zero
+   * block costs 36 plus cost0 of CBF (8), also 44. The coded state comes
+   * first and wins. A 5 and a 7 fall either side.
+   */
+  coefs[0] = 0;
+  coefs[1] = 6;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 44.0,
+         "tie gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+  coefs[1] = 5;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(!blk->cbf && stats.metric == 33.0, "5 gives cbf %d, metric %.0f", blk->cbf, stats.metric);
+  coefs[1] = 7;
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 41.0,
+         "7 gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+
+  /*
+   * Zeroed group. At 8x8 the q* step is 2 and Lambda 64, so a cost is R / 16.
+   * Coding a 6 alone in group 2 costs at least 41 (CGF 1, fifteen zero sigs
+   * 30, level 2 exact at 10), while the group-zero branch costs 36 plus cost0
+   * of CGF (2). Groups 3 and 0 hold a 40 at n = 0, level 10 at the last.
+   */
+  coefs[0] = 48;
+  coefs[1] = 40;
+  coefs[2] = 32;
+  coefs[3] = 6;
+  coefs[4] = 0;
+  coefs[5] = 40;
+  trellis_block(blk, 3, 3, 3, 10, 16, coefs, 6, &stats);
+  {
+    int group2 = 0;
+    for (i = 32; i < 48; i++) group2 += level_at(blk, i) != 0;
+    EXPECT(blk->last_scan == 48 && level_at(blk, 48) == 10 && !group2 && level_at(blk, 0) != 0 &&
+               (stats.zero_groups & 4),
+           "zeroed group: last %d, level %d, %d in group 2, scan 0 %d, zero groups %llx",
+           blk->last_scan, level_at(blk, 48), group2, level_at(blk, 0),
+           (unsigned long long)stats.zero_groups);
+    EXPECT(block_round_trip(blk), "zeroed group round trip");
+  }
+
+  /*
+   * 16-bit clamp. Bit depth 16, QP 0, weight 1: z is far past the range, so
+   * every candidate is lim - 1 or lim, and Lambda is 0.
+   */
+  for (i = 0; i < 16; i++) {
+    coefs[2 * i] = i;
+    coefs[2 * i + 1] = i >= 8 ? 32767 : -32768;
+  }
+  trellis_block(blk, 2, 2, 0, 16, 1, coefs, 32, &stats);
+  {
+    int bad = 0;
+    for (i = 0; i < 16; i++) {
+      int32_t level = level_at(blk, i);
+      if (i >= 8 ? (level != 32766 && level != 32767) : (level != -32767 && level != -32768)) bad++;
+    }
+    EXPECT(!bad && blk->last_scan == 15 && stats.lambda_int == 0,
+           "clamp: %d levels off the limit, last %d, Lambda %lld", bad, blk->last_scan,
+           (long long)stats.lambda_int);
+    EXPECT(block_round_trip(blk), "clamp round trip");
+  }
+
+  /*
+   * Budget out in the middle of the group. Sixteen 40s need levels of 4 or
+   * more, so the last position takes 3 bins and the next six take 4 each,
+   * leaving 1 of 28 at scan 8.
+   */
+  for (i = 0; i < 16; i++) {
+    coefs[2 * i] = i;
+    coefs[2 * i + 1] = 40;
+  }
+  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 32, &stats);
+  EXPECT(stats.pass3_scan == 8 && blk->last_scan == 15, "budget: trellis pass 3 at %d, last %d",
+         stats.pass3_scan, blk->last_scan);
+  EXPECT(block_round_trip(blk), "budget round trip");
+  EXPECT(blk->pass3_scan == 8 && blk->pass3_mid_group, "budget: syntax pass 3 at %d, mid-group %d",
+         blk->pass3_scan, blk->pass3_mid_group);
+
+  /*
+   * Negated coefficients give negated levels where equation (4) rounds both
+   * signs alike: flat weights and a step of whole units (4 + p' >= b), no clip.
+   */
+  {
+    scp_block *mirror = calloc(1, sizeof(scp_block));
+    scp_qparams qp;
+    uint8_t pq[SCP_TABLE_ENTRIES];
+    int round;
+    int differ = 0;
+    memset(&qp, 0, sizeof(qp));
+    qp.quant = QUANT_TCQ;
+    qp.bit_depth = 8;
+    for (round = 0; round < 200; round++) {
+      int lw = 2 + (int)draw(3);
+      int lh = 2 + (int)draw(3);
+      int beta = (lw + lh + 1) >> 1;
+      for (i = 0; i < SCP_TABLE_ENTRIES; i++) pq[i] = (uint8_t)draw(64);
+      memset(blk, 0, sizeof(*blk));
+      scp_block_shape(blk, lw, lh);
+      blk->comp = (int)draw(3);
+      blk->qp = 6 * beta - 1 + (int)draw((uint32_t)(65 - 6 * beta));
+      random_coefs(blk);
+      for (i = 0; i < blk->stored; i++) {
+        if (blk->coef[i] > 30000) blk->coef[i] = 30000;
+        if (blk->coef[i] < -30000) blk->coef[i] = -30000;
+      }
+      memcpy(mirror, blk, sizeof(*blk));
+      for (i = 0; i < blk->stored; i++) mirror->coef[i] = (int16_t)-blk->coef[i];
+      scp_trellis_block_pq(&qp, blk, pq, NULL);
+      scp_trellis_block_pq(&qp, mirror, pq, NULL);
+      for (i = 0; i < blk->stored; i++) {
+        differ += blk->coef[i] ? blk->level[i] != -mirror->level[i] : blk->level[i] != mirror->level[i];
+      }
+    }
+    EXPECT(!differ, "negated coefficients changed %d levels beyond their sign", differ);
+    free(mirror);
+  }
+
+  free(blk);
+}
+
 /* Random bins through the coder and back */
 static void test_coder(void) {
   int round;
@@ -343,7 +550,11 @@ static void test_blocks(void) {
       blk[k].row_start = (int)draw(2);
       blk[k].qp = draw(3) ? (int)draw(64) : start_qp;
       random_coefs(&blk[k]);
-      scp_quantize(&qp, &blk[k]);
+      if (qp.quant == QUANT_TCQ) {
+        scp_trellis_block(&qp, &blk[k], syn_enc->ctx, 0, NULL);
+      } else {
+        scp_quantize(&qp, &blk[k]);
+      }
       blk[k].wbound = scp_wbound(&blk[k]);
       start_bits[k] = enc.bitpos;
       scp_encode_block(syn_enc, &enc, &blk[k]);
@@ -419,7 +630,7 @@ static void random_params(int p[32], int seed) {
 }
 
 /* Encode a frame with the model, store it, decode it and compare */
-static int round_trip(const int p[32], int allow_tcq, long *escaped) {
+static int round_trip(const int p[32], long *escaped) {
   int desc[16];
   int dec_desc[16];
   scp_frame *enc = calloc(1, sizeof(scp_frame));
@@ -433,7 +644,7 @@ static int round_trip(const int p[32], int allow_tcq, long *escaped) {
   if (scp_model_make_encode(p, desc)) return 0;
   scp_frame_from_desc(enc, desc, 0);
   scp_image_init(&image);
-  scp_encode_frame(enc, &image, allow_tcq);
+  scp_encode_frame(enc, &image);
   if (enc->frame_status & 0xFF) {
     printf("  frame refused with status 0x%x\n", enc->frame_status);
     ok = 0;
@@ -500,43 +711,43 @@ static void test_frames(void) {
   printf("frame round trip through memory, random parameters\n");
   for (round = 0; round < 300; round++) {
     random_params(p, 1000 + round);
-    EXPECT(round_trip(p, 1, &escaped), "frame round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "frame round trip, seed %d", p[SCP_P_SEED]);
   }
 
   printf("frame round trip, dense frames and 64 tiles\n");
   base_params(p, 77);
   p[SCP_P_SHAPE] = SCP_SHAPE_DENSE;
   p[SCP_P_BLOCKS] = 40;
-  EXPECT(round_trip(p, 0, &escaped), "dense frame");
+  EXPECT(round_trip(p, &escaped), "dense frame");
   base_params(p, 78);
   p[SCP_P_TILE_COLS] = 8;
   p[SCP_P_TILE_ROWS] = 8;
   p[SCP_P_BLOCKS] = 3;
-  EXPECT(round_trip(p, 0, &escaped), "64 tiles");
+  EXPECT(round_trip(p, &escaped), "64 tiles");
 
   printf("frame round trip, tail escape under tight budgets\n");
   for (round = 0; round < 40; round++) {
     long before = escaped;
     random_params(p, 5000 + round);
-    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_QUANT] = (int)draw(3);
     p[SCP_P_BLOCKS] = 12 + (int)draw(20);
     p[SCP_P_TILE_COLS] = 1 + (int)draw(2);
     p[SCP_P_TILE_ROWS] = 1;
     p[SCP_P_CASE] = SCP_CASE_ESCAPE;
-    EXPECT(round_trip(p, 0, &escaped), "escape round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "escape round trip, seed %d", p[SCP_P_SEED]);
     EXPECT(escaped > before, "no block escaped, seed %d", p[SCP_P_SEED]);
   }
 
   printf("frame round trip, rate control with row starts\n");
   for (round = 0; round < 20; round++) {
     random_params(p, 7000 + round);
-    p[SCP_P_QUANT] = (int)draw(2);
+    p[SCP_P_QUANT] = (int)draw(3);
     p[SCP_P_BLOCKS] = 30;
     p[SCP_P_ROW_EVERY] = 3;
     p[SCP_P_TILE_COLS] = 1;
     p[SCP_P_TILE_ROWS] = 1;
     p[SCP_P_BUDGET] = (int)(8 * (SCP_HEADER_BYTES + 3000 + draw(20000)));
-    EXPECT(round_trip(p, 0, &escaped), "rate control round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(round_trip(p, &escaped), "rate control round trip, seed %d", p[SCP_P_SEED]);
   }
 }
 
@@ -559,7 +770,7 @@ static void test_cases(void) {
   scp_model_expect(desc, 0);
   printf("  longest run resolved by a carry: %u bytes\n", scp_last.longest_carry_run);
   EXPECT(scp_last.longest_carry_run >= 100, "carry run of %u bytes only", scp_last.longest_carry_run);
-  EXPECT(round_trip(p, 0, &escaped), "carry case round trip");
+  EXPECT(round_trip(p, &escaped), "carry case round trip");
 
   printf("directed case: budget runs out mid-group\n");
   base_params(p, 12);
@@ -578,13 +789,13 @@ static void test_cases(void) {
     printf("  %d blocks switch to pass 3 inside a group\n", mid);
     EXPECT(mid > 0, "budget case never ran out mid-group");
   }
-  EXPECT(round_trip(p, 0, &escaped), "budget case round trip");
+  EXPECT(round_trip(p, &escaped), "budget case round trip");
 
   printf("directed case: sign hiding at distance 3 and 4\n");
   base_params(p, 13);
   p[SCP_P_CASE] = SCP_CASE_SDH_DIST;
   p[SCP_P_BLOCKS] = 32;
-  EXPECT(round_trip(p, 0, &escaped), "distance case round trip");
+  EXPECT(round_trip(p, &escaped), "distance case round trip");
 
   printf("directed case: +1, -1, +1 at scan 0, 1 and 6\n");
   base_params(p, 14);
@@ -595,7 +806,7 @@ static void test_cases(void) {
   printf("  levels at scan 0, 1, 6: %d %d %d\n", levels[0], levels[4], levels[12]);
   EXPECT(levels[0] == 1 && levels[4] == -1 && levels[12] == 2, "parity fix chose %d %d %d",
          levels[0], levels[4], levels[12]);
-  EXPECT(round_trip(p, 0, &escaped), "review case round trip");
+  EXPECT(round_trip(p, &escaped), "review case round trip");
 
   printf("directed case: clamp at bit depth 16, QP 0, weight 1\n");
   base_params(p, 15);
@@ -604,13 +815,13 @@ static void test_cases(void) {
   scp_model_expect(desc, 0);
   scp_model_block_levels(0, 0, levels);
   EXPECT(levels[0] == 32767 || levels[0] == -32768, "level %d not clamped", levels[0]);
-  EXPECT(round_trip(p, 0, &escaped), "clamp case round trip");
+  EXPECT(round_trip(p, &escaped), "clamp case round trip");
 
   printf("directed case: sign hiding at the 16-bit limit\n");
   base_params(p, 16);
   p[SCP_P_CASE] = SCP_CASE_SDH_LIMIT;
   p[SCP_P_BLOCKS] = 16;
-  EXPECT(round_trip(p, 0, &escaped), "limit case round trip");
+  EXPECT(round_trip(p, &escaped), "limit case round trip");
 
   printf("directed case: bad block header and short directory entry\n");
   base_params(p, 17);
@@ -633,8 +844,11 @@ static void test_cases(void) {
   printf("descriptor and budget errors\n");
   base_params(p, 18);
   scp_model_make_encode(p, desc);
+  desc[0] = (desc[0] & ~(3 << 4)) | (3 << 4);
+  EXPECT(scp_model_expect(desc, 0) == 1, "quantizer 3 not refused");
   desc[0] = (desc[0] & ~(3 << 4)) | (2 << 4);
-  EXPECT(scp_model_expect(desc, 0) == 1, "TCQ encode not refused");
+  EXPECT(scp_model_expect(desc, 0) == 0, "TCQ encode refused, status 0x%llx",
+         scp_model_result(SCP_R_FRAME_STATUS));
   scp_model_make_encode(p, desc);
   desc[3] = 8 * (SCP_HEADER_BYTES + 4 * 63);
   EXPECT(scp_model_expect(desc, 0) == 2, "budget error missing, status 0x%llx",
@@ -818,6 +1032,87 @@ static void test_unit_calls(void) {
          "dequantized %d %d", out[0], out[1]);
 }
 
+/* The unit trellis call agrees with the frame on each block's own shadow */
+static void test_unit_trellis(void) {
+  static int coefs[1024];
+  static int levels[1024];
+  static int weights[64];
+  int cfg[8];
+  int i;
+
+  int p[32];
+  int desc[16];
+  int shadow[208];
+  int info[8];
+  int got[1024];
+  int k;
+  int mismatches = 0;
+  int blocks = 0;
+
+  printf("unit trellis call against TCQ frames\n");
+  base_params(p, 41);
+  p[SCP_P_QUANT] = QUANT_TCQ;
+  p[SCP_P_SCALING] = 1;
+  p[SCP_P_BLOCKS] = 12;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  for (i = 0; i < 64; i++) weights[i] = scp_mem_get8(0x0300000000ull + (uint64_t)i);
+  for (k = 0; scp_model_block_info(0, k, info) > 0; k++) {
+    int n;
+    if (info[SCP_B_COMP] != 0 || info[SCP_B_ESCAPED]) continue;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[SCP_U_LW] = info[SCP_B_LW];
+    cfg[SCP_U_LH] = info[SCP_B_LH];
+    cfg[SCP_U_QP] = info[SCP_B_QP];
+    cfg[SCP_U_BIT_DEPTH] = 10;
+    cfg[SCP_U_QUANT] = QUANT_TCQ;
+    cfg[SCP_U_SCALING] = 1;
+    n = scp_model_block_input(0, k, coefs);
+    EXPECT(scp_model_block_shadow(0, k, shadow) == 208, "no shadow for block %d", k);
+    scp_model_block_levels(0, k, levels);
+    scp_model_trellis(cfg, weights, coefs, shadow, got);
+    for (i = 0; i < n; i++) mismatches += got[i] != levels[i];
+    blocks++;
+  }
+  EXPECT(blocks > 0 && mismatches == 0, "unit trellis differs from the frame in %d levels of %d blocks",
+         mismatches, blocks);
+
+  /* The lane session on the same blocks, every component */
+  mismatches = 0;
+  blocks = 0;
+  scp_model_expect(desc, 0);
+  scp_model_lane_start(0, 2, 24);
+  for (k = 0; scp_model_block_info(0, k, info) > 0 && !info[SCP_B_ESCAPED]; k++) {
+    int expected_shadow[208];
+    int n;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[SCP_U_LW] = info[SCP_B_LW];
+    cfg[SCP_U_LH] = info[SCP_B_LH];
+    cfg[SCP_U_QP] = info[SCP_B_QP];
+    cfg[SCP_U_BIT_DEPTH] = 10;
+    cfg[SCP_U_QUANT] = QUANT_TCQ;
+    cfg[SCP_U_SCALING] = 1;
+    cfg[SCP_U_COMP] = info[SCP_B_COMP];
+    cfg[SCP_U_ROW_START] = info[SCP_B_ROW_START];
+    for (i = 0; i < 64; i++) {
+      weights[i] = scp_mem_get8(0x0300000000ull + 64 * (uint64_t)info[SCP_B_COMP] + (uint64_t)i);
+    }
+    n = scp_model_block_input(0, k, coefs);
+    scp_model_block_levels(0, k, levels);
+    scp_model_block_shadow(0, k, expected_shadow);
+    scp_model_lane_block(cfg, weights, coefs, got, shadow);
+    for (i = 0; i < n; i++) mismatches += got[i] != levels[i];
+    for (i = 0; i < 208; i++) mismatches += shadow[i] != expected_shadow[i];
+    blocks++;
+  }
+  EXPECT(blocks > 4 && mismatches == 0, "lane session differs from the frame in %d values of %d blocks",
+         mismatches, blocks);
+  scp_model_initial_shadow(0, shadow);
+  EXPECT(shadow[0] == (int)((scp_default_table[0] & 0x7FFF) >> 9) &&
+             shadow[207] == (int)((scp_default_table[307] & 0x7FFF) >> 9),
+         "initial shadow %d %d", shadow[0], shadow[207]);
+}
+
 /* The checks pass on the model's own output and catch planted faults */
 static void test_checks(void) {
   int p[32];
@@ -834,7 +1129,7 @@ static void test_checks(void) {
   scp_model_make_encode(p, desc);
   scp_frame_from_desc(frame, desc, 5);
   scp_image_init(&image);
-  scp_encode_frame(frame, &image, 0);
+  scp_encode_frame(frame, &image);
   for (i = 0; i < image.count; i++) {
     for (b = 0; b < image.span[i].bytes; b++) {
       uint64_t addr = image.span[i].addr + b;
@@ -888,12 +1183,14 @@ int main(int argc, char **argv) {
 
   test_fixed_values();
   test_hand_worked();
+  test_trellis();
   test_coder();
   test_blocks();
   test_frames();
   test_cases();
   test_corruption();
   test_unit_calls();
+  test_unit_trellis();
   test_checks();
 
   printf("%ld checks, %ld failures\n", checks, failures);

@@ -861,7 +861,7 @@ class scp_tb_env;
         0: desc[D_CTRL][12:8] = 5'd7;
         1: desc[D_CTRL][12:8] = 5'd17;
         2: desc[D_CTRL][5:4] = 2'd3;
-        3: desc[D_CTRL][5:4] = 2'd2;
+        3: desc[D_SIZE][15:0] = 16'd0;
         4: desc[D_SIZE][31:16] = 16'd0;
         5: desc[D_TILES] = 32'h0;
         6: desc[D_TILES] = 32'h0909;
@@ -1183,6 +1183,7 @@ class scp_tb_env;
     params[P_TILE_ROWS] = 1;
     params[P_BLOCKS] = THROUGHPUT_BLOCKS;
     make_frame(params, 1'b0, encoded);
+    encoded[D_CTRL][5:4] = 2'(throughput_quant);
     clear_perf();
     $display("[tb] %0d tiles of %0d dense blocks, AXI latency %0d cycles", num_lanes,
              THROUGHPUT_BLOCKS, vif.min_latency);
@@ -1256,6 +1257,7 @@ class scp_tb_env;
 
   `include "scp_tb_tests_rate.svh"
   `include "scp_tb_tests_gaps.svh"
+`include "scp_tb_tests_tcq.svh"
 
   task run_test(string name);
     case (name)
@@ -1287,6 +1289,11 @@ class scp_tb_env;
       "rate_example_full": test_rate_example_full();
       "enc_setup": test_enc_setup();
       "dec_tile_start": test_dec_tile_start();
+      "enc_tcq_frames": test_enc_tcq_frames();
+      "enc_tcq_sweep": test_enc_tcq_sweep();
+      "enc_tcq_dec": test_enc_tcq_dec();
+      "enc_tcq_rate": test_enc_tcq_rate();
+      "throughput_tcq": test_throughput_tcq();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

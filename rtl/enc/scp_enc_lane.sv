@@ -77,6 +77,9 @@ module scp_enc_lane
   logic coder_pkt_ready;
   coder_pkt_t coder_pkt;
   ctx_entry_t [1:0] unused_dec_entry;
+  shadow_t shadow;
+  logic shadow_merge;
+  logic [1:0] shadow_block;
 
   scp_tcq u_tcq (
       .clk_i           (clk_i),
@@ -108,7 +111,11 @@ module scp_enc_lane
       .item_o          (item),
       .perf_coefs_o    (perf_q_coefs_o),
       .perf_eligible_o (perf_q_eligible_o),
-      .perf_counted_o  (perf_q_counted_o)
+      .perf_counted_o  (perf_q_counted_o),
+      .shadow_i        (shadow),
+      .shadow_ready_i  (ctx_ready),
+      .shadow_merge_o  (shadow_merge),
+      .shadow_block_o  (shadow_block)
   );
 
   scp_rc u_rc (
@@ -199,7 +206,10 @@ module scp_enc_lane
       .dec_rd_entry_o  (unused_dec_entry),
       .dec_wr_en_i     (1'b0),
       .dec_wr_idx_i    ('0),
-      .dec_wr_entry_i  ('0)
+      .dec_wr_entry_i  ('0),
+      .shadow_o        (shadow),
+      .shadow_merge_i  (shadow_merge),
+      .shadow_block_i  (shadow_block)
   );
 
   scp_bace u_bace (
