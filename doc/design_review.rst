@@ -69,8 +69,10 @@ First review
        the rates of tile 8.
      - Pending arrays and shadow are reset from the table during the
        tile-start copy.
-     - ``dv/unit/ctx`` (two tiles on one table and on two tables); no
-       top-level test until the trellis exists
+     - ``dv/unit/ctx`` (two tiles on one table and on two tables),
+       ``tcq_trellis`` (random tiles that alternate two tables, so each tile
+       start reloads another shadow), ``enc_tcq_frames`` (16 tiles of 9
+       blocks, so every lane codes several tiles in turn)
    * - 7
      - Per-group nonzero flag computed with a QP that is not yet known
      - high
@@ -79,7 +81,7 @@ First review
      - The input pool keeps a QP-independent weighted maximum per group,
        compared with QP(k)'s threshold when block k starts. The comparison is
        exact, so it never changes a level.
-     - ``enc_frames`` and ``enc_sweep`` (bytes equal to the model under random latency up to 150 cycles), ``dv/unit/tcq``
+     - ``enc_frames`` and ``enc_sweep`` (bytes equal to the model under random latency up to 150 cycles), ``dv/unit/tcq``, ``enc_tcq_sweep`` (every QP), ``rate_random`` and ``enc_tcq_rate`` (block QPs from rate control)
    * - 8
      - The decoder's two-bank read meets pairs in one bank
      - medium
@@ -102,7 +104,7 @@ First review
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
      - The lag is four blocks, with pools for four small blocks.
-     - ``throughput`` (quantizer coefficients an eligible cycle on every lane)
+     - ``throughput`` and ``throughput_tcq`` (quantizer coefficients a cycle on every lane), ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` leaves only after block ``k - 4`` retired)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium
@@ -110,7 +112,7 @@ First review
      - Carry-save compares in parallel with the adds, worst-case metric
        width, uncoded state outside the modular ring, and a synthesis run of
        the trellis on its own.
-     - open (the trellis is not built)
+     - ``make synth-unit UNIT=scp_tcq`` (the trellis alone at 2.78 ns), ``tcq_trellis`` (wide metrics at QP 63 and bit depth 16, 64-wide blocks at QP 0, an exact tie), ``enc_tcq_sweep``
    * - 12
      - Read slots sized for latency only, and headers left out of bandwidth
      - medium
@@ -142,7 +144,7 @@ Second review
      - Rate control steers to the cap less the escape cost and four times the
        largest bound seen, with the high-water mark below that target (coding
        specification, Rate control).
-     - ``rate_random``, ``rate_example``, ``rate_high_water``, ``enc_rate``
+     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample), ``rate_high_water``, ``enc_rate``, ``make example`` (the full-size example frame, outside CI)
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high
