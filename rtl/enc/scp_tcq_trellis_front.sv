@@ -478,7 +478,7 @@ module scp_tcq_trellis_front
     rate = '0;
     for (int i = 0; i < 9; i++) begin
       if (4'(i) < prefix) begin
-        rate += RATE_W'(bin_cost(entries[base + 8'(offset) + 8'(4'(i) >> shift)], 1'b1));
+        rate += RATE_W'(bin_cost(entries[base + 8'(offset) + (8'(i) >> shift)], 1'b1));
       end
     end
     if (prefix < cmax) begin
