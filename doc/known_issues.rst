@@ -1,203 +1,147 @@
 Known issues
 ============
 
-Each line names an open item and its reason. Features that are specified but
-not built come first, then failing tests and missed targets, then weaknesses
-found by review.
-
-Not built
----------
-
-- The trellis quantizer is not built and not yet specified bit for bit, so an
-  encode descriptor with the TCQ quantizer is refused with a descriptor error.
-  TCQ streams are decoded.
-- The rate shadow in ``scp_ctx`` belongs to the trellis and is not built.
+Each item names an open point and its reason. Failing tests and missed
+targets come first, then timing and sign-off steps not yet run, then surviving
+mutants, then weaknesses found by review. Every feature of the requirements'
+unit list is built and in both builds.
 
 Failing tests and missed targets
 --------------------------------
 
-The list of tests that fail and do not fail ``make test`` is
-``dv/tests/known_failing.txt``. Each entry there has its reason. It is empty.
-``dv/tests/known_failing.txt``. Each entry there has its reason. It holds
-``enc_rate``, which runs rate control and the cap check in the model, and fails
-because neither is built. It also holds ``throughput``, which fails on both
-builds because the top level has no ``perf_q_counted``, ``perf_c_counted`` or
-``perf_d_counted`` yet, so the rates with input starvation counted (the coding
-specification, section Synthetic test frames) cannot be measured. The
-testbench reads those signals only when ``SCP_PERF_COUNTED`` is defined, so
-that it builds without them. That guard is to be removed once they are in.
-The rates over eligible cycles, which the same test prints, meet their targets.
+The tests that run in ``make test`` but do not fail it are listed in
+``dv/tests/known_failing.txt``, each with its reason.
 
-- ``enc_tcq_frames`` and ``enc_tcq_sweep`` each fail on one frame against
-  the model (below), and ``enc_tcq_rate`` needs rate control and the cap
-  check. ``enc_tcq_dec`` and ``throughput_tcq`` pass (seed 1, small build).
-- The unit testbench ``tcq_trellis`` (seed 1) passes 561 of its 562 checks,
-  every level and metadata check among them. It fails its back-to-back rate:
-  1.705 coefficients a cycle on dense QP-4 blocks with an always-ready
-  consumer, against 1.8. The top-level ``throughput_tcq`` meets 1.8 on both
-  builds. The output still spends two cycles a group, and the traceback and
-  the level buffer hold two blocks, which small blocks feel most.
-- The trellis misses its second rate-distortion target (``make rd``): 78.0% of
-  the measured blocks have a cost at or below sign hiding at the same QP,
+- ``enc_tcq_frames`` and ``enc_tcq_sweep`` each fail on one frame against the
+  model. In ``enc_tcq_frames`` (seed 1) the frame of 25 two-block tiles (4:2:2,
+  bit depth 9, QP 34) has single levels that differ by one in a few tiles. In
+  ``enc_tcq_sweep`` (seed 1) block 4 of the 64x32 frame has one level of -1
+  where the model has 0. The last-position prefix context of prefix 9 was
+  found wrong in the trellis rate and fixed, and the remaining cause is not
+  found. Every other TCQ frame of both tests, ``enc_tcq_dec`` (round trip) and
+  ``throughput_tcq`` match the model.
+- The trellis unit testbench (``tcq_trellis``) passes every level and metadata
+  check and fails its back-to-back rate: 1.705 coefficients a cycle on dense
+  QP-4 blocks with an always-ready consumer, against 1.8. The trellis output
+  takes two cycles a group and its level buffer holds two blocks, which small
+  blocks feel most. At the top level with AXI latency 150, ``throughput_tcq``
+  measures 1.89 to 1.96 coefficients an eligible cycle.
+- ``throughput`` fails its quantizer figure with input starvation counted
+  (coding specification, Synthetic test frames). With one 64-block dense tile
+  on every lane and AXI latency 150, the quantizer takes 0.92 to 1.79
+  coefficients a counted cycle on the large build and 1.74 to 1.80 on the
+  small build, against 1.8. The coder (2.80 to 2.83 bins) and the decoder
+  (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
+  part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
+  pool only when the whole block fits and is started only once every group
+  has landed, while the DMA delivers one 8-byte item a cycle, so a 32x32 block
+  behind a busy pool costs up to 256 idle cycles. The rest is the start of a
+  tile, when all eight lanes fill their landing buffers at once on the shared
+  bus. Letting a block start before its last group lands, or a wider read
+  item, would remove most of it. The DMA now keeps its last four read slots
+  for clients with less than half of their landing buffer reserved, which
+  gained under 1%.
+- The trellis misses its second rate-distortion target (``make rd``): 78.0%
+  of the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. The floating-point reference trellis reaches 80.9% on
   the same blocks, so most of the shortfall lies in the trellis as specified
-  rather than in its integer rates. The average cost excess over the reference
-  is 0.38%, within the 1.5% target.
-- ``.ci/run`` took 22 minutes on an 8-core machine that was running other
-  builds, against the aim of ten minutes. Most of it is the mutant runs (each
-  builds its own testbench) and the regression.
-- On long dense tiles with all eight encoder lanes of the large build
-  running, the quantizer of some lanes waits for input often enough to put
-  the 1.8 coefficients a cycle target at risk, counted from the tile's first
-  read request. The largest part of the wait is inside ``scp_tcq``: a block
-  enters the input pool only when the whole block fits, the quantizer starts it
-  only once every group has landed, and the DMA delivers one 8-byte item a
-  cycle, so a 32x32 block behind a busy pool costs up to 256 idle cycles. The
-  rest is memory latency at the start of the tile, when every lane fills its
-  landing buffer at once and shares the bus. A block that could start before
-  its last group lands, or a wider read item, would remove most of it. The
-  throughput test of ``make test`` gives the measured figures.
-  builds, against the aim of ten minutes. Mutant builds, unit testbench builds
-  and the order of the regression have been changed to cut that time, and
-  ``make test`` now takes 25 minutes of CPU and ``make mutants`` 17 (README,
-  section CI time). The whole run has not been timed since on an idle machine.
+  (its template sums leave out other groups and the two latest steps) and in
+  the comparison, which costs the sign-hiding block with the trellis's
+  lambda. The average cost excess over the reference is 0.38%, within the
+  1.5% target.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
-- The packer's cover run (``make formal-cover``) reaches a whole encode frame
-  only after many minutes, so CI runs the two proofs of ``scp_pack`` and
-  ``scp_sched`` and leaves the cover run out.
-- The whole design missed the 2.78 ns clock in synthesis by about 0.35 ns at
-  the slow corner in both builds (layout estimate of ``make synth``), on paths
-  from the decoder's residual walk through the template sums and context
-  selection. The decoder's bin loop has since been pipelined, and
-  ``scp_dec_lane``, ``scp_bacd`` and ``scp_deq`` each meet the clock when
-  synthesized alone (``make synth-unit``, figures in the README). The whole
-  design has not been synthesized again since that change.
-- ``scp_bacd`` and ``scp_dec_lane`` meet the clock alone by only 9 ps and
-  49 ps in the layout estimate, and the figure has moved by about 50 ps
-  between runs after small changes of the RTL. With ideal clocks before repair
-  their worst slack is about -0.17 ns and -0.23 ns. The latest paths run from the context entry, and from the
-  template window, through the bin decode into the bit window, the residual
-  walk's registers and the template window. ``scp_bacd`` alone takes its
-  context entry at a port with 40% of the cycle spent outside it.
-- The whole design misses the 2.78 ns clock in synthesis at the slow corner,
-  by 316 ps in the large build and 328 ps in the small one (layout estimate of
-  ``make synth``). Every failing path is in the decoder lane. It starts at the
-  position counter of the residual walk (``scp_bacd``) and runs through the
-  template sums and context selection into the bit window and the context read
-  registers. The one-bin-a-cycle loop needs a pipeline cut there. The closest
-  paths elsewhere meet the clock: an APB select into the read-hold register of
-  the context-init table RAM (48 ps to spare in the large build) and the DMA's
-  W channel to its output ports (127 ps).
+- ``.ci/run`` took 22 minutes before the mutant runner and the regression were
+  reorganized (README, CI time). The whole run has not been timed on an idle
+  machine since.
+
+Timing and sign-off
+-------------------
+
+- The whole design has not been synthesized since the trellis and the
+  decoder's bin-loop pipeline were added. Before both, ``make synth`` missed
+  2.78 ns by 316 ps (large build, 2,472,765 cells) and 328 ps (small build),
+  every failing path in the decoder's residual walk. After the decoder's
+  change the small build missed by 88 ps, on the decoder's template window
+  through the Rice parameter and the four-bin bypass decode into the walk's
+  registers. Forming the next position's Rice parameter a cycle ahead would
+  remove it. The large build needed 12.5 GB and 31 minutes with one thread
+  without the trellis, which adds about 200,000 cells a lane, so a full run of
+  the large build with the trellis may not fit a 24 GB machine.
+- Units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns by the
+  layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
+  ps with ideal wires, on the port path from ``rd_item_i`` to
+  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 9 ps,
+  ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 17 ps, ``scp_ctx`` by 30 ps and
+  ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
+  small RTL changes.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
-  design has not been laid out, and no equivalence check has been run.
-- ``make elab`` warns on each build of four indexed reads that can pass the
-  end of an array: one in ``scp_deq``, one in ``scp_pack_ctl`` and two in
-  ``scp_fifo`` instances of 6 and 12 entries. The index values are bounded by
-  the syntax or the FIFO pointers, but the code does not show it, so
-  simulation and the netlist could differ if they were not.
-- The RAM wrappers keep a pending-write register and a read-hold register in
-  front of each macro, because the macro Liberty files define neither a read of
-  the word being written nor the output after a cycle without a read. The
-  ``large-macro`` suite of ``make test`` simulates them with the macro models,
-  which turn both cases into random values. It runs under Verilator only, which
-  has no x, so an x that reaches a port would show only as a wrong value.
-
-- The specification gives ``shift'`` of the trellis as 20 to 41, but QP 0 to
-  4 at bit depth 16 in 64-wide blocks gives 19. The RTL handles 19, and its
-  range assertion allows it.
-- ``scp_tcq`` alone (``make synth-unit SYNTH_UNIT=scp_tcq``, target 2.78 ns
-  at the slow corner) meets the target by the layout estimate with 7 ps to
-  spare, in 199,590 cells. The latest paths are the trellis rate stage and
-  the port path from ``rd_item_i`` to ``rd_item_ready_o`` in
-  ``scp_tcq_ingest``, which is combinational from input to output. Runs of
-  the same flow on nearby versions of the RTL ranged from 7 ps met to 46 ps
-  missed, by that port path. With ideal wires the worst slack is -260 ps, in
-  the front end's exit costs (a product with ``Lambda`` and the zero-or-even
-  choice of the position after an exit). No layout has been run.
-- Against a copy of the model with the same template correction as the
-  committed one, ``enc_tcq_dec`` passed on both builds (seed 1),
-  ``throughput_tcq`` matched the model on both, and the uniform
-  ``enc_frames`` still passed.
-  ``enc_tcq_sweep`` matches 97 of its 98 frames and fails on block 4 of its
-  64x32 frame, where one level is -1 against 0 in the model.
-  ``enc_tcq_frames`` matches 9 of its 10 frames and fails on the frame of 25
-  tiles of two blocks (4:2:2, bit depth 9, QP 34), where single levels differ
-  by one in four tiles, on both builds. The cause of both is not found.
-- The trellis emits a block only after its traceback, and its level buffer
-  holds two blocks, so the output of block ``k`` must finish before the
-  traceback of block ``k + 2`` starts. The output takes two cycles a group.
+  design has not been laid out, and no routed netlist has been checked for
+  equivalence.
+- The specification gives the trellis's ``shift'`` as 20 to 41, but QP 0 to 4
+  at bit depth 16 in 64-wide blocks gives 19. The RTL and the model handle 19.
+- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (780 lines, mostly
+  port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
+  than the house guide of about 600 lines.
 
 Surviving mutants
 -----------------
 
-The mutant run of ``make mutants`` left these rows of ``dv/mutants/table.csv``
-alive. None is waived yet. Rows 9, 10, 18 and 23 also survive, and are proved
+Rows 9, 10, 18 and 23 of ``dv/mutants/table.csv`` survive and are proved
 equivalent to the design by ``make mutants-equiv`` (``doc/mutants.rst``).
+Row 23 was proved against ``scp_ctx`` before the rate shadow was added, and
+must be proved again. These rows survive without a proof:
 
-- Row 5 (``scp_sched_setup``, setup state compare): its named test
-  ``dec_setup`` exercises only decode setup, and the row needs an encode setup
-  test that catches it.
-- Row 8 (``scp_dma_ram_fifo``, write pointer stepping backwards): not caught by
-  ``axi_errors``, which suggests that the FIFO never holds more than one entry
-  in that test. A test that fills it is needed.
-- Row 13 (``scp_pack_ctl``, record two words longer): the testbench does not
-  check bytes written just past the completion record. This is a testbench
-  gap.
 - Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
   codes nothing, and is probably equivalent in function.
-- Row 22 (``scp_ctx``, forwarding register not cleared at tile start): a stale
-  forward needs the new tile's first read of a context to follow the old
-  tile's last update of that context, which the block syntax does not produce
-  in the encoder. No test reaches it in the decoder.
 - Row 34 (``scp_bin_cap``, bound of block ``k`` cut to 23 bits): a block's
   bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
-  16-bit levels, is 58,312), so the cut never changes the sum. The row is
-  probably equivalent. No equivalence proof has been run.
-- Rows 9, 10, 18 and 23 (loop bounds one past the end): the extra iteration only
-  reads or writes past an array, and the rows are probably equivalent. No
-  equivalence proof has been run.
-- Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
-  codes nothing, and is probably equivalent in function.
+  16-bit levels, is 58,312), so the cut never changes the sum.
 
-Rows 5, 8, 13 and 22 survived earlier runs and are now killed. Row 5 by
-``enc_setup``, row 8 by the DMA unit testbench, row 13 by the testbench
-memory's check that every write lands in a region of its frame, which every
-top-level test carries, and row 22 by ``dec_tile_start``.
+Rows 36 onward, over the trellis and the rate shadow, are drawn but have not
+been run.
 
 Review weaknesses
 -----------------
 
-- The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
-  error in place of the fourth data word, so a tile of four words or fewer ends
-  normally and the case fails. Seed 3 draws such a tile. The regression runs
-  seed 1, which passes.
-
-- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
-  quantizer can start block ``k`` only after block ``k - 1`` has left
-  ``scp_sdh``, and the search for its last coded group no longer overlaps the
-  previous block. On the dense test frame the quantizer's rate fell from 1.882
-  to 1.823 on the slowest lane of the small build (``throughput``), 0.023 above
-  the target. A ``Wmax`` over blocks 0 to ``k - 4`` would remove the wait.
-
 - The high-water rise of the rate controller only ever raises the QP. The mark
   ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,
-  so a tile that follows its trajectory passes the mark near its end and its QP
-  then climbs by one on every block to 63. On the scaled example frame
-  (``rate_example``, two tiles of 640 dense blocks at the example's bits per
-  sample and QP 24) both tiles end at QP 63 and write 63% of the budget. On
+  so a tile that follows its trajectory passes the mark near its end and its
+  QP then climbs by one on every block to 63. On the scaled example frame
+  (``rate_example``) both tiles end at QP 63 and write 63% of the budget. On
   the full-size example (``make example AMPLITUDE=58``) 31 of the 64 tiles end
   at QP 63 and the frame writes 4,922,064 of its 6,250,000 bytes. No block
   escapes, but the last blocks of such a tile are coded with no levels. The
-  trajectory target ``T`` also leaves out four times the largest ``W`` seen,
-  which is about a tenth of the example's cap with dense 32x32 blocks.
-
-- The testbench's reference for a test is the C model, and the model and the
-  RTL were written from the same specification. A shared misreading of the
-  specification would not show. Unit testbenches of ``scp_bace``, ``scp_bin``,
-  ``scp_bacd`` and ``scp_tcq`` carry independent behavioural references, written
-  from the same specification.
+  rule is the specification's, so the model and the RTL agree, and the rule
+  needs changing (a mark above the trajectory rather than on it).
+- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
+  quantizer can start block ``k`` only after block ``k - 1`` has left
+  ``scp_sdh``. On the dense test frame this lowered the quantizer's eligible
+  rate from 1.882 to 1.823 on the slowest lane of the small build. A ``Wmax``
+  over blocks 0 to ``k - 4`` would remove the wait.
+- The trellis's rates are estimates by design: template positions in other
+  groups and in the two latest steps count 0, and the budget is taken two
+  steps late. The coded bits always follow the syntax.
+- The tile write-error bit (status bit 6, frame bit 14) and an input error
+  after a tail escape are reached only by cover points, not by a test.
+- The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
+  error in place of the fourth data word, so a tile of four words or fewer
+  ends normally and the case fails. Seed 3 draws such a tile. The regression
+  runs seed 1, which passes.
+- ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
+  check's sum equal to the capacity. A tile whose length equals its cap was
+  not found in 6,750 model frames.
+- The quantizer keeps quantizing the blocks of a tile after its tail escape.
+  Their levels are dropped, which is harmless but costs time.
+- The ``large-macro`` suite runs under Verilator, which has no x, so an
+  undefined macro output would show only as a wrong value.
+- The testbench's reference is the C model, and the model and the RTL were
+  written from the same specification, so a shared misreading would not show.
+  The trellis model is also checked against a second implementation
+  (``dv/model/trellis_check.py``), and the unit testbenches of ``scp_bace``,
+  ``scp_bin``, ``scp_bacd``, ``scp_ctx`` and ``scp_tcq`` carry references of
+  their own, all written from the same specification.
 - Byte flips inside a substream can decode to other legal levels with no
   error, because the format has no check bits. The decoder then stays within
   its region and the next tile is correct.
