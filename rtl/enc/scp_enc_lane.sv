@@ -79,6 +79,7 @@ module scp_enc_lane
   ctx_entry_t [1:0] unused_dec_entry;
   shadow_t shadow;
   logic shadow_merge;
+  logic shadow_merge_live;
   logic [1:0] shadow_block;
 
   scp_tcq u_tcq (
@@ -133,6 +134,10 @@ module scp_enc_lane
       .wbound_valid_i(meta_valid && meta_ready && !meta.no_block),
       .wbound_i      (meta.wbound)
   );
+
+  // Drop merges after a tail escape. No context bin follows in the tile, and the
+  // escaped blocks never pass scp_ctx, whose merge order counts their ends
+  assign shadow_merge_live = shadow_merge && !escape;
 
   scp_sdh u_sdh (
       .clk_i               (clk_i),
@@ -208,7 +213,7 @@ module scp_enc_lane
       .dec_wr_idx_i    ('0),
       .dec_wr_entry_i  ('0),
       .shadow_o        (shadow),
-      .shadow_merge_i  (shadow_merge),
+      .shadow_merge_i  (shadow_merge_live),
       .shadow_block_i  (shadow_block)
   );
 
