@@ -52,16 +52,3 @@ pnr:
 	@echo "== pnr $(PNR_UNIT): results"
 	@grep -h -E "^(tns|wns|worst slack|clk period_min|.*violation count)" $(PNR_REPORT)
 	@grep -h "Number of violations" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
-
-# One unit alone at the slow corner (make synth-unit SYNTH_UNIT=scp_tcq)
-SYNTH_UNIT ?= scp_tcq
-SYNTH_UNIT_DIR = $(BUILD_DIR)/synth/unit/$(SYNTH_UNIT)
-
-.PHONY: synth-unit
-synth-unit:
-	@echo "== synth $(SYNTH_UNIT) alone"
-	@mkdir -p $(SYNTH_UNIT_DIR)
-	$(GATESYN) tools/synth_full.tcl $(SYNTH_UNIT_DIR) $(JOBS) $(SYNTH_UNIT) \
-		> $(SYNTH_UNIT_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_UNIT_DIR)/synth.log; exit 1)
-	@grep -h "FLOW-04[0-6]" $(SYNTH_UNIT_DIR)/synth.log
-	@grep -v "^#" $(SYNTH_UNIT_DIR)/results.txt
