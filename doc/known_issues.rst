@@ -12,25 +12,19 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- ``enc_tcq_frames`` and ``enc_tcq_sweep`` each fail on one frame against the
-  model. In ``enc_tcq_frames`` (seed 1) the frame of 25 two-block tiles (4:2:2,
-  bit depth 9, QP 34) has single levels that differ by one in a few tiles. In
-  ``enc_tcq_sweep`` (seed 1) block 4 of the 64x32 frame has one level of -1
-  where the model has 0. The last-position prefix context of prefix 9 was
-  found wrong in the trellis rate and fixed, and the remaining cause is not
-  found. Every other TCQ frame of both tests, ``enc_tcq_dec`` (round trip) and
-  ``throughput_tcq`` match the model.
 - The trellis unit testbench (``tcq_trellis``) passes every level and metadata
   check and fails its back-to-back rate: 1.705 coefficients a cycle on dense
   QP-4 blocks with an always-ready consumer, against 1.8. The trellis output
   takes two cycles a group and its level buffer holds two blocks, which small
   blocks feel most. At the top level with AXI latency 150, ``throughput_tcq``
   measures 1.89 to 1.96 coefficients an eligible cycle.
-- ``throughput`` fails its quantizer figure with input starvation counted
-  (coding specification, Synthetic test frames). With one 64-block dense tile
-  on every lane and AXI latency 150, the quantizer takes 0.92 to 1.79
-  coefficients a counted cycle on the large build and 1.74 to 1.80 on the
-  small build, against 1.8. The coder (2.80 to 2.83 bins) and the decoder
+- ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
+  input starvation counted (coding specification, Synthetic test frames). With
+  one 64-block dense tile on every lane and AXI latency 150, the quantizer
+  takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.74
+  to 1.80 on the small build, against 1.8, and 1.23 to 1.34 in TCQ mode on
+  the small build, where a lane also waits for its context copy before the
+  trellis can rate block 0. The coder (2.80 to 2.83 bins) and the decoder
   (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
   part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
   pool only when the whole block fits and is started only once every group
