@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "scp_ctx_tables.h"
+#include "../../sw/scp_ctx_tables.h"
 #include "scp_internal.h"
 #include "scp_model.h"
 

@@ -1,6 +1,6 @@
 /* Context tables per QP class */
 
-#include "scp_ctx_tables.h"
+#include "../../sw/scp_ctx_tables.h"
 #include "scp_internal.h"
 #include "scp_model.h"
 

@@ -15,7 +15,9 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 -CFLAGS -O0 \
   "$root/rtl/pkg/scp_pkg.sv" \
   "$root/rtl/common/scp_fifo.sv" \
   "$root/rtl/common/scp_ram_1r1w.sv" \
-  "$root"/rtl/enc/scp_tcq*.sv \
+  "$root/rtl/enc/scp_tcq_cost_pkg.sv" \
+  "$root/rtl/enc/scp_tcq_trellis_pkg.sv" \
+  $(ls "$root"/rtl/enc/scp_tcq*.sv | grep -v '_pkg\.sv$') \
   "$root/rtl/enc/scp_sdh.sv" \
   "$root/dv/unit/tcq/tb_scp_tcq.sv" \
   --top-module tb_scp_tcq --Mdir "$build" -o tb_scp_tcq > "$build/build.log" 2>&1 || {
