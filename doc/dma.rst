@@ -13,7 +13,6 @@ Item                         Large build Small build Notes
 ============================ =========== =========== =====================================
 Landing buffer per client    2 KB        2 KB        64 or 128 beats, one ``scp_ram_1r1w``
 Slot cap per client          4           8           one landing buffer of full bursts
-Slots kept for hungry lanes  4           4           of the 16 read slots
 Read slots (ARID 0 to 15)    16          16          shared by all clients
 Client output queue          2 items     2 items     flops, one per client
 Block writer staging         32 beats    32 beats    one ``scp_ram_1r1w`` per writer
@@ -50,17 +49,8 @@ hold:
 
 - its landing buffer has free space for every beat of the burst,
 - it holds fewer slots than its cap,
-- less than half of its landing buffer is reserved, or more than 4 slots are
-  free,
 - a read slot is free,
 - the read address register is empty.
-
-A client with less than half of its landing buffer reserved is hungry: it has
-drained what it had prefetched and will soon wait for memory. The last 4 free
-slots go only to hungry clients. Without that rule, lanes that are merely
-topping up their buffers can hold all 16 slots for a whole memory latency
-while a lane whose encoder has just freed room in its coefficient pool waits
-for its next block.
 
 The winner gets the lowest free slot, whose number becomes ``ARID``, and
 reserves the next beats of its landing buffer. The reservation is what makes

@@ -95,7 +95,6 @@ module scp_dma
   localparam int unsigned LandBeats = LandBytes / AXI_STRB_W;
   localparam int unsigned LandIdxW = $clog2(LandBeats);
   localparam int unsigned SlotCap = LandBeats / AXI_BURST_BEATS;
-  localparam int unsigned SlotSpare = 4;
   localparam int unsigned Words = AXI_DATA_W / 64;
   localparam int unsigned WordSelW = (Words > 1) ? $clog2(Words) : 1;
   localparam int unsigned ClientW = $clog2(NUM_RD);
@@ -128,7 +127,6 @@ module scp_dma
 
   logic                                     slot_free_valid;
   logic    [     SlotW-1:0]                 slot_free;
-  logic    [       SlotW:0]                 slot_busy_count;
   logic                                     alloc;
   logic    [     SlotW-1:0]                 alloc_slot;
   logic    [   ClientW-1:0]                 alloc_client;
@@ -168,8 +166,7 @@ module scp_dma
       .NUM_CLIENTS(NUM_RD),
       .AXI_DATA_W (AXI_DATA_W),
       .LAND_IDX_W (LandIdxW),
-      .SLOT_CAP   (SlotCap),
-      .SLOT_SPARE (SlotSpare)
+      .SLOT_CAP   (SlotCap)
   ) u_rd_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -182,7 +179,6 @@ module scp_dma
       .outstanding_i    (outstanding),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_i      (slot_free),
-      .slot_busy_count_i(slot_busy_count),
       .alloc_o          (alloc),
       .alloc_slot_o     (alloc_slot),
       .alloc_client_o   (alloc_client),
@@ -219,7 +215,6 @@ module scp_dma
       .alloc_beats_i (alloc_beats),
       .flush_i       (flush),
       .outstanding_o (outstanding),
-      .busy_count_o  (slot_busy_count),
       .axi_rvalid_i  (axi_rvalid_i),
       .axi_rready_o  (axi_rready_o),
       .axi_rid_i     (axi_rid_i),

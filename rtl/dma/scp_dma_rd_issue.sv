@@ -7,7 +7,6 @@ module scp_dma_rd_issue
     parameter  int unsigned AXI_DATA_W  = 128,
     parameter  int unsigned LAND_IDX_W  = 7,
     parameter  int unsigned SLOT_CAP    = 8,
-    parameter  int unsigned SLOT_SPARE  = 4,
     localparam int unsigned ClientW     = $clog2(NUM_CLIENTS),
     localparam int unsigned SlotW       = $clog2(READ_SLOTS),
     localparam int unsigned CapW        = $clog2(SLOT_CAP + 1),
@@ -28,7 +27,6 @@ module scp_dma_rd_issue
     input logic [NUM_CLIENTS-1:0][      CapW-1:0] outstanding_i,
     input logic                                   slot_free_valid_i,
     input logic [      SlotW-1:0]                 slot_free_i,
-    input logic [        SlotW:0]                 slot_busy_count_i,
 
     // Slot allocation and landing reservation
     output logic                   alloc_o,
@@ -85,22 +83,11 @@ module scp_dma_rd_issue
   logic         [  BeatAddrW-1:0]                ar_beat_q;
   logic         [       LenW-1:0]                ar_len_q;
 
-  // Keep the last slots for hungry clients
-  // A client whose landing buffer is at least half reserved takes a slot only while more than
-  // SLOT_SPARE are free. Prefetching lanes would otherwise hold every slot for a memory latency
-  // while a lane that has drained its buffer waits.
-  logic                   plenty_free;
-  logic [NUM_CLIENTS-1:0] hungry;
-
-  assign plenty_free = (slot_busy_count_i < (SlotW + 1)'(READ_SLOTS - SLOT_SPARE));
-
   // Offer a burst when its landing space and a slot are free
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : gen_eligible
-    assign hungry[c] = (land_free_i[c] > (LAND_IDX_W + 1)'(2 ** (LAND_IDX_W - 1)));
     assign eligible[c] = (phase_q[c] == ISSUE_BURST) && !flush_i[c]
         && (land_free_i[c] >= (LAND_IDX_W + 1)'(len_q[c]))
-        && (outstanding_i[c] < CapW'(SLOT_CAP))
-        && (hungry[c] || plenty_free);
+        && (outstanding_i[c] < CapW'(SLOT_CAP));
     assign active_o[c] = (phase_q[c] != ISSUE_IDLE);
   end
 

@@ -27,7 +27,6 @@ module scp_dma_rd_slots
     // Per-client discard and occupancy
     input  logic [NUM_CLIENTS-1:0]           flush_i,
     output logic [NUM_CLIENTS-1:0][CapW-1:0] outstanding_o,
-    output logic [           SlotW:0]        busy_count_o,
 
     // AXI read data channel
     input  logic                  axi_rvalid_i,
@@ -63,7 +62,6 @@ module scp_dma_rd_slots
   logic                                   r_free;
 
   logic [NUM_CLIENTS-1:0][      CapW-1:0] outstanding_q;
-  logic [          SlotW:0]                 busy_count_q;
 
   // Find the lowest free slot
   always_comb begin
@@ -167,17 +165,6 @@ module scp_dma_rd_slots
 
   assign outstanding_o = outstanding_q;
 
-  // Count busy slots for the share rule of the issue side
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_count_q <= '0;
-    end else begin
-      busy_count_q <= busy_count_q + (SlotW + 1)'(alloc_i) - (SlotW + 1)'(r_free);
-    end
-  end
-
-  assign busy_count_o = busy_count_q;
-
 `ifndef SYNTHESIS
   logic [SlotW:0] busy_count;
   logic [SlotW:0] held_count;
@@ -203,7 +190,6 @@ module scp_dma_rd_slots
   `SCP_ASSERT(last_beat_matches_len,
               r_valid_q |-> (r_last_q == (beats_left_q[r_slot_q] == LenW'(1))))
   `SCP_ASSERT(slot_ownership_exclusive, busy_count == held_count)
-  `SCP_ASSERT(busy_count_exact, busy_count_q == busy_count)
   `SCP_ASSERT_KNOWN(rvalid_known, axi_rvalid_i)
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : gen_client_checks
