@@ -32,9 +32,10 @@ The tests that run in ``make test`` but do not fail it are listed in
   behind a busy pool costs up to 256 idle cycles. The rest is the start of a
   tile, when all eight lanes fill their landing buffers at once on the shared
   bus. Letting a block start before its last group lands, or a wider read
-  item, would remove most of it. The DMA now keeps its last four read slots
-  for clients with less than half of their landing buffer reserved, which
-  gained under 1%.
+  item, would remove most of it. Keeping the DMA's last four read slots for
+  clients with less than half of their landing buffer reserved gained under
+  1%, and was taken back because the DMA unit testbench's long raw range then
+  stopped short in the large build.
 - The trellis misses its second rate-distortion target (``make rd``): 78.0%
   of the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. The floating-point reference trellis reaches 80.9% on
@@ -121,8 +122,9 @@ Review weaknesses
   after a tail escape are reached only by cover points, not by a test.
 - The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
   error in place of the fourth data word, so a tile of four words or fewer
-  ends normally and the case fails. Seed 3 draws such a tile. The regression
-  runs seed 1, which passes.
+  ends normally and the case fails. Its draws follow the design's cycle
+  timing, and with the current RTL seed 1 draws such a tile, so ``unit/bacd``
+  is listed as failing. The testbench needs the error placed inside the tile.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.

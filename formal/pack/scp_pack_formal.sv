@@ -85,6 +85,9 @@ module scp_pack_formal (
       .done_o          (done),
       .bytes_o         (bytes),
       .wr_idle_i       (wr_idle_i),
+      // Write responses carry no error here, so tile status comes from the reports alone
+      .wr_resp_i       ('0),
+      .wr_err_i        ('0),
       .wr_cmd_valid_o  (cmd_valid),
       .wr_cmd_ready_i  ({wr_cmd_ready_i, 1'b0}),
       .wr_cmd_o        (cmd),
