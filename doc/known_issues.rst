@@ -44,6 +44,11 @@ The tests that run in ``make test`` but do not fail it are listed in
   the comparison, which costs the sign-hiding block with the trellis's
   lambda. The average cost excess over the reference is 0.38%, within the
   1.5% target.
+- The full-size example frame (``make example``) has been encoded by the
+  design with sign hiding, byte-exact against the model. With TCQ, which the
+  example descriptor names, it has been run on the model alone (README,
+  Example frame). The design run with TCQ takes about half an hour and has
+  not completed.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - ``.ci/run`` took 22 minutes before the mutant runner and the regression were
