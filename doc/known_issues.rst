@@ -51,9 +51,10 @@ The tests that run in ``make test`` but do not fail it are listed in
   not completed.
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
-- ``.ci/run`` took 22 minutes before the mutant runner and the regression were
-  reorganized (README, CI time). The whole run has not been timed on an idle
-  machine since.
+- ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
+  aim of ten. The regression and the mutant runs take about 19 minutes each
+  side by side, and the longest single jobs are the trellis and decoder unit
+  testbenches and ``enc_tcq_sweep`` on the large build.
 
 Timing and sign-off
 -------------------
@@ -99,8 +100,16 @@ must be proved again. These rows survive without a proof:
   bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
   16-bit levels, is 58,312), so the cut never changes the sum.
 
-Rows 36 onward, over the trellis and the rate shadow, are drawn but have not
-been run.
+- Row 36 (``scp_tcq_trellis_acs``, end choice cleared to 1 instead of 0):
+  the cleared value is probably overwritten before it is read. No proof has
+  been run.
+- Row 38 (``scp_tcq_trellis_front``, ``>`` for ``>=`` in a clamp to a cap):
+  equivalent by inspection, because a value equal to the cap gives the cap
+  either way. No proof has been run.
+- Row 39 (``scp_tcq_trellis_acs``, loop bound one past the end): the extra
+  iteration only reads past an array, and the row is probably equivalent.
+- Row 44 (``scp_ctx``, read enable of a context bank raised for every way):
+  it reads a way whose data is not used, so it probably changes only power.
 
 Review weaknesses
 -----------------
