@@ -461,12 +461,20 @@ tile, ``Wmax`` the largest ``W`` so far in the tile and
 
 - when ``P(k-4) * Ctile > T * D``, the QP rises by one;
 - when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
-- when ``P(k-4) > T - (T >> 3)`` (the high-water mark), the QP rises by one at
-  every block from block 4 on, not only at row starts.
+- when ``P(k-4) * Ctile * 8 > T * D * 9`` or ``P(k-4) > T`` (the high-water
+  mark), the QP rises by one at every block from block 4 on, not only at row
+  starts.
 
-``Wmax`` covers blocks 0 to ``k - 1``. A block's QP moves one step at most, and
-a rise takes precedence over a fall. ``Ctile`` is the directory's coefficient
-count of the tile.
+``Wmax`` covers blocks 0 to ``k - 4``, so every input of the decision is known
+when block ``k - 4`` retires. A block's QP moves one step at most, and a rise
+takes precedence over a fall. ``Ctile`` is the directory's coefficient count of
+the tile.
+
+The high-water mark lies one eighth above the trajectory, and at the target
+itself once the tile has used it up. A tile that follows its trajectory
+therefore never meets the mark, and a tile that runs ahead of it is steered
+back at every block rather than at row starts only. The products are exact
+integers (``T * D * 9`` is ``(T * D << 3) + T * D``).
 
 The QP stays within 0 to 63.
 
