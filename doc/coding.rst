@@ -544,20 +544,29 @@ Rates are integers in 1/32 bit. A context-coded bin of value ``x`` with context
 defined under *Rate shadow* below.
 
 The table is written by ``scripts/gen_costs.py``, which also writes the RTL ROM
-and the model's header. With ``p = (512 pq + 256) / 32768``,
-``cost1[pq] = floor(0.5 - 32 log2(p))`` and ``cost0[pq] = floor(0.5 - 32 log2(1 - p))``.
+and the model's header. With ``p = (512 pq + 256) / 32768`` and
+``pt = 0.75 p + 0.125``, ``cost1[pq] = floor(0.5 - 24 log2(pt))`` and
+``cost0[pq] = floor(0.5 - 24 log2(1 - pt))``.
+
+The table is flatter and lower than the code length itself (``32 log2``). The
+shadow is up to four blocks old and the contexts keep adapting inside the
+block, so the code length overstates the rarer bin value and the share of
+context-coded bins against bypass bins. Against the plain code length, this
+table lowers the average cost excess over the floating-point reference from
+0.38% to 0.11% and raises the share of blocks at or below sign hiding from
+78.0% to 81.0% (``make rd``).
 
 ::
 
    pq     cost0 for pq, pq+1, ... pq+7       cost1 for pq, pq+1, ... pq+7
-   0- 7     0   1   2   3   3   4   5   6    224 173 150 134 123 113 106  99
-   8-15     7   7   8   9  10  11  12  13     93  88  83  79  75  72  69  65
-  16-23    14  15  16  17  18  19  20  21     63  60  57  55  53  50  48  46
-  24-31    22  23  25  26  27  29  30  31     44  42  41  39  37  36  34  33
-  32-39    33  34  36  37  39  41  42  44     31  30  29  27  26  25  23  22
-  40-47    46  48  50  53  55  57  60  63     21  20  19  18  17  16  15  14
-  48-55    65  69  72  75  79  83  88  93     13  12  11  10   9   8   7   7
-  56-63    99 106 113 123 134 150 173 224      6   5   4   3   3   2   1   0
+   0- 7     5   5   6   6   7   7   8   8     70  67  65  62  60  58  56  54
+   8-15     9   9  10  10  11  12  12  13     52  50  48  47  45  44  42  41
+  16-23    13  14  14  15  16  16  17  18     40  38  37  36  35  34  33  32
+  24-31    18  19  20  21  21  22  23  24     31  30  29  28  27  26  25  24
+  32-39    24  25  26  27  28  29  30  31     24  23  22  21  21  20  19  18
+  40-47    32  33  34  35  36  37  38  40     18  17  16  16  15  14  14  13
+  48-55    41  42  44  45  47  48  50  52     13  12  12  11  10  10   9   9
+  56-63    54  56  58  60  62  65  67  70      8   8   7   7   6   6   5   5
 
 ``Lambda`` is an integer per block. With ``a2 = a[gamma][m']^2``,
 ``b = B + beta - 4`` and ``e = 2 p' + 12 - 2 b`` (-22 to 20):

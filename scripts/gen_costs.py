@@ -12,15 +12,25 @@ DEFAULT_HDR = os.path.join(ROOT, "dv", "model", "scp_cost_table.h")
 ENTRIES = 64
 COST_W = 8
 
+# The trellis charges three quarters of a bin's code length, taken at a probability drawn a
+# quarter of the way to one half. Its shadow is four blocks old and the contexts adapt inside
+# the block, so the plain code length overstates the rare bin value and every context-coded
+# bin against a bypass bin.
+UNITS_PER_BIT = 24
+FLATTEN = 0.25
+
 
 def half_up(value):
-    return int(math.floor(value + 0.5))
+    rounded = int(math.floor(value + 0.5))
+    assert abs(value + 0.5 - rounded) > 1e-9, "cost on a rounding boundary"
+    return rounded
 
 
 def costs(pq):
     prob_one = (512 * pq + 256) / 32768
-    one = half_up(-32 * math.log2(prob_one))
-    zero = half_up(-32 * math.log2(1 - prob_one))
+    prob_one = (1 - FLATTEN) * prob_one + FLATTEN / 2
+    one = half_up(-UNITS_PER_BIT * math.log2(prob_one))
+    zero = half_up(-UNITS_PER_BIT * math.log2(1 - prob_one))
     assert 0 <= one < (1 << COST_W) and 0 <= zero < (1 << COST_W)
     return zero, one
 
@@ -73,11 +83,11 @@ def render_header(table):
 
 
 def render_rst(table):
-    lines = []
+    lines = ["   pq     cost0 for pq, pq+1, ... pq+7       cost1 for pq, pq+1, ... pq+7"]
     for row in range(0, ENTRIES, 8):
         zeros = " ".join(f"{z:3d}" for z, _ in table[row:row + 8])
         ones = " ".join(f"{o:3d}" for _, o in table[row:row + 8])
-        lines.append(f"  {row:2d}-{row + 7:2d}  cost0 {zeros}   cost1 {ones}")
+        lines.append(f"  {row:2d}-{row + 7:2d}   {zeros}    {ones}")
     return "\n".join(lines) + "\n"
 
 

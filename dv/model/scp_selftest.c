@@ -181,7 +181,7 @@ static void test_hand_worked(void) {
 static void random_weights(scp_qparams *qp);
 static void random_coefs(scp_block *blk);
 
-/* Trellis cases worked by hand, every context at pq 32 (cost0 33, cost1 31) */
+/* Trellis cases worked by hand, every context at pq 32 (cost0 and cost1 both 24) */
 static void trellis_block(scp_block *blk, int lw, int lh, int qp_value, int depth, int weight,
                           const int *scan_coef, int count, scp_trellis_stats *stats) {
   scp_qparams qp;
@@ -264,34 +264,35 @@ static void test_trellis(void) {
   EXPECT(stats.lambda_int == 256, "Lambda %lld at QP 3", (long long)stats.lambda_int);
 
   /*
-   * Exact tie at the block end. A lone 6 at scan 0: level 1 leaves error 4,
-   * rate 65 (cost 16) and last-position rate 97 (cost 24), so 44. The zero
-   * block costs 36 plus cost0 of CBF (8), also 44. The coded state comes
-   * first and wins. A 5 and a 7 fall either side.
+   * Exact tie at the block end. At QP 5 the q* step is 5 and Lambda 400. A
+   * lone 7 at scan 0: level 1 leaves error 3 (9), rate 56 (cost 21) and
+   * last-position rate 72 (cost 28), so 58. The zero block costs 49 plus
+   * cost0 of CBF (9), also 58. The coded state comes first and wins. A 6 and
+   * an 8 fall either side.
    */
   coefs[0] = 0;
-  coefs[1] = 6;
-  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
-  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 44.0,
-         "tie gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
-  coefs[1] = 5;
-  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
-  EXPECT(!blk->cbf && stats.metric == 33.0, "5 gives cbf %d, metric %.0f", blk->cbf, stats.metric);
   coefs[1] = 7;
-  trellis_block(blk, 2, 2, 3, 10, 16, coefs, 2, &stats);
-  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 41.0,
-         "7 gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+  trellis_block(blk, 2, 2, 5, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 58.0 && stats.lambda_int == 400,
+         "tie gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
+  coefs[1] = 6;
+  trellis_block(blk, 2, 2, 5, 10, 16, coefs, 2, &stats);
+  EXPECT(!blk->cbf && stats.metric == 45.0, "6 gives cbf %d, metric %.0f", blk->cbf, stats.metric);
+  coefs[1] = 8;
+  trellis_block(blk, 2, 2, 5, 10, 16, coefs, 2, &stats);
+  EXPECT(blk->cbf && level_at(blk, 0) == 1 && stats.metric == 53.0,
+         "8 gives cbf %d, level %d, metric %.0f", blk->cbf, level_at(blk, 0), stats.metric);
 
   /*
    * Zeroed group. At 8x8 the q* step is 2 and Lambda 64, so a cost is R / 16.
-   * Coding a 6 alone in group 2 costs at least 41 (CGF 1, fifteen zero sigs
-   * 30, level 2 exact at 10), while the group-zero branch costs 36 plus cost0
-   * of CGF (2). Groups 3 and 0 hold a 40 at n = 0, level 10 at the last.
+   * Coding a 4 alone in group 2 costs at least 21 (CGF 1, fifteen zero sigs
+   * 15, level 1 exact at 5), while the group-zero branch costs 16 plus cost0
+   * of CGF (1). Groups 3 and 0 hold a 40 at n = 0, level 10 at the last.
    */
   coefs[0] = 48;
   coefs[1] = 40;
   coefs[2] = 32;
-  coefs[3] = 6;
+  coefs[3] = 4;
   coefs[4] = 0;
   coefs[5] = 40;
   trellis_block(blk, 3, 3, 3, 10, 16, coefs, 6, &stats);
