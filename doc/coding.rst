@@ -513,7 +513,7 @@ the quantizer section:
 
 ::
 
-  shift' = 41 + p' - B - beta                    (20 to 41)
+  shift' = 41 + p' - B - beta                    (19 to 41)
   A'     = |c| * Qs[gamma][m'] * recip(w)
   z      = (2 A') >> shift'
   lim    = c >= 0 ? 32767 : 32768

@@ -80,8 +80,6 @@ Timing and sign-off
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
   equivalence.
-- The specification gives the trellis's ``shift'`` as 20 to 41, but QP 0 to 4
-  at bit depth 16 in 64-wide blocks gives 19. The RTL and the model handle 19.
 - ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (780 lines, mostly
   port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
   than the house guide of about 600 lines.
