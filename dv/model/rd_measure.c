@@ -12,6 +12,7 @@
 #define TARGET_SHARE 0.90
 #define BLOCKS_PER_FRAME 24
 #define MAX_CASES 64
+#define SHARE_CLASSES 5
 
 enum { RUN_TRELLIS = 0, RUN_REFERENCE = 1, RUN_HIDING = 2, RUNS = 3 };
 
@@ -41,8 +42,20 @@ static double block_lambda(int bit_depth, const scp_block *blk) {
   return ldexp(a2, 2 * (qp1 / 6) + 7 - 2 * b);
 }
 
+static const char *const share_label[SHARE_CLASSES] = {"none", "to 10%", "10-30%", "30-90%",
+                                                       "over 90%"};
+
+/* Class of a block by its share of nonzero levels */
+static int share_class(int nonzero, int stored) {
+  if (nonzero == 0) return 0;
+  if (10 * nonzero <= stored) return 1;
+  if (10 * nonzero <= 3 * stored) return 2;
+  if (10 * nonzero <= 9 * stored) return 3;
+  return 4;
+}
+
 /* Cost J = D + lambda R of every block of tile 0, R from the coder's bit positions */
-static int block_costs(const int desc[16], int quant, int exact, double *cost) {
+static int block_costs(const int desc[16], int quant, int exact, double *cost, int *share) {
   scp_frame *frame = calloc(1, sizeof(scp_frame));
   int run_desc[16];
   scp_image image;
@@ -70,11 +83,14 @@ static int block_costs(const int desc[16], int quant, int exact, double *cost) {
     scp_block *blk = &frame->tile[0].blocks_data[k];
     double distortion = 0;
     int i;
+    int nonzero = 0;
     scp_dequantize(&qparams, blk);
     for (i = 0; i < blk->stored; i++) {
       double diff = (double)blk->coef[i] - (double)blk->out[i];
       distortion += diff * diff;
+      nonzero += blk->level[i] != 0;
     }
+    if (share) share[k] = share_class(nonzero, blk->stored);
     cost[k] = distortion + block_lambda(frame->bit_depth, blk) * (double)(blk->bitpos - before);
     before = blk->bitpos;
   }
@@ -86,9 +102,14 @@ static int block_costs(const int desc[16], int quant, int exact, double *cost) {
   return count;
 }
 
-static void add(tally *sum, const double *cost, int count) {
+static void add(tally *sum, tally *by_share, const double *cost, const int *share, int count) {
   int k;
   for (k = 0; k < count; k++) {
+    tally *one = &by_share[share[k]];
+    one->blocks++;
+    one->at_or_below += cost[RUN_TRELLIS * BLOCKS_PER_FRAME + k] <= cost[RUN_HIDING * BLOCKS_PER_FRAME + k];
+    one->reference_at_or_below +=
+        cost[RUN_REFERENCE * BLOCKS_PER_FRAME + k] <= cost[RUN_HIDING * BLOCKS_PER_FRAME + k];
     double excess = cost[RUN_TRELLIS * BLOCKS_PER_FRAME + k] / cost[RUN_REFERENCE * BLOCKS_PER_FRAME + k] - 1.0;
     sum->blocks++;
     sum->excess_sum += excess;
@@ -129,6 +150,7 @@ static int read_cases(const char *path, rd_case *cases) {
 int main(int argc, char **argv) {
   rd_case cases[MAX_CASES];
   tally total;
+  tally by_share[SHARE_CLASSES];
   int count;
   int c;
   int failed = 0;
@@ -148,6 +170,7 @@ int main(int argc, char **argv) {
   scp_model_set_option(SCP_OPT_RATE_CONTROL, 0);
   scp_model_set_option(SCP_OPT_CAP_CHECK, 0);
   memset(&total, 0, sizeof(total));
+  memset(by_share, 0, sizeof(by_share));
   printf("trellis against the floating-point trellis and sign hiding, %d blocks a shape and QP\n",
          BLOCKS_PER_FRAME);
   printf("%-8s %6s %10s %10s %10s %10s %10s\n", "QP", "blocks", "excess", "sum excess", "worst",
@@ -162,6 +185,7 @@ int main(int argc, char **argv) {
       int p[32];
       int desc[16];
       double cost[RUNS * BLOCKS_PER_FRAME];
+      int share[BLOCKS_PER_FRAME];
       int blocks[RUNS];
       int run;
 
@@ -182,9 +206,12 @@ int main(int argc, char **argv) {
         failed = 1;
         continue;
       }
-      blocks[RUN_TRELLIS] = block_costs(desc, QUANT_TCQ, 0, cost + RUN_TRELLIS * BLOCKS_PER_FRAME);
-      blocks[RUN_REFERENCE] = block_costs(desc, QUANT_TCQ, 1, cost + RUN_REFERENCE * BLOCKS_PER_FRAME);
-      blocks[RUN_HIDING] = block_costs(desc, QUANT_SDH, 0, cost + RUN_HIDING * BLOCKS_PER_FRAME);
+      blocks[RUN_TRELLIS] =
+          block_costs(desc, QUANT_TCQ, 0, cost + RUN_TRELLIS * BLOCKS_PER_FRAME, NULL);
+      blocks[RUN_REFERENCE] =
+          block_costs(desc, QUANT_TCQ, 1, cost + RUN_REFERENCE * BLOCKS_PER_FRAME, NULL);
+      blocks[RUN_HIDING] =
+          block_costs(desc, QUANT_SDH, 0, cost + RUN_HIDING * BLOCKS_PER_FRAME, share);
       for (run = 0; run < RUNS; run++) {
         if (blocks[run] != BLOCKS_PER_FRAME) {
           printf("QP %d shape %dx%d: run %d coded %d blocks\n", cases[c].qp, 1 << p[SCP_P_LW],
@@ -192,7 +219,7 @@ int main(int argc, char **argv) {
           failed = 1;
         }
       }
-      if (!failed) add(&sum, cost, BLOCKS_PER_FRAME);
+      if (!failed) add(&sum, by_share, cost, share, BLOCKS_PER_FRAME);
     }
     snprintf(label, sizeof(label), "%d", cases[c].qp);
     print_row(label, &sum);
@@ -205,6 +232,17 @@ int main(int argc, char **argv) {
     if (sum.worst > total.worst) total.worst = sum.worst;
   }
   print_row("all", &total);
+
+  /* Break the share down by the sign-hiding block's nonzero levels */
+  printf("by share of nonzero levels in the sign-hiding block\n");
+  printf("%-8s %6s %10s %10s\n", "nonzero", "blocks", "<= SDH", "ref <= SDH");
+  for (c = 0; c < SHARE_CLASSES; c++) {
+    const tally *one = &by_share[c];
+    double blocks = one->blocks ? (double)one->blocks : 1.0;
+    printf("%-8s %6ld %9.1f%% %9.1f%%\n", share_label[c], one->blocks,
+           100.0 * (double)one->at_or_below / blocks,
+           100.0 * (double)one->reference_at_or_below / blocks);
+  }
 
   /* Report against the targets */
   {
