@@ -34,7 +34,7 @@ table: $(BUILD)/table_gen
 	mv scp_table.c.new scp_table.c
 
 $(BUILD)/ctx_class_gen: $(BUILD)/ctx_class_gen.o $(BUILD)/libscp_model.a
-	$(CC) $(CFLAGS) $^ -o $@
+	$(CC) $(CFLAGS) $^ -o $@ -lm
 
 # Regenerate the per-class tables that firmware loads, beside the register header
 ctx-tables: $(BUILD)/ctx_class_gen
