@@ -36,14 +36,27 @@ The tests that run in ``make test`` but do not fail it are listed in
   clients with less than half of their landing buffer reserved gained under
   1%, and was taken back because the DMA unit testbench's long raw range then
   stopped short in the large build.
-- The trellis misses its second rate-distortion target (``make rd``): 78.0%
-  of the measured blocks have a cost at or below sign hiding at the same QP,
-  against at least 90%. The floating-point reference trellis reaches 80.9% on
-  the same blocks, so most of the shortfall lies in the trellis as specified
-  (its template sums leave out other groups and the two latest steps) and in
-  the comparison, which costs the sign-hiding block with the trellis's
-  lambda. The average cost excess over the reference is 0.38%, within the
-  1.5% target.
+- The trellis misses its second rate-distortion target (``make rd``): 81.0% of
+  the measured blocks have a cost at or below sign hiding at the same QP,
+  against at least 90%. This is after the second attempt, which flattened the
+  trellis's bit-cost table (coding specification, Rates and costs) and took
+  the figure from 78.0%. The floating-point reference trellis reaches 80.9% on
+  the same blocks, so the integer trellis is no longer the limit. The
+  shortfall is in the sparse blocks of the synthetic frames. The trellis is at
+  or below sign hiding on 42% of the blocks with 10% to 30% nonzero levels and
+  54% of those with fewer, against 95% with more than 30% (README, Measured
+  results). The nonzero coefficients of a sparse block are
+  drawn with uniform magnitudes of up to 4095, so its cost is nearly all rate
+  and a TCQ block costs about as much as a sign-hiding block at the same QP.
+  An isolated coefficient gains little from the choice of state, so its level
+  comes from one quantizer whose step is 12% coarser than the sign-hiding
+  step, while sign hiding saves a sign bit in many of those groups. Changes to
+  the trellis's own lambda, to its cost table, to the context-init tables and
+  to its parity rates each moved the share by a few points at most on these
+  frames, and none of them, alone or together, came near 90%. Note also that
+  23 of the 129 blocks that both quantizers leave all zero count against the
+  trellis, because the coder's integer bit position splits a fractional bit
+  differently in the two runs.
 - The full-size example frame (``make example``) has been encoded by the
   design with sign hiding, byte-exact against the model. With TCQ, which the
   example descriptor names, it has been run on the model alone (README,
