@@ -198,24 +198,29 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       int64_t done = 0;
       int64_t wmax = 0;
       int64_t target;
+      scp_wide spent;
+      scp_wide planned;
       int up = 0;
       int down = 0;
-      for (j = 0; j <= k - 4; j++) done += tile->blocks_data[j].stored;
-
-      /* Take Wmax over the blocks before k, since W(k) depends on the QP being chosen */
-      for (j = 0; j < k; j++) {
+      for (j = 0; j <= k - 4; j++) {
+        done += tile->blocks_data[j].stored;
         if ((int64_t)tile->blocks_data[j].wbound > wmax) wmax = tile->blocks_data[j].wbound;
       }
       target = capacity - ESCAPE_BITS - 4 * wmax;
+
+      /* Form P * Ctile and T * D exactly, since their multiples reach 72 bits and T can be negative */
+      spent = (scp_wide)before * (scp_wide)coef_count;
+      planned = (scp_wide)target * (scp_wide)done;
       if (blk->row_start) {
-        if (before * (int64_t)coef_count > target * done) {
+        if (spent > planned) {
           up = 1;
-        } else if (before * (int64_t)coef_count * 8 < target * done * 7) {
+        } else if (spent * 8 < planned * 7) {
           down = 1;
         }
       }
-      /* Read T - T >> 3 as T - (T >> 3), the high-water mark at seven eighths */
-      if (before > target - (target >> 3)) up = 1;
+
+      /* Rise at every block above the high-water mark */
+      if (spent * 8 > planned * 9 || before > target) up = 1;
       if (up && qp < 63) qp++;
       if (!up && down && qp > 0) qp--;
     }

@@ -44,6 +44,9 @@
 #define FS_WRITE_ERR 0x10
 #define FS_TILE_ERR 0x20
 
+/* Signed integer for the rate controller's products, which need 72 bits */
+__extension__ typedef __int128 scp_wide;
+
 enum { QUANT_UNIFORM = 0, QUANT_SDH = 1, QUANT_TCQ = 2 };
 
 /* Memory, without marking bytes as written by the design */
