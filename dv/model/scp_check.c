@@ -153,6 +153,9 @@ static long compare_image(const char *what, const scp_image *image, const uint64
       uint8_t got = scp_mem_get8(addr);
       int written = scp_mem_marked(addr);
       if (written && got == span->data[b]) continue;
+
+      /* Take a faulted byte as dropped by the memory */
+      if (scp_fault_hits(addr, 1, 1)) continue;
       mismatches++;
       if (printed < scp_opt_max_print) {
         printed++;

@@ -154,6 +154,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       break;
     }
     scp_mem_get(data, raw, 8);
+    if (scp_fault_hits(data, 8, 0)) {
+      tile->status |= TS_READ_ERR;
+      break;
+    }
     if (header_bad(raw, frame->chroma)) {
       tile->status |= TS_BAD_HEADER;
       break;
@@ -163,6 +167,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     blk->row_start = raw[3] & 1;
     if (8 + 2 * (uint64_t)blk->stored > remain) {
       tile->status |= TS_DIR_ERR;
+      break;
+    }
+    if (scp_fault_hits(data + 8, 2 * (uint64_t)blk->stored, 0)) {
+      tile->status |= TS_READ_ERR;
       break;
     }
     scp_mem_get(data + 8, coefs, 2 * (size_t)blk->stored);
@@ -396,6 +404,16 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
     frame->bytes_written += 4 + frame->tile[t].bytes;
     frame->escaped += frame->tile[t].escaped;
   }
+
+  /* Blame write faults on the tile whose slot they hit */
+  for (t = 0; t < frame->tiles; t++) {
+    scp_tile *tile = &frame->tile[t];
+    if (scp_fault_hits(frame->stream_base + tile->slot_offset, 4 + (uint64_t)tile->sub_bytes, 1)) {
+      tile->status |= TS_WRITE_ERR;
+      frame->frame_status |= FS_WRITE_ERR;
+    }
+  }
+  if (scp_fault_hits(frame->stream_base, SCP_HEADER_BYTES, 1)) frame->frame_status |= FS_WRITE_ERR;
   finish_status(frame);
 
   /* Write header, slots and record */
@@ -651,6 +669,10 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
     const uint8_t *entry = header + 256 + 32 * t;
     scp_tile *tile = &frame->tile[t];
     decode_tile(frame, t, entry, frame->coef_base + out_offset, &qparams, image);
+    if (scp_fault_hits(frame->coef_base + out_offset, tile->decoded_bytes, 1)) {
+      tile->status |= TS_WRITE_ERR;
+      frame->frame_status |= FS_WRITE_ERR;
+    }
     scp_put_le(directory + 16 * t + 0, out_offset, 4);
     scp_put_le(directory + 16 * t + 4, tile->decoded_bytes, 4);
     scp_put_le(directory + 16 * t + 8, tile->blocks, 4);
@@ -659,6 +681,7 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
     frame->bytes_written += tile->decoded_bytes;
     frame->escaped += tile->escaped;
   }
+  if (scp_fault_hits(frame->coef_base, 16 * (uint64_t)frame->tiles, 1)) frame->frame_status |= FS_WRITE_ERR;
   scp_image_add(image, "directory", frame->coef_base, directory, 16 * (size_t)frame->tiles);
   free(directory);
   free(header);

@@ -58,6 +58,8 @@ uint32_t scp_mem_get32(uint64_t addr);
 int scp_mem_marked(uint64_t addr);
 typedef void (*scp_mark_visitor)(uint64_t addr, void *user);
 void scp_mem_visit_marks(uint64_t base, uint64_t bytes, scp_mark_visitor visit, void *user);
+/* Bus faults that overlap a range of bytes, reads or writes */
+int scp_fault_hits(uint64_t addr, uint64_t bytes, int on_write);
 
 /* Little-endian helpers */
 void scp_put_le(uint8_t *p, uint64_t value, int bytes);

@@ -153,6 +153,44 @@ void scp_mem_clear_marks(unsigned long long addr, unsigned long long bytes) {
   }
 }
 
+/* Bus faults */
+
+#define MAX_FAULTS 16
+
+static struct {
+  uint64_t low;
+  uint64_t high;
+  int on_read;
+  int on_write;
+} faults[MAX_FAULTS];
+static int fault_count;
+
+void scp_model_add_fault(unsigned long long low, unsigned long long high, int on_read, int on_write) {
+  if (fault_count == MAX_FAULTS) {
+    fprintf(stderr, "scp_model: more than %d bus faults\n", MAX_FAULTS);
+    abort();
+  }
+  faults[fault_count].low = low;
+  faults[fault_count].high = high;
+  faults[fault_count].on_read = on_read != 0;
+  faults[fault_count].on_write = on_write != 0;
+  fault_count++;
+}
+
+void scp_model_clear_faults(void) {
+  fault_count = 0;
+}
+
+int scp_fault_hits(uint64_t addr, uint64_t bytes, int on_write) {
+  int i;
+  if (!bytes) return 0;
+  for (i = 0; i < fault_count; i++) {
+    if (!(on_write ? faults[i].on_write : faults[i].on_read)) continue;
+    if (addr <= faults[i].high && addr + bytes - 1 >= faults[i].low) return 1;
+  }
+  return 0;
+}
+
 void scp_put_le(uint8_t *p, uint64_t value, int bytes) {
   int i;
   for (i = 0; i < bytes; i++) p[i] = (uint8_t)(value >> (8 * i));

@@ -27,6 +27,21 @@ void scp_mem_clear_marks(unsigned long long addr, unsigned long long bytes);
 /* Testbench stores that the checks must not count as written by the design */
 void scp_mem_store64(unsigned long long addr, unsigned long long data, unsigned char strb);
 
+/* Bus faults
+ *
+ * The testbench mirrors the error responses of its memory here, as inclusive
+ * address ranges, so that the model's expectations include them. A read fault
+ * on an encoder tile's data ends the tile before the first block with a byte
+ * in the range, with the read error status. A write fault drops the bytes of
+ * the range, sets the write error of the frame and of the tile whose slot
+ * (encode) or output region (decode) it overlaps, and the checks do not
+ * expect its bytes. The testbench must lay a range on whole bursts, so that
+ * every burst with an error response lies inside it. Faults stay until
+ * cleared.
+ */
+void scp_model_add_fault(unsigned long long low, unsigned long long high, int on_read, int on_write);
+void scp_model_clear_faults(void);
+
 /* Context-init tables
  *
  * The model keeps its own copy of both banks and their identifiers, so the

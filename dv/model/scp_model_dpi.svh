@@ -21,6 +21,15 @@ import "DPI-C" function void scp_mem_store64(
   input byte unsigned strb
 );
 
+// Bus faults
+import "DPI-C" function void scp_model_add_fault(
+  input longint unsigned low,
+  input longint unsigned high,
+  input int on_read,
+  input int on_write
+);
+import "DPI-C" function void scp_model_clear_faults();
+
 // Context-init tables
 import "DPI-C" function void scp_model_reset_tables();
 import "DPI-C" function int unsigned scp_model_table_word(

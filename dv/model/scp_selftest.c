@@ -1174,6 +1174,127 @@ static void test_checks(void) {
   scp_model_set_option(SCP_OPT_MAX_PRINT, 8);
 }
 
+/* Encode a frame into a fresh frame structure */
+static void encode_desc(scp_frame *frame, const int desc[16], scp_image *image) {
+  scp_frame_from_desc(frame, desc, 0);
+  scp_image_init(image);
+  scp_encode_frame(frame, image);
+}
+
+/* Address of block k of tile t in the encoder's input */
+static uint64_t input_block(const scp_frame *frame, int t, int k) {
+  uint64_t entry = frame->coef_base + 16 * (uint64_t)t;
+  uint64_t addr = frame->coef_base + scp_mem_get32(entry);
+  int j;
+  for (j = 0; j < k; j++) addr += 8 + 2 * (uint64_t)frame->tile[t].blocks_data[j].stored;
+  return addr;
+}
+
+static void test_faults(void) {
+  int p[32];
+  int desc[16];
+  scp_frame *clean = calloc(1, sizeof(scp_frame));
+  scp_frame *frame = calloc(1, sizeof(scp_frame));
+  scp_image image;
+  scp_image faulted;
+  uint64_t addr;
+  int first;
+  int k;
+  int i;
+  size_t b;
+
+  printf("bus faults\n");
+
+  /* Read fault in the coefficients of block 5 */
+  base_params(p, 51);
+  p[SCP_P_TILE_COLS] = 1;
+  p[SCP_P_TILE_ROWS] = 1;
+  p[SCP_P_BLOCKS] = 12;
+  p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+  p[SCP_P_LW] = 3;
+  p[SCP_P_LH] = 3;
+  scp_model_make_encode(p, desc);
+  encode_desc(clean, desc, &image);
+  scp_image_free(&image);
+  addr = input_block(clean, 0, 5) + 8 + 40;
+  scp_model_add_fault(addr, addr, 1, 0);
+  encode_desc(frame, desc, &faulted);
+  scp_image_free(&faulted);
+  EXPECT(frame->tile[0].status == TS_READ_ERR && frame->tile[0].blocks == 5,
+         "read fault in block 5: status 0x%x, %u blocks", frame->tile[0].status, frame->tile[0].blocks);
+  EXPECT(frame->frame_status == (FS_TILE_ERR | (TS_READ_ERR << 8)) && frame->irq == 3,
+         "read fault: frame status 0x%x, irq %d", frame->frame_status, frame->irq);
+  for (k = 0; k < 5; k++) {
+    int same = clean->tile[0].blocks_data[k].qp == frame->tile[0].blocks_data[k].qp;
+    for (i = 0; same && i < frame->tile[0].blocks_data[k].stored; i++) {
+      same = clean->tile[0].blocks_data[k].level[i] == frame->tile[0].blocks_data[k].level[i];
+    }
+    EXPECT(same, "read fault: block %d before it differs from the clean frame", k);
+  }
+  scp_model_clear_faults();
+
+  /* Read fault on a header two blocks after the tail escape */
+  base_params(p, 52);
+  p[SCP_P_TILE_COLS] = 1;
+  p[SCP_P_TILE_ROWS] = 1;
+  p[SCP_P_BLOCKS] = 24;
+  p[SCP_P_CASE] = SCP_CASE_ESCAPE;
+  scp_model_make_encode(p, desc);
+  encode_desc(clean, desc, &image);
+  scp_image_free(&image);
+  first = -1;
+  for (k = 0; k < clean->tile[0].block_count && first < 0; k++) {
+    if (clean->tile[0].blocks_data[k].escaped) first = k;
+  }
+  EXPECT(first >= 0 && first + 2 < clean->tile[0].block_count, "escape frame escapes at %d", first);
+  if (first >= 0 && first + 2 < clean->tile[0].block_count) {
+    addr = input_block(clean, 0, first + 2);
+    scp_model_add_fault(addr + 3, addr + 3, 1, 0);
+    encode_desc(frame, desc, &faulted);
+    scp_image_free(&faulted);
+    EXPECT(frame->tile[0].status == (TS_READ_ERR | TS_ESCAPED) && frame->tile[0].escaped == 2 &&
+               frame->tile[0].blocks == (uint32_t)first + 2,
+           "read fault after the escape: status 0x%x, %u escaped, %u blocks", frame->tile[0].status,
+           frame->tile[0].escaped, frame->tile[0].blocks);
+    EXPECT(frame->tile[0].sub_bytes == clean->tile[0].sub_bytes - (clean->tile[0].escaped - 2),
+           "read fault after the escape: %zu bytes, clean %zu", frame->tile[0].sub_bytes,
+           clean->tile[0].sub_bytes);
+    scp_model_clear_faults();
+  }
+
+  /* Write fault in the substream of tile 1, whose bytes the check must not expect */
+  base_params(p, 53);
+  scp_model_make_encode(p, desc);
+  encode_desc(clean, desc, &image);
+  scp_image_free(&image);
+  addr = clean->stream_base + clean->tile[1].slot_offset + 4;
+  scp_model_add_fault(addr, addr + 31, 0, 1);
+  encode_desc(frame, desc, &faulted);
+  EXPECT(frame->tile[1].status == TS_WRITE_ERR && frame->tile[0].status == 0,
+         "write fault: tile status 0x%x and 0x%x", frame->tile[0].status, frame->tile[1].status);
+  EXPECT(frame->frame_status == (FS_WRITE_ERR | FS_TILE_ERR | (TS_WRITE_ERR << 8)),
+         "write fault: frame status 0x%x", frame->frame_status);
+  for (i = 0; i < faulted.count; i++) {
+    for (b = 0; b < faulted.span[i].bytes; b++) {
+      uint64_t byte = faulted.span[i].addr + b;
+      if (scp_fault_hits(byte, 1, 1)) continue;
+      scp_mem_write64(byte, (unsigned long long)faulted.span[i].data[b] << (8 * (byte & 7)),
+                      (unsigned char)(1u << (byte & 7)));
+    }
+  }
+  scp_image_free(&faulted);
+  i = scp_model_check_encode(desc, 0);
+  EXPECT(i == 0, "write fault: %d mismatches with the faulted bytes dropped", i);
+  scp_model_clear_faults();
+  i = scp_model_check_encode(desc, 0);
+  EXPECT(i > 0, "write fault: dropped bytes and error status not caught without the fault");
+
+  scp_frame_free(clean);
+  scp_frame_free(frame);
+  free(clean);
+  free(frame);
+}
+
 int main(int argc, char **argv) {
   uint32_t seed = argc > 1 ? (uint32_t)strtoul(argv[1], NULL, 0) : 1;
   setvbuf(stdout, NULL, _IOLBF, 0);
@@ -1192,6 +1313,7 @@ int main(int argc, char **argv) {
   test_unit_calls();
   test_unit_trellis();
   test_checks();
+  test_faults();
 
   printf("%ld checks, %ld failures\n", checks, failures);
   printf(failures ? "FAIL\n" : "PASS\n");
