@@ -134,11 +134,16 @@ Review weaknesses
   steps late. The coded bits always follow the syntax.
 - The tile write-error bit (status bit 6, frame bit 14) and an input error
   after a tail escape are reached only by cover points, not by a test.
-- The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
-  error in place of the fourth data word, so a tile of four words or fewer
-  ends normally and the case fails. Its draws follow the design's cycle
-  timing, and with the current RTL seed 1 draws such a tile, so ``unit/bacd``
-  is listed as failing. The testbench needs the error placed inside the tile.
+- The ``CutReadError`` case of the ``scp_bacd`` unit testbench places its read
+  error on a word inside the tile, never the last one. In the unit variant
+  (``scp_bacd`` with ``scp_ctx``, without the lane) seeds 1 and 3 draw an
+  error on the first words, and the tile reports 20 to 32 cycles after its
+  job, while its 128-beat context copy is still streaming. The next tile
+  starts a new copy and the ``copy_beat_order`` assertion of ``scp_ctx``
+  fires. The lane variant passes on seeds 1 to 3, but its shortest
+  read-error tile took 175 cycles, so it does not reach the case. Whether a
+  lane may end a tile before its copy is done is not specified, so
+  ``unit/bacd`` is listed as failing.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.

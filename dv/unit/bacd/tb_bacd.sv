@@ -885,6 +885,7 @@ module tb_bacd;
   int src_len;
   int served_len;
   bit force_rerr;
+  int rerr_word;
   bit rd_open;
   longint unsigned rd_word_addr;
   longint unsigned rd_end_addr;
@@ -934,7 +935,7 @@ module tb_bacd;
       end else if (rd_open && (!rd_item_valid || rd_item_ready) && rand_below(
               100
           ) >= item_gap_pct) begin
-        if (force_rerr && rd_words == 3) begin
+        if (force_rerr && rd_words == rerr_word) begin
           rd_item_valid <= 1'b1;
           rd_item.kind  <= RD_ITEM_RERR;
           rd_item.data  <= '0;
@@ -1244,7 +1245,14 @@ module tb_bacd;
         stream[at] = stream[at] ^ 8'(1 + rand_below(255));
       end
       CutShortDst: dst_total = rand_below(dst_total);
-      CutReadError: force_rerr = 1'b1;
+      CutReadError: begin
+        int words;
+        // Put the error on a word the decoder needs, never the last one, which can hold only
+        // flush bits past the end-of-tile bin
+        words = int'(((src_addr + longint'(served_len) + 7) >> 3) - (src_addr >> 3));
+        rerr_word = (words > 1) ? int'(rand_below(words - 1)) : 0;
+        force_rerr = 1'b1;
+      end
       default: ;
     endcase
     check_content = (damage != CutCorrupt);
