@@ -11,6 +11,7 @@ module scp_rc_mul #(
     input  logic                       start_i,
     input  logic signed [     A_W-1:0] a_i,
     input  logic        [     B_W-1:0] b_i,
+    output logic                       ready_o,
     output logic                       done_o,
     output logic signed [ProductW-1:0] product_o
 );
@@ -91,6 +92,7 @@ module scp_rc_mul #(
   end
 
   // The product fits its width, so the top of the sign extension is dropped
+  assign ready_o = !busy_q && !partial_valid_q;
   assign done_o = done_q;
   assign product_o = ProductW'({acc_q, low_q});
 

@@ -1,0 +1,348 @@
+// Rate controller unit testbench
+
+module tb_scp_rc;
+  import scp_pkg::*;
+
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned MaxBlocks = 64;
+  localparam int unsigned QpLatency = 11;
+
+  typedef logic signed [127:0] wide_t;
+
+  logic clk;
+  logic rst_n;
+  logic tile_start;
+  tile_job_t tile_job;
+  logic block_valid;
+  block_hdr_t block_hdr;
+  logic block_take;
+  logic qp_valid;
+  logic [QP_W-1:0] qp;
+  logic retire_valid;
+  retire_t retire;
+  logic wbound_valid;
+  logic [WBOUND_W-1:0] wbound;
+
+  scp_rc u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .tile_start_i  (tile_start),
+      .tile_job_i    (tile_job),
+      .block_valid_i (block_valid),
+      .block_hdr_i   (block_hdr),
+      .block_take_i  (block_take),
+      .qp_valid_o    (qp_valid),
+      .qp_o          (qp),
+      .retire_valid_i(retire_valid),
+      .retire_i      (retire),
+      .wbound_valid_i(wbound_valid),
+      .wbound_i      (wbound)
+  );
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  int unsigned seed;
+  int passed;
+  int failed;
+  int errors;
+  longint unsigned cycle;
+  int rises;
+  int falls;
+  int water_rises;
+  int at_max;
+  int at_min;
+  int latency_max;
+  int latency_checked;
+
+  // Tile under test
+  int block_count;
+  longint unsigned cap_bytes;
+  longint unsigned coef_count;
+  int start_qp;
+  int unsigned stored[MaxBlocks];
+  bit row_start[MaxBlocks];
+  int unsigned bound[MaxBlocks];
+  longint unsigned position[MaxBlocks];
+  int expect_qp[MaxBlocks];
+
+  // Lane timing of the tile
+  longint take_cycle[MaxBlocks];
+  longint bound_due[MaxBlocks];
+  longint retire_due[MaxBlocks];
+  longint retire_cycle[MaxBlocks];
+  longint offer_cycle[MaxBlocks];
+  bit qp_seen[MaxBlocks];
+
+  function automatic int unsigned next_random();
+    seed ^= seed << 13;
+    seed ^= seed >> 17;
+    seed ^= seed << 5;
+    return seed;
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return next_random() % limit;
+  endfunction
+
+  function automatic int unsigned between(int unsigned low, int unsigned high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic longint unsigned wide_random(longint unsigned limit);
+    longint unsigned value;
+    value = {next_random(), next_random()};
+    return value % limit;
+  endfunction
+
+  // Reference QP of block k from the rate-control rule
+  function automatic int reference_qp(int k, int previous);
+    wide_t done;
+    wide_t wmax;
+    wide_t target;
+    wide_t load;
+    wide_t plan;
+    wide_t bits;
+    bit up;
+    bit down;
+    if (k < 4) return start_qp;
+    done = 0;
+    wmax = 0;
+    for (int j = 0; j <= k - 4; j++) begin
+      done += wide_t'(stored[j]);
+      if (wide_t'(bound[j]) > wmax) wmax = wide_t'(bound[j]);
+    end
+    target = wide_t'(8 * (cap_bytes - 4)) - 32 - 4 * wmax;
+    bits = wide_t'(position[k-4]);
+    load = bits * wide_t'(coef_count);
+    plan = target * done;
+    up = 1'b0;
+    down = 1'b0;
+    if (row_start[k]) begin
+      if (load > plan) up = 1'b1;
+      else if (load * 8 < plan * 7) down = 1'b1;
+    end
+    if (load * 8 > plan * 9 || bits > target) begin
+      if (!up) water_rises++;
+      up = 1'b1;
+    end
+    if (up && previous < 63) return previous + 1;
+    if (!up && down && previous > 0) return previous - 1;
+    return previous;
+  endfunction
+
+  // Draw a tile: shape, cap, pace of its bits and bounds
+  task automatic draw_tile(int mode);
+    longint unsigned capacity;
+    longint unsigned total;
+    longint unsigned pace;
+    longint unsigned bits;
+    int unsigned kind;
+    block_count = int'(between((mode == 2) ? 12 : 1, MaxBlocks - 8));
+    kind = below(8);
+    cap_bytes = (kind == 0) ? longint'(between(8, 200)) :
+        (kind == 1) ? longint'(between(1 << 24, (1 << 29) - 1)) : longint'(between(200, 1 << 20));
+    capacity = 8 * (cap_bytes - 4);
+    coef_count = 0;
+    for (int k = 0; k < block_count; k++) begin
+      stored[k] = (below(6) == 0) ? 0 : between(16, 1024);
+      row_start[k] = (k == 0) || (below(3) == 0);
+      bound[k] = (below(4) == 0) ? between(264, 58312) : between(264, 4000);
+      coef_count += stored[k];
+    end
+    if (below(6) == 0) coef_count = wide_random(64'hFFFF_FFFF) + 1;
+    start_qp = (below(4) == 0) ? ((below(2) == 0) ? int'(between(0, 2)) : int'(between(61, 63))) :
+        int'(below(64));
+
+    // Bits end between a third and 1.6 times the capacity
+    total = capacity * between(30, 160) / 100;
+    bits = 0;
+    for (int k = 0; k < block_count; k++) begin
+      pace = total / longint'(block_count);
+      pace = pace * between(40, 160) / 100;
+      bits += pace;
+      if (bits > 64'hFFFF_FFFF) bits = 64'hFFFF_FFFF;
+      position[k] = bits;
+    end
+  endtask
+
+  // Run one tile through the controller with lane-like timing
+  task automatic run_tile(int mode);
+    int taken;
+    int offered;
+    int bounds_sent;
+    int retired;
+    int previous;
+    longint last_bound;
+    longint last_retire;
+    longint offer_at;
+    bit abort;
+    int abort_after;
+
+    draw_tile(mode);
+    qp_seen = '{default: 1'b0};
+    abort = (mode == 1) && (below(4) == 0);
+    abort_after = int'(between(1, block_count));
+    @(negedge clk);
+    tile_job = '0;
+    tile_job.dst_bytes = 32'(cap_bytes);
+    tile_job.coef_count = 32'(coef_count);
+    tile_job.qp = QP_W'(start_qp);
+    tile_job.block_count = 32'(block_count);
+    tile_start = 1'b1;
+    @(posedge clk);
+    cycle++;
+    #1 tile_start = 1'b0;
+
+    taken = 0;
+    offered = -1;
+    bounds_sent = 0;
+    retired = 0;
+    previous = start_qp;
+    last_bound = 0;
+    last_retire = 0;
+    offer_at = longint'(cycle) + between(0, 3);
+    while (retired < block_count) begin
+      @(negedge clk);
+      block_take = 1'b0;
+      wbound_valid = 1'b0;
+      retire_valid = 1'b0;
+
+      // Offer the next block after a short gap
+      block_valid = (taken < block_count) && (longint'(cycle) >= offer_at);
+      if (block_valid) begin
+        if (offered != taken) begin
+          offered = taken;
+          offer_cycle[taken] = longint'(cycle);
+        end
+        block_hdr = '0;
+        block_hdr.stored = 11'(stored[taken]);
+        block_hdr.row_start = row_start[taken];
+      end
+
+      // Take it once its QP is valid and block k - 4 has retired
+      if (block_valid && qp_valid && (taken < 4 || retired > taken - 4) && below(4) != 0) begin
+        block_take = 1'b1;
+        expect_qp[taken] = reference_qp(taken, previous);
+        if (int'(qp) != expect_qp[taken]) begin
+          errors++;
+          if (errors < 10) begin
+            $display("[tb] tile block %0d: QP %0d, expected %0d (previous %0d, row start %0b)", taken,
+                     qp, expect_qp[taken], previous, row_start[taken]);
+          end
+        end
+        if (expect_qp[taken] > previous) rises++;
+        if (expect_qp[taken] < previous) falls++;
+        if (expect_qp[taken] == 63) at_max++;
+        if (expect_qp[taken] == 0) at_min++;
+        previous = expect_qp[taken];
+        take_cycle[taken] = longint'(cycle);
+
+        // Schedule its bound and its retirement, both in order
+        bound_due[taken] = longint'(cycle) + between(1, 12);
+        if (bound_due[taken] <= last_bound) bound_due[taken] = last_bound + 1;
+        last_bound = bound_due[taken];
+        retire_due[taken] = bound_due[taken] + ((mode == 2) ? between(14, 30) : between(1, 30));
+        if (mode == 0 && below(3) == 0) retire_due[taken] = bound_due[taken] + 1;
+        if (retire_due[taken] <= last_retire) begin
+          retire_due[taken] = last_retire + ((mode == 2) ? 12 : 1);
+        end
+        last_retire = retire_due[taken];
+        offer_at = longint'(cycle) + 1 + ((mode == 2) ? 0 : between(0, 6));
+      end
+
+      // Bounds and retirements as they fall due
+      if (bounds_sent < taken + block_take && bound_due[bounds_sent] <= longint'(cycle)) begin
+        wbound_valid = 1'b1;
+        wbound = WBOUND_W'(bound[bounds_sent]);
+      end
+      if (retired < bounds_sent && retire_due[retired] <= longint'(cycle)) begin
+        retire_valid = 1'b1;
+        retire.bitpos = 32'(position[retired]);
+      end
+
+      // Latency of the QP after the retirement of block k - 4, with block k waiting
+      if (mode == 2 && block_valid && qp_valid && taken >= 4 && !qp_seen[taken]) begin
+        qp_seen[taken] = 1'b1;
+        if (retired > taken - 4 && offer_cycle[taken] <= retire_cycle[taken-4] &&
+            take_cycle[taken-1] <= retire_cycle[taken-4]) begin
+          latency_checked++;
+          if (int'(longint'(cycle) - retire_cycle[taken-4]) > latency_max) begin
+            latency_max = int'(longint'(cycle) - retire_cycle[taken-4]);
+          end
+        end
+      end
+
+      @(posedge clk);
+      cycle++;
+      if (block_take) taken++;
+      if (wbound_valid) bounds_sent++;
+      if (retire_valid) begin
+        retire_cycle[retired] = longint'(cycle) - 1;
+        retired++;
+      end
+      #1;
+      if (abort && taken >= abort_after) break;
+    end
+    @(negedge clk);
+    block_valid = 1'b0;
+    block_take = 1'b0;
+    wbound_valid = 1'b0;
+    retire_valid = 1'b0;
+    repeat (between(0, 3)) @(posedge clk);
+  endtask
+
+  task automatic report(string name, bit ok);
+    if (ok) begin
+      passed++;
+      $display("[tb] %s: passed", name);
+    end else begin
+      failed++;
+      $display("[tb] %s: FAILED", name);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = seed * 2654435761 + 1;
+    rst_n = 1'b0;
+    tile_start = 1'b0;
+    tile_job = '0;
+    block_valid = 1'b0;
+    block_hdr = '0;
+    block_take = 1'b0;
+    retire_valid = 1'b0;
+    retire = '0;
+    wbound_valid = 1'b0;
+    wbound = '0;
+    cycle = 0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Random timing, retirements back to back at times
+    errors = 0;
+    for (int t = 0; t < 600; t++) run_tile(0);
+    $display("[tb] random timing: %0d rises (%0d high-water), %0d falls, %0d blocks at 63, %0d at 0",
+             rises, water_rises, falls, at_max, at_min);
+    report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && at_max > 0 &&
+           at_min > 0);
+
+    // Tiles cut short by the next tile's start
+    errors = 0;
+    for (int t = 0; t < 200; t++) run_tile(1);
+    report("tiles cut short", errors == 0);
+
+    // Spaced retirements with the block waiting: QP within the stated latency
+    errors = 0;
+    latency_max = 0;
+    latency_checked = 0;
+    for (int t = 0; t < 200; t++) run_tile(2);
+    $display("[tb] QP at most %0d cycles after the retirement of block k - 4 (%0d waits seen)",
+             latency_max, latency_checked);
+    report("QP latency", errors == 0 && latency_max > 0 && latency_max <= int'(QpLatency));
+
+    $display("[tb] %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
