@@ -144,7 +144,7 @@ Second review
      - Rate control steers to the cap less the escape cost and four times the
        largest bound seen, with the high-water mark below that target (coding
        specification, Rate control).
-     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample), ``rate_high_water``, ``enc_rate``, ``make example`` (the full-size example frame, outside CI)
+     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample, and no tile climbs to QP 63), ``rate_on_track`` (no high-water rise in the second half of a tile below its trajectory), ``rate_high_water``, ``enc_rate``, ``make example`` (the full-size example frame, outside CI)
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high
@@ -153,7 +153,7 @@ Second review
      - An input error ends the substream normally after the last good block.
        The index gives the blocks and decoded bytes actually coded, with the
        status. The escape serves the budget only.
-     - ``enc_cases`` (bad block header in mid-tile, tile data ending inside a block)
+     - ``enc_cases`` (bad block header in mid-tile, tile data ending inside a block), ``escape_read_error`` (read error on the input after a tail escape)
    * - 3
      - The decode size check omits the tile directory
      - high

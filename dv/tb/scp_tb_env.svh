@@ -742,6 +742,7 @@ class scp_tb_env;
       params[P_BLOCKS] = 8;
       $display("[tb] rate control frame %0d with a row start every 2 blocks", f);
       make_frame(params, 1'b0, desc);
+      check_rate_rule(desc);
       run_frame(desc, 1'b0);
     end
     random_params(params, 1'b0);
@@ -1257,6 +1258,7 @@ class scp_tb_env;
 
   `include "scp_tb_tests_rate.svh"
   `include "scp_tb_tests_gaps.svh"
+  `include "scp_tb_tests_faults.svh"
 `include "scp_tb_tests_tcq.svh"
 
   task run_test(string name);
@@ -1282,6 +1284,9 @@ class scp_tb_env;
       "rate_escape_mid": test_rate_escape_mid();
       "rate_cap_edge": test_rate_cap_edge();
       "rate_high_water": test_rate_high_water();
+      "rate_on_track": test_rate_on_track();
+      "tile_write_error": test_tile_write_error();
+      "escape_read_error": test_escape_read_error();
       "rate_qp_max": test_rate_qp_max();
       "rate_qp_min": test_rate_qp_min();
       "rate_random": test_rate_random();

@@ -113,7 +113,7 @@
   endfunction
 
   // Blocks from 4 on without a row start whose QP is above the block before
-  function int high_water_rises(int tile);
+  function int high_water_rises(int tile, int from = 4);
     int info[8];
     int previous;
     int rises;
@@ -121,7 +121,7 @@
     previous = -1;
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       if (info[B_ESCAPED] != 0) break;
-      if (b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) rises++;
+      if (b >= from && b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) rises++;
       previous = info[B_QP];
     end
     return rises;
@@ -162,6 +162,81 @@
       end
       if (capacity - need < smallest_coded) smallest_coded = capacity - need;
     end
+  endfunction
+
+  // QP of every coded block of the frame the model ran last, worked again from the rule of the
+  // coding specification with the model's bit positions, bounds and stored counts
+  function int rate_rule_faults(desc_t desc);
+    int info[8];
+    int stored[$];
+    longint unsigned bitpos[$];
+    longint wbound[$];
+    longint unsigned ctile;
+    longint unsigned done;
+    longint capacity;
+    longint target;
+    longint wmax;
+    logic signed [95:0] spent;
+    logic signed [95:0] planned;
+    bit up;
+    bit down;
+    int count;
+    int qp;
+    int faults;
+    faults = 0;
+    capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
+      qp = desc_qp(desc);
+      done = 0;
+      wmax = 0;
+      stored.delete();
+      bitpos.delete();
+      wbound.delete();
+      for (int b = 0; ; b++) begin
+        count = scp_model_block_info(t, b, info);
+        if (count < 0 || info[B_ESCAPED] != 0) break;
+        stored.push_back(count);
+        bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
+        wbound.push_back(longint'(info[B_WBOUND]));
+
+        // Step from the state at block b - 4
+        if (b >= 4) begin
+          done += longint'(stored[b-4]);
+          if (wbound[b-4] > wmax) wmax = wbound[b-4];
+          target  = capacity - 32 - 4 * wmax;
+          spent   = $signed(96'(bitpos[b-4])) * $signed(96'(ctile));
+          planned = $signed(96'(target)) * $signed(96'(done));
+          up = (info[B_ROW_START] != 0 && spent > planned) || spent * 8 > planned * 9 ||
+              longint'(bitpos[b-4]) > target;
+          down = info[B_ROW_START] != 0 && spent * 8 < planned * 7;
+          if (up && qp < 63) qp++;
+          else if (!up && down && qp > 0) qp--;
+        end
+        if (info[B_QP] != qp) begin
+          if (faults < MAX_BLOCK_REPORTS) begin
+            $display("[tb] tile %0d block %0d: model QP %0d, the rule gives %0d", t, b, info[B_QP], qp);
+          end
+          faults++;
+          qp = info[B_QP];
+        end
+      end
+      if (scp_model_tile_result(t, T_FINAL_QP) != longint'(qp)) begin
+        $display("[tb] tile %0d: model final QP %0d, the rule gives %0d", t,
+                 scp_model_tile_result(t, T_FINAL_QP), qp);
+        faults++;
+      end
+    end
+    return faults;
+  endfunction
+
+  // Check the model's QPs against the rule before the design runs
+  function void check_rate_rule(desc_t desc);
+    int faults;
+    void'(scp_model_expect(desc, 0));
+    faults = rate_rule_faults(desc);
+    if (faults != 0) fail($sformatf("%0d block QPs of the model differ from the rate rule", faults));
+    else $display("[tb] model QPs follow the rate rule in every tile");
   endfunction
 
   function void print_rate_model(desc_t desc);
@@ -262,7 +337,7 @@
     desc_t decoded;
     int encode_index;
     load_class_table(desc);
-    void'(scp_model_expect(desc, 0));
+    check_rate_rule(desc);
     print_rate_model(desc);
     encode_index = int'(fw_prod);
     run_frame(desc, 1'b0);
@@ -482,6 +557,91 @@
     end
   endtask
 
+  // Blocks of the high-water rises of a tile, for the log
+  function string rise_list(int tile);
+    int info[8];
+    int previous;
+    string text;
+    text = "";
+    previous = -1;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] != 0) break;
+      if (b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) text = {text, $sformatf(" %0d", b)};
+      previous = info[B_QP];
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Highest QP of the coded blocks of a tile
+  function int highest_qp(int tile);
+    int info[8];
+    int highest;
+    highest = -1;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] == 0 && info[B_QP] > highest) highest = info[B_QP];
+    end
+    return highest;
+  endfunction
+
+  // Tiles whose need at the initial QP is at most 16/17 of their target, so that they end below
+  // their trajectory. The QP must not climb at the end of such a tile. The early blocks of a tile
+  // cost more than its average, because the contexts start cold, so the mark can be met in the
+  // first half, but not in the second.
+  task test_rate_on_track();
+    params_t params;
+    desc_t desc;
+    int info[8];
+    int unsigned cap;
+    longint most_bytes;
+    longint wmax;
+    longint target_bits;
+    int init_qp;
+    rate_options(1'b1);
+    start_tests();
+    for (int f = 0; f < 3; f++) begin
+      rate_params(params, (f == 2) ? 400 : 160, 2, rng.between(12, 36));
+      params[P_ROW_EVERY] = (f == 1) ? 0 : 8;
+      params[P_AMPLITUDE] = rng.between(200, 2000);
+      rate_make(params, desc);
+      init_qp = desc_qp(desc);
+
+      // Largest tile and bound at the initial QP, with rate control and the cap check off
+      rate_options(1'b0);
+      desc_set_budget(desc, BUDGET_LIMIT);
+      void'(scp_model_expect(desc, 0));
+      rate_options(1'b1);
+      most_bytes = 0;
+      wmax = 0;
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        if (scp_model_tile_result(t, T_BYTES) > most_bytes) most_bytes = scp_model_tile_result(t, T_BYTES);
+        for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+          if (longint'(info[B_WBOUND]) > wmax) wmax = longint'(info[B_WBOUND]);
+        end
+      end
+
+      // Cap whose target T = C - 32 - 4 Wmax is 17/16 of the largest tile's bits
+      target_bits = (8 * most_bytes * 17 + 15) / 16;
+      cap = int'(((target_bits + 32 + 4 * wmax + 7) / 8 + 4 + 31) / 32 * 32);
+      desc_set_budget(desc, budget_for_cap(desc, cap));
+      void'(scp_model_expect(desc, 0));
+      $display("[tb] on-track frame %0d: QP %0d, %0d blocks a tile, row start every %0d, largest tile %0d bytes at QP %0d, cap %0d",
+               f, init_qp, params[P_BLOCKS], params[P_ROW_EVERY], most_bytes, init_qp, cap);
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        $display("[tb] model tile %0d: final QP %0d, highest %0d, %0d high-water rises, %0d in the second half, %0d escaped",
+                 t, scp_model_tile_result(t, T_FINAL_QP), highest_qp(t), high_water_rises(t),
+                 high_water_rises(t, params[P_BLOCKS] / 2), scp_model_tile_result(t, T_ESCAPED));
+        $display("[tb] model tile %0d: high-water rises at blocks%s", t, rise_list(t));
+        if (high_water_rises(t, params[P_BLOCKS] / 2) != 0) begin
+          fail($sformatf("tile %0d below its trajectory meets the high-water mark in its second half", t));
+        end
+        if (highest_qp(t) >= 63) fail($sformatf("tile %0d below its trajectory climbs to QP 63", t));
+        if (scp_model_tile_result(t, T_ESCAPED) != 0) fail($sformatf("tile %0d below its trajectory escapes", t));
+      end
+      if ($test$plusargs("model_only")) continue;
+      rate_frame(desc, 1'b1);
+    end
+  endtask
+
   // QP pushed to 63 and held there
   task test_rate_qp_max();
     params_t params;
@@ -656,9 +816,22 @@
     amplitude = 0;
     example_frame(2, 1, EXAMPLE_SCALED_BLOCKS, quant, amplitude, desc);
     $display("[tb] need at QP %0d: %0d bytes", EXAMPLE_QP, need_bytes(desc));
-    rate_frame(desc, 1'b0);
+    if ($test$plusargs("model_only")) begin
+      void'(scp_model_expect(desc, 0));
+      print_rate_model(desc);
+    end else begin
+      rate_frame(desc, 1'b0);
+    end
     $display("[tb] escaped blocks: %0d", scp_model_result(R_ESCAPED));
     if (scp_model_result(R_ESCAPED) != 0) fail("the scaled example frame escapes");
+
+    // Its tiles follow their trajectories, so neither may climb to QP 63 at its end
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      $display("[tb] tile %0d: final QP %0d, highest %0d, %0d high-water rises", t,
+               scp_model_tile_result(t, T_FINAL_QP), highest_qp(t), high_water_rises(t));
+      $display("[tb] tile %0d: high-water rises at blocks%s", t, rise_list(t));
+      if (highest_qp(t) >= 63) fail($sformatf("tile %0d of the scaled example climbs to QP 63", t));
+    end
   endtask
 
   // Full-size example descriptor on the large build, or on the model alone with +model_only
