@@ -505,6 +505,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   scp_syntax syn;
   int error = 0;
   int ended = 0;
+  int read_error = 0;
   int k;
 
   tile->slot_offset = slot;
@@ -520,7 +521,16 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   scp_dec_start_mem(&dec, frame->stream_base + slot + 4, sub_bytes);
   if (dec.error) error = 1;
 
-  for (k = 0; k < count && !error && !ended; k++) {
+  /* Stop before the first block when the first byte has a read error, since every decoder needs it */
+  if (sub_bytes && scp_fault_hits(frame->stream_base + slot + 4, 1, 0)) {
+    tile->status |= TS_READ_ERR;
+    read_error = 1;
+  } else if (scp_fault_hits(frame->stream_base + slot + 4, sub_bytes, 0)) {
+    fprintf(stderr, "scp_model: tile %d: a read error past the first byte of a substream is not modeled\n", t);
+    abort();
+  }
+
+  for (k = 0; k < count && !error && !ended && !read_error; k++) {
     scp_block *blk = tile_block(tile, tile->block_count);
     int result = scp_decode_block(&syn, &dec, blk, expected - tile->decoded_bytes);
     uint64_t block_bytes;
@@ -594,8 +604,8 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   tile->range_fault = dec.range_fault;
 
   /* Check the end of the tile */
-  if (!error && !ended && (!scp_dec_term(&dec) || dec.error)) error = 1;
-  if (!error && tile->decoded_bytes != expected) error = 1;
+  if (!error && !ended && !read_error && (!scp_dec_term(&dec) || dec.error)) error = 1;
+  if (!error && !read_error && tile->decoded_bytes != expected) error = 1;
   if (error) tile->status |= TS_DECODE_ERR;
 
   tile->blocks = (uint32_t)tile->block_count;

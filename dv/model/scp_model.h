@@ -32,7 +32,10 @@ void scp_mem_store64(unsigned long long addr, unsigned long long data, unsigned 
  * The testbench mirrors the error responses of its memory here, as inclusive
  * address ranges, so that the model's expectations include them. A read fault
  * on an encoder tile's data ends the tile before the first block with a byte
- * in the range, with the read error status. A write fault drops the bytes of
+ * in the range, with the read error status. A read fault on the first byte
+ * of a decoder tile's substream ends that tile before its first block, and a
+ * read fault elsewhere in a substream aborts, because where the decoder stops
+ * depends on how far it reads ahead. A write fault drops the bytes of
  * the range, sets the write error of the frame and of the tile whose slot
  * (encode) or output region (decode) it overlaps, and the checks do not
  * expect its bytes. The testbench must lay a range on whole bursts, so that

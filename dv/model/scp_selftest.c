@@ -1289,6 +1289,28 @@ static void test_faults(void) {
   i = scp_model_check_encode(desc, 0);
   EXPECT(i > 0, "write fault: dropped bytes and error status not caught without the fault");
 
+  /* Read fault on the first byte of tile 2's substream on decode */
+  base_params(p, 54);
+  scp_model_make_decode(p, desc);
+  scp_frame_from_desc(clean, desc, 0);
+  scp_image_init(&image);
+  scp_decode_frame(clean, &image);
+  scp_image_free(&image);
+  addr = clean->stream_base + clean->tile[2].slot_offset + 4;
+  scp_model_add_fault(addr, addr + 7, 1, 0);
+  scp_frame_from_desc(frame, desc, 0);
+  scp_image_init(&faulted);
+  scp_decode_frame(frame, &faulted);
+  scp_image_free(&faulted);
+  EXPECT(frame->tile[2].status == TS_READ_ERR && frame->tile[2].blocks == 0 && frame->tile[2].decoded_bytes == 0,
+         "decode read fault: status 0x%x, %u blocks, %u bytes", frame->tile[2].status, frame->tile[2].blocks,
+         frame->tile[2].decoded_bytes);
+  EXPECT(frame->tile[1].status == clean->tile[1].status && frame->tile[3].blocks == clean->tile[3].blocks,
+         "decode read fault: other tiles changed");
+  EXPECT(frame->frame_status == (FS_TILE_ERR | (TS_READ_ERR << 8)), "decode read fault: frame status 0x%x",
+         frame->frame_status);
+  scp_model_clear_faults();
+
   scp_frame_free(clean);
   scp_frame_free(frame);
   free(clean);

@@ -1287,6 +1287,7 @@ class scp_tb_env;
       "rate_on_track": test_rate_on_track();
       "tile_write_error": test_tile_write_error();
       "escape_read_error": test_escape_read_error();
+      "tile_start_read_error": test_tile_start_read_error();
       "rate_qp_max": test_rate_qp_max();
       "rate_qp_min": test_rate_qp_min();
       "rate_random": test_rate_random();

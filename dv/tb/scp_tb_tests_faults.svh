@@ -216,3 +216,90 @@
     // A clean frame afterwards
     test_smoke_frame();
   endtask
+
+  // Window that holds the first byte of a tile's substream (decode) or input (encode), when
+  // it lies clear of the frame header, the directory and every other tile's first byte
+  function longint unsigned start_window(desc_t desc, int tile);
+    longint unsigned first;
+    longint unsigned low;
+    longint unsigned base;
+    longint unsigned other;
+    bit decode;
+    decode = desc[D_CTRL][0];
+    base = decode ? desc_addr(desc, D_STREAM_LO) : desc_addr(desc, D_COEF_LO);
+    if (decode) first = base + longint'(mem_read32(base + HDR_INDEX + INDEX_ENTRY * tile)) + 4;
+    else first = base + longint'(mem_read32(base + 16 * tile));
+    low = first & ~(FAULT_WINDOW - 1);
+    if (low < base + (decode ? STREAM_HDR_BYTES : 16 * longint'(desc_tiles(desc)))) return 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      if (t == tile) continue;
+      if (decode) other = base + longint'(mem_read32(base + HDR_INDEX + INDEX_ENTRY * t)) + 4;
+      else other = base + longint'(mem_read32(base + 16 * t));
+      if (other >= low && other < low + FAULT_WINDOW) return 0;
+    end
+
+    // On decode the window must not reach into another substream past its first byte
+    if (decode) begin
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        longint unsigned slot_first;
+        longint unsigned slot_end;
+        if (t == tile) continue;
+        slot_first = base + longint'(mem_read32(base + HDR_INDEX + INDEX_ENTRY * t)) + 4;
+        slot_end = slot_first + longint'(mem_read32(base + HDR_INDEX + INDEX_ENTRY * t + 4));
+        if (slot_end > low && slot_first < low + FAULT_WINDOW) return 0;
+      end
+    end
+    return low;
+  endfunction
+
+  // Read errors on the first bytes of tiles, so that they end while their lanes still copy the
+  // context table, with more tiles on the same lanes after them
+  task test_tile_start_read_error();
+    params_t params;
+    desc_t desc;
+    longint unsigned low;
+    logic [31:0] status;
+    int chosen[$];
+    int tiles;
+    start_tests();
+    clear_faults();
+    for (int f = 0; f < 4; f++) begin
+      base_params(params);
+      params[P_QUANT] = rng.below(2);
+      params[P_QP] = rng.between(10, 40);
+      params[P_TILE_COLS] = num_lanes;
+      params[P_TILE_ROWS] = 3;
+      params[P_BLOCKS] = rng.between(2, 6);
+      tiles = 3 * num_lanes;
+      params[P_BUDGET] = 8 * (STREAM_HDR_BYTES + tiles * 4096);
+      make_frame(params, f[0] == 1'b0, desc);
+
+      // Two tiles of the first two rounds, each with a clear start window
+      chosen.delete();
+      for (int t = 1; t < 2 * num_lanes && chosen.size() < 2; t++) begin
+        if (rng.chance(50) && start_window(desc, t) != 0) chosen.push_back(t);
+      end
+      if (chosen.size() == 0) $fatal(1, "TEST FAILED %s: no tile start lies clear of the others", test_name);
+      foreach (chosen[i]) begin
+        low = start_window(desc, chosen[i]);
+        add_fault(low, 1'b1, 1'b0);
+        $display("[tb] %s: read error on the first bytes of tile %0d, 0x%0h to 0x%0h",
+                 (f[0] == 1'b0) ? "decode" : "encode", chosen[i], low, low + FAULT_WINDOW - 1);
+      end
+      void'(scp_model_expect(desc, 0));
+      foreach (chosen[i]) begin
+        expect_equal($sformatf("model tile %0d read error", chosen[i]),
+                     longint'(scp_model_tile_result(chosen[i], T_STATUS) & TILE_READ_ERR), longint'(TILE_READ_ERR));
+        expect_equal($sformatf("model tile %0d blocks", chosen[i]), longint'(scp_model_tile_result(chosen[i], T_BLOCKS)),
+                     0);
+      end
+      run_frame(desc, f[0] == 1'b0);
+      apb_read(REG_LAST_STATUS, status);
+      expect_equal("tile error and read error bits of LAST_STATUS", longint'({status[8], status[5]}), 3);
+      foreach (chosen[i]) check_tile_status(desc, chosen[i], int'(scp_model_tile_result(chosen[i], T_STATUS)));
+      clear_faults();
+    end
+
+    // A clean frame afterwards
+    test_smoke_frame();
+  endtask
