@@ -55,6 +55,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   aim of ten. The regression and the mutant runs take about 19 minutes each
   side by side, and the longest single jobs are the trellis and decoder unit
   testbenches and ``enc_tcq_sweep`` on the large build.
+- ``tile_write_error`` fails its decode frame. A write response error on
+  the output of decoder tile 1 sets that tile's write-error bit (tile status
+  0x40, frame bits 5 and 14), but frame status bit 4 stays clear, so
+  ``LAST_STATUS`` and the record read 0x4020 where the interface
+  specification and the model give 0x4030. The same error on an encoder
+  tile's substream gives 0x4030 in the same test.
 
 Timing and sign-off
 -------------------
@@ -114,16 +120,19 @@ must be proved again. These rows survive without a proof:
 Review weaknesses
 -----------------
 
-- The high-water rise of the rate controller only ever raises the QP. The mark
-  ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,
-  so a tile that follows its trajectory passes the mark near its end and its
-  QP then climbs by one on every block to 63. On the scaled example frame
-  (``rate_example``) both tiles end at QP 63 and write 63% of the budget. On
-  the full-size example (``make example AMPLITUDE=58``) 31 of the 64 tiles end
-  at QP 63 and the frame writes 4,922,064 of its 6,250,000 bytes. No block
-  escapes, but the last blocks of such a tile are coded with no levels. The
-  rule is the specification's, so the model and the RTL agree, and the rule
-  needs changing (a mark above the trajectory rather than on it).
+- The rate controller's high-water mark is met in the first blocks of a
+  tile. At block 4 the decision sees only block 0, which costs more bits per
+  coefficient than the tile's average because its contexts start from the
+  table, so the mark one eighth above the trajectory is passed. The decision
+  lags four blocks, so the mark is met again at every block until blocks of
+  the higher QP retire, and only row starts bring the QP down again. On the
+  scaled example frame (``rate_example`` seed 1) both tiles rise from QP 24
+  to 33 at blocks 4 to 12, fall one step at each row start (every 72
+  blocks), end at QP 25 and write 37,460 of the 66,585 budget bytes (56%).
+  No tile climbs to QP 63 any more. In ``rate_on_track`` seed 1, whose tiles
+  need 16/17 of their target at the start QP, the QP rises up to 5 steps in
+  blocks 4 to 10 and, without row starts, stays there to the end of the
+  tile.
 - The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
   quantizer can start block ``k`` only after block ``k - 1`` has left
   ``scp_sdh``. On the dense test frame this lowered the quantizer's eligible
@@ -132,8 +141,6 @@ Review weaknesses
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
-- The tile write-error bit (status bit 6, frame bit 14) and an input error
-  after a tail escape are reached only by cover points, not by a test.
 - The ``CutReadError`` case of the ``scp_bacd`` unit testbench places its read
   error on a word inside the tile, never the last one. In the unit variant
   (``scp_bacd`` with ``scp_ctx``, without the lane) seeds 1 and 3 draw an
@@ -141,9 +148,12 @@ Review weaknesses
   job, while its 128-beat context copy is still streaming. The next tile
   starts a new copy and the ``copy_beat_order`` assertion of ``scp_ctx``
   fires. The lane variant passes on seeds 1 to 3, but its shortest
-  read-error tile took 175 cycles, so it does not reach the case. Whether a
-  lane may end a tile before its copy is done is not specified, so
-  ``unit/bacd`` is listed as failing.
+  read-error tile took 175 cycles, so it does not reach the case. At the top
+  level ``tile_start_read_error`` puts read errors on the first bytes of
+  decoder and encoder tiles with more tiles after them on the same lanes, and
+  passes, but the testbench cannot see whether those tiles ended before their
+  copies were done. Whether a lane may end a tile before its copy is done is
+  not specified, so ``unit/bacd`` is listed as failing.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.
