@@ -154,6 +154,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       break;
     }
     scp_mem_get(data, raw, 8);
+    if (scp_fault_hits(data, 8, 0)) {
+      tile->status |= TS_READ_ERR;
+      break;
+    }
     if (header_bad(raw, frame->chroma)) {
       tile->status |= TS_BAD_HEADER;
       break;
@@ -163,6 +167,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     blk->row_start = raw[3] & 1;
     if (8 + 2 * (uint64_t)blk->stored > remain) {
       tile->status |= TS_DIR_ERR;
+      break;
+    }
+    if (scp_fault_hits(data + 8, 2 * (uint64_t)blk->stored, 0)) {
+      tile->status |= TS_READ_ERR;
       break;
     }
     scp_mem_get(data + 8, coefs, 2 * (size_t)blk->stored);
@@ -198,24 +206,29 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       int64_t done = 0;
       int64_t wmax = 0;
       int64_t target;
+      scp_wide spent;
+      scp_wide planned;
       int up = 0;
       int down = 0;
-      for (j = 0; j <= k - 4; j++) done += tile->blocks_data[j].stored;
-
-      /* Take Wmax over the blocks before k, since W(k) depends on the QP being chosen */
-      for (j = 0; j < k; j++) {
+      for (j = 0; j <= k - 4; j++) {
+        done += tile->blocks_data[j].stored;
         if ((int64_t)tile->blocks_data[j].wbound > wmax) wmax = tile->blocks_data[j].wbound;
       }
       target = capacity - ESCAPE_BITS - 4 * wmax;
+
+      /* Form P * Ctile and T * D exactly, since their multiples reach 72 bits and T can be negative */
+      spent = (scp_wide)before * (scp_wide)coef_count;
+      planned = (scp_wide)target * (scp_wide)done;
       if (blk->row_start) {
-        if (before * (int64_t)coef_count > target * done) {
+        if (spent > planned) {
           up = 1;
-        } else if (before * (int64_t)coef_count * 8 < target * done * 7) {
+        } else if (spent * 8 < planned * 7) {
           down = 1;
         }
       }
-      /* Read T - T >> 3 as T - (T >> 3), the high-water mark at seven eighths */
-      if (before > target - (target >> 3)) up = 1;
+
+      /* Rise at every block above the high-water mark */
+      if (spent * 8 > planned * 9 || before > target) up = 1;
       if (up && qp < 63) qp++;
       if (!up && down && qp > 0) qp--;
     }
@@ -391,6 +404,16 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
     frame->bytes_written += 4 + frame->tile[t].bytes;
     frame->escaped += frame->tile[t].escaped;
   }
+
+  /* Blame write faults on the tile whose slot they hit */
+  for (t = 0; t < frame->tiles; t++) {
+    scp_tile *tile = &frame->tile[t];
+    if (scp_fault_hits(frame->stream_base + tile->slot_offset, 4 + (uint64_t)tile->sub_bytes, 1)) {
+      tile->status |= TS_WRITE_ERR;
+      frame->frame_status |= FS_WRITE_ERR;
+    }
+  }
+  if (scp_fault_hits(frame->stream_base, SCP_HEADER_BYTES, 1)) frame->frame_status |= FS_WRITE_ERR;
   finish_status(frame);
 
   /* Write header, slots and record */
@@ -482,6 +505,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   scp_syntax syn;
   int error = 0;
   int ended = 0;
+  int read_error = 0;
   int k;
 
   tile->slot_offset = slot;
@@ -497,7 +521,16 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   scp_dec_start_mem(&dec, frame->stream_base + slot + 4, sub_bytes);
   if (dec.error) error = 1;
 
-  for (k = 0; k < count && !error && !ended; k++) {
+  /* Stop before the first block when the first byte has a read error, since every decoder needs it */
+  if (sub_bytes && scp_fault_hits(frame->stream_base + slot + 4, 1, 0)) {
+    tile->status |= TS_READ_ERR;
+    read_error = 1;
+  } else if (scp_fault_hits(frame->stream_base + slot + 4, sub_bytes, 0)) {
+    fprintf(stderr, "scp_model: tile %d: a read error past the first byte of a substream is not modeled\n", t);
+    abort();
+  }
+
+  for (k = 0; k < count && !error && !ended && !read_error; k++) {
     scp_block *blk = tile_block(tile, tile->block_count);
     int result = scp_decode_block(&syn, &dec, blk, expected - tile->decoded_bytes);
     uint64_t block_bytes;
@@ -571,8 +604,8 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   tile->range_fault = dec.range_fault;
 
   /* Check the end of the tile */
-  if (!error && !ended && (!scp_dec_term(&dec) || dec.error)) error = 1;
-  if (!error && tile->decoded_bytes != expected) error = 1;
+  if (!error && !ended && !read_error && (!scp_dec_term(&dec) || dec.error)) error = 1;
+  if (!error && !read_error && tile->decoded_bytes != expected) error = 1;
   if (error) tile->status |= TS_DECODE_ERR;
 
   tile->blocks = (uint32_t)tile->block_count;
@@ -646,6 +679,10 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
     const uint8_t *entry = header + 256 + 32 * t;
     scp_tile *tile = &frame->tile[t];
     decode_tile(frame, t, entry, frame->coef_base + out_offset, &qparams, image);
+    if (scp_fault_hits(frame->coef_base + out_offset, tile->decoded_bytes, 1)) {
+      tile->status |= TS_WRITE_ERR;
+      frame->frame_status |= FS_WRITE_ERR;
+    }
     scp_put_le(directory + 16 * t + 0, out_offset, 4);
     scp_put_le(directory + 16 * t + 4, tile->decoded_bytes, 4);
     scp_put_le(directory + 16 * t + 8, tile->blocks, 4);
@@ -654,6 +691,7 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
     frame->bytes_written += tile->decoded_bytes;
     frame->escaped += tile->escaped;
   }
+  if (scp_fault_hits(frame->coef_base, 16 * (uint64_t)frame->tiles, 1)) frame->frame_status |= FS_WRITE_ERR;
   scp_image_add(image, "directory", frame->coef_base, directory, 16 * (size_t)frame->tiles);
   free(directory);
   free(header);
