@@ -142,9 +142,10 @@ Second review
        blocks fails the cap check 17 blocks before its end, because the
        trajectory aims at the full cap.
      - Rate control steers to the cap less the escape cost and four times the
-       largest bound seen, with the high-water mark below that target (coding
-       specification, Rate control).
-     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample), ``rate_high_water``, ``enc_rate``, ``make example`` (the full-size example frame, outside CI)
+       largest bound up to block ``k - 4``. The high-water mark lies one eighth
+       above the trajectory, or at that target once it is passed, so a tile on
+       its trajectory keeps its QP (coding specification, Rate control).
+     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample), ``rate_high_water``, ``enc_rate``, ``dv/unit/rc`` (every QP against the rule under random lane timing), ``make example`` (the full-size example frame, outside CI)
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high

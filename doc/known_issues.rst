@@ -73,7 +73,8 @@ Timing and sign-off
   layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
   ps with ideal wires, on the port path from ``rd_item_i`` to
   ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 9 ps,
-  ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 17 ps, ``scp_ctx`` by 30 ps and
+  ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
+  about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
@@ -114,21 +115,6 @@ must be proved again. These rows survive without a proof:
 Review weaknesses
 -----------------
 
-- The high-water rise of the rate controller only ever raises the QP. The mark
-  ``T - (T >> 3)`` lies on the linear trajectory at seven eighths of the tile,
-  so a tile that follows its trajectory passes the mark near its end and its
-  QP then climbs by one on every block to 63. On the scaled example frame
-  (``rate_example``) both tiles end at QP 63 and write 63% of the budget. On
-  the full-size example (``make example AMPLITUDE=58``) 31 of the 64 tiles end
-  at QP 63 and the frame writes 4,922,064 of its 6,250,000 bytes. No block
-  escapes, but the last blocks of such a tile are coded with no levels. The
-  rule is the specification's, so the model and the RTL agree, and the rule
-  needs changing (a mark above the trajectory rather than on it).
-- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
-  quantizer can start block ``k`` only after block ``k - 1`` has left
-  ``scp_sdh``. On the dense test frame this lowered the quantizer's eligible
-  rate from 1.882 to 1.823 on the slowest lane of the small build. A ``Wmax``
-  over blocks 0 to ``k - 4`` would remove the wait.
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.

@@ -141,29 +141,43 @@ Rate controller
 ~~~~~~~~~~~~~~~
 
 ``scp_rc`` gives ``scp_tcq`` the QP of the next block (``qp_valid``/``qp``),
-taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once. For
-block ``k`` from 4 on, the controller waits until block ``k - 4`` has retired
-and the bounds of blocks 0 to ``k - 2`` are in, then runs one decision. It
-latches ``P(k-4)``, the coefficients done and ``Wmax``, forms ``T`` and the
-high-water mark, and forms ``P Ctile``, ``T D`` and ``7 T D`` in three
-digit-serial multipliers (``scp_rc_mul``, up to 39 by 32 bits). A multiplier
-takes eight bits of its second operand a cycle, low digit first, registers the
-partial product ahead of the accumulator, and drops a finished byte from the
-accumulator every step, so no adder is wider than 49 bits. Both comparisons
-then take one cycle and the decision one more. The QP is valid 11 cycles after the retire pulse or metadata
-handshake that completes the decision's inputs.
+taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once.
 
-The bound of block ``k - 1`` arrives when ``scp_sdh`` hands the block's metadata
-to ``scp_bin``, usually after the decision has started. The result records the
-``Wmax`` it used and is valid only while that is still the tile's ``Wmax`` and
-the bound of block ``k - 1`` is in. When ``W(k-1)`` raises ``Wmax``, the
-decision runs again. The quantizer therefore waits for block ``k - 1`` to leave
-``scp_sdh`` before it starts block ``k``, and for 11 more cycles whenever
-``W(k-1)`` is a new maximum.
+Every input of block ``k``'s decision except its row start is known when
+block ``k - 4`` retires, so the retirement of block ``j`` starts the decision
+for block ``j + 4`` without waiting for the quantizer. The controller latches
+``P(j)``, the coefficients of blocks 0 to ``j`` and ``Wmax`` over blocks 0 to
+``j``, forms ``T`` and then ``P Ctile``, ``T D`` and ``7 T D`` in three
+digit-serial multipliers (``scp_rc_mul``, up to 39 by 32 bits). A multiplier
+takes eight bits of its second operand a cycle, low digit first, registers
+the partial product ahead of the accumulator, and drops a finished byte from
+the accumulator every step, so no adder is wider than 49 bits. ``9 T D`` is
+formed as ``(T D << 3) + T D`` in the cycle that keeps the products, and the
+three comparisons with ``P Ctile`` (and ``P > T``) take one more cycle. Their
+verdict is kept in a slot of a four-entry ring until block ``j + 4`` is
+taken.
+
+When block ``k`` is on offer and its verdict is in, the next cycle steps the
+previous block's QP by the verdict and the block's ``row_start``. With an
+idle controller and block ``k`` already waiting, the QP is valid 11 cycles
+after the retire pulse of block ``k - 4``. A new decision can start every six
+cycles, when the multipliers are free, and retirements that come faster wait
+in order.
+
+``Wmax`` over blocks 0 to ``j`` is recorded in a four-entry ring as each bound
+arrives from ``scp_sdh``, which is always before block ``j`` retires. The bit
+positions and stored coefficient counts of the last four blocks are held in
+the same way.
 
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
-32 bits, and the products are compared in 68 bits (72 for the lower bound).
+32 bits, and the products are compared in 68 bits (71 for the lower bound and
+72 for the high-water mark).
+
+``dv/unit/rc`` tests the controller on its own against a reference written
+from the coding specification, with exact wide products, under random lane
+timing and with tiles cut short, and measures the QP latency with spaced
+retirements.
 
 Trellis quantizer
 ~~~~~~~~~~~~~~~~~
