@@ -65,15 +65,20 @@ Timing and sign-off
   every failing path in the decoder's residual walk. After the decoder's
   change the small build missed by 88 ps, on the decoder's template window
   through the Rice parameter and the four-bin bypass decode into the walk's
-  registers. Forming the next position's Rice parameter a cycle ahead would
-  remove it. The large build needed 12.5 GB and 31 minutes with one thread
-  without the trellis, which adds about 200,000 cells a lane, so a full run of
-  the large build with the trellis may not fit a 24 GB machine.
+  registers. The Rice parameter has since been formed a cycle ahead. With that
+  change ``make synth-unit UNIT=scp_dec_lane`` meets 2.78 ns with 129 ps to
+  spare by the layout estimate, against 49 ps before it, and its worst path
+  with ideal wires moved from -230 ps (template window to the bit window) to
+  -71 ps (the bin decoder's range to the bit window). The whole small build
+  has not been synthesized again. The large build needed 12.5 GB and 31
+  minutes with one thread without the trellis, which adds about 200,000 cells
+  a lane, so a full run of the large build with the trellis may not fit a 24
+  GB machine.
 - Units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns by the
   layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
   ps with ideal wires, on the port path from ``rd_item_i`` to
-  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 9 ps,
-  ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
+  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
+  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
   about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes.
@@ -83,7 +88,7 @@ Timing and sign-off
   equivalence.
 - The specification gives the trellis's ``shift'`` as 20 to 41, but QP 0 to 4
   at bit depth 16 in 64-wide blocks gives 19. The RTL and the model handle 19.
-- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (780 lines, mostly
+- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (800 lines, mostly
   port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
   than the house guide of about 600 lines.
 

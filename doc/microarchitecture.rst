@@ -288,9 +288,20 @@ written is added where ``n`` lies in their template. The template of ``n - 1``
 holds ``n`` only at ``n`` equal to 1 and 15, and the planner adds the final
 level of ``n`` there as well. After a group is entered, the sums are rebuilt in
 the first cycle, which is also the cycle in which the group's first context is
-read. For the bypass-coded remainders and absolute levels, the Rice parameter of
-every position of the group is formed from the window, and the current position
-only selects one of them.
+read.
+
+The bypass-coded remainders and absolute levels take their Rice parameter from
+a register, which ``scp_bacd_tmpl`` loads a cycle ahead, so the four-bin field
+decode does not wait for the template sums. When a pass is entered, the
+parameter is formed from the window for the first position of the pass. When a
+field ends, it is formed for the next position of the same pass (``n - 1`` for
+an absolute level, the next position with ``gt3`` for a remainder). The
+template of that position can hold the position whose level is being decoded
+(``n - 1`` holds ``n`` at ``n`` equal to 1 and 15, and the next remainder's
+template can hold the position just decoded). The sum of the other template positions then gives, for each
+threshold, the room left for the new level, and the level from the field
+decoder is compared with that room. The thresholds are at most 48, so the
+compare uses the level's low six bits and a test that the rest is zero.
 
 The loop takes a cycle without a bin (a fetch cycle) in these cases:
 

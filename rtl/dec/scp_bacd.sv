@@ -224,6 +224,12 @@ module scp_bacd
   logic [4:0] here_psum, here_excess, ahead_psum, ahead_excess;
   logic [1:0] cur_rice_rem;
   logic [1:0] cur_rice_abs;
+  logic rice_rem;
+  logic [3:0] rice_n;
+  logic rice_follow;
+  logic rice_hold;
+  logic [FieldW:0] rice_level;
+  logic [1:0] rice;
 
   scp_bacd_tmpl u_tmpl (
       .clk_i              (clk_i),
@@ -242,6 +248,12 @@ module scp_bacd
       .cur_excess_sum_o   (cur_excess),
       .cur_rice_rem_o     (cur_rice_rem),
       .cur_rice_abs_o     (cur_rice_abs),
+      .rice_rem_i         (rice_rem),
+      .rice_n_i           (rice_n),
+      .rice_follow_i      (rice_follow),
+      .rice_hold_i        (rice_hold),
+      .rice_level_i       (rice_level),
+      .rice_o             (rice),
       .close_i            (tmpl_close),
       .keep_i             (tmpl_keep),
       .ahead_valid_o      (sums_valid),
@@ -326,8 +338,7 @@ module scp_bacd
       .state_i      (state_q),
       .field_i      (field_q),
       .byp_bins_i   (byp_bins),
-      .rice_rem_i   (cur_rice_rem),
-      .rice_abs_i   (cur_rice_abs),
+      .rice_i       (rice),
       .tcq_i        (tcq_q),
       .partial_abs_i(grp_abs_q[n_q]),
       .field_next_o (field_next),
@@ -480,8 +491,15 @@ module scp_bacd
       .grp_abs_o        (grp_abs_q),
       .sign_mask_o      (sign_mask_q),
       .nz_mask_o        (nz_mask_q),
-      .gt3_mask_o       (gt3_mask_q)
+      .gt3_mask_o       (gt3_mask_q),
+      .rice_rem_o       (rice_rem),
+      .rice_n_o         (rice_n)
   );
+
+  // Keep the Rice parameter while a field runs, and take the next one when it ends
+  assign rice_follow = (state_q == StRemainder) || (state_q == StAbs);
+  assign rice_hold   = rice_follow && !(fire_a && !error_a && field_done);
+  assign rice_level  = (state_q == StRemainder) ? rem_level : {1'b0, abs_level};
 
   scp_bacd_hdr u_hdr (
       .clk_i           (clk_i),
@@ -774,6 +792,8 @@ module scp_bacd
   `SCP_ASSERT(writes_in_tile,
               (state_q inside {[StInit : StReport]}) |-> bytes_written_q <= job_q.dst_bytes)
   `SCP_ASSERT_KNOWN(state_known, state_q)
+  `SCP_ASSERT(rice_ahead_rem, state_q == StRemainder |-> rice == cur_rice_rem)
+  `SCP_ASSERT(rice_ahead_abs, state_q == StAbs |-> rice == cur_rice_abs)
   `SCP_COVER(escape_taken, state_q == StAlign)
   `SCP_COVER(hidden_sign, state_q == StHidden && out_free)
 

@@ -7,8 +7,7 @@ module scp_bacd_field
     input  bacd_state_e                  state_i,
     input  field_t                       field_i,
     input  logic        [BYPASS_MAX-1:0] byp_bins_i,
-    input  logic        [           1:0] rice_rem_i,
-    input  logic        [           1:0] rice_abs_i,
+    input  logic        [           1:0] rice_i,
     input  logic        [           1:0] tcq_i,
     input  logic        [          15:0] partial_abs_i,
     output field_t                       field_next_o,
@@ -32,12 +31,7 @@ module scp_bacd_field
       StRemainder, StAbs: field_kind = FieldRice;
       default: field_kind = FieldFixed;
     endcase
-    field_param = '0;
-    if (state_i == StRemainder) begin
-      field_param = rice_rem_i;
-    end else if (state_i == StAbs) begin
-      field_param = rice_abs_i;
-    end
+    field_param = (field_kind == FieldRice) ? rice_i : '0;
   end
 
   always_comb begin

@@ -20,6 +20,12 @@ module scp_bacd_tmpl
     output logic [      4:0] cur_excess_sum_o,
     output logic [      1:0] cur_rice_rem_o,
     output logic [      1:0] cur_rice_abs_o,
+    input  logic             rice_rem_i,
+    input  logic [      3:0] rice_n_i,
+    input  logic             rice_follow_i,
+    input  logic             rice_hold_i,
+    input  logic [ FieldW:0] rice_level_i,
+    output logic [      1:0] rice_o,
     input  logic             close_i,
     input  logic             keep_i,
     output logic             ahead_valid_o,
@@ -252,6 +258,49 @@ module scp_bacd_tmpl
 
   assign cur_rice_rem_o = rice_rem[cur_n_i];
   assign cur_rice_abs_o = rice_abs[cur_n_i];
+
+  // Rice parameter of the next field position, formed a cycle ahead so that the
+  // field decode starts from a register. The template of the next position holds
+  // the current one only in some cases (n - 1 after n = 1 or 15, or a later
+  // remainder), and then the level being decoded is added against thresholds
+  // taken off the rest of the sum in advance.
+  localparam int unsigned Limits = 3;
+
+  logic [1:0] rice_q;
+  logic [1:0] rice_d;
+  logic rice_hit;
+  logic [9:0] rice_rest;
+  logic [Limits-1:0][5:0] rice_limit;
+  logic [Limits-1:0] rest_below;
+  logic [Limits-1:0][5:0] rice_room;
+  logic [Limits-1:0] level_below;
+  logic level_small;
+
+  always_comb begin
+    rice_hit  = rice_follow_i && in_template(cur_n_i, rice_n_i);
+    rice_rest = abs_sum[rice_n_i];
+    if (rice_hit) begin
+      rice_rest = rice_rest - 10'(own_q[cur_y_i[1:0]][cur_x_i[1:0]].abs_level);
+    end
+    rice_limit  = rice_rem_i ? {6'd48, 6'd34, 6'd27} : {6'd28, 6'd14, 6'd7};
+    level_small = (rice_level_i[FieldW:6] == '0);
+    for (int k = 0; k < Limits; k++) begin
+      rest_below[k] = (rice_rest < 10'(rice_limit[k]));
+      rice_room[k] = rice_limit[k] - rice_rest[5:0];
+      level_below[k] = rest_below[k] && (!rice_hit || (level_small && rice_level_i[5:0] < rice_room[k]));
+    end
+    rice_d = level_below[0] ? 2'd0 : level_below[1] ? 2'd1 : level_below[2] ? 2'd2 : 2'd3;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rice_q <= '0;
+    end else if (!rice_hold_i) begin
+      rice_q <= rice_d;
+    end
+  end
+
+  assign rice_o = rice_q;
 
   logic [GroupPos-1:0] skip_in_template;
   logic [GroupPos-1:0] prev_in_template;

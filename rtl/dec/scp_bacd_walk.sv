@@ -61,7 +61,9 @@ module scp_bacd_walk
     output logic        [  GroupPos-1:0][15:0] grp_abs_o,
     output logic        [  GroupPos-1:0]       sign_mask_o,
     output logic        [  GroupPos-1:0]       nz_mask_o,
-    output logic        [  GroupPos-1:0]       gt3_mask_o
+    output logic        [  GroupPos-1:0]       gt3_mask_o,
+    output logic                               rice_rem_o,
+    output logic        [           3:0]       rice_n_o
 );
 
   `include "scp_assert.svh"
@@ -448,6 +450,26 @@ module scp_bacd_walk
       pass3_start_q <= pass3_start_d;
       hidden_q <= hidden_d;
       hidden_n_q <= hidden_n_d;
+    end
+  end
+
+  // Position and kind of the next field, for its Rice parameter a cycle ahead
+  always_comb begin
+    logic [3:0] gt3_next;
+    gt3_next = '0;
+    for (int k = 0; k < GroupPos; k++) begin
+      if (gt3_rest_i[k]) begin
+        gt3_next = 4'(k);
+      end
+    end
+    rice_rem_o = 1'b0;
+    rice_n_o   = n_q - 4'd1;
+    if (state_i == StPass) begin
+      rice_rem_o = (gt3_mask_q != '0);
+      rice_n_o   = (gt3_mask_q != '0) ? gt3_high_i : pass3_start_q;
+    end else if (state_i == StRemainder) begin
+      rice_rem_o = 1'b1;
+      rice_n_o   = gt3_next;
     end
   end
 
