@@ -84,22 +84,28 @@ Timing and sign-off
   every failing path in the decoder's residual walk. After the decoder's
   change the small build missed by 88 ps, on the decoder's template window
   through the Rice parameter and the four-bin bypass decode into the walk's
-  registers. Forming the next position's Rice parameter a cycle ahead would
-  remove it. The large build needed 12.5 GB and 31 minutes with one thread
-  without the trellis, which adds about 200,000 cells a lane, so a full run of
-  the large build with the trellis may not fit a 24 GB machine.
+  registers. The Rice parameter has since been formed a cycle ahead. With that
+  change ``make synth-unit UNIT=scp_dec_lane`` meets 2.78 ns with 129 ps to
+  spare by the layout estimate, against 49 ps before it, and its worst path
+  with ideal wires moved from -230 ps (template window to the bit window) to
+  -71 ps (the bin decoder's range to the bit window). The whole small build
+  has not been synthesized again. The large build needed 12.5 GB and 31
+  minutes with one thread without the trellis, which adds about 200,000 cells
+  a lane, so a full run of the large build with the trellis may not fit a 24
+  GB machine.
 - Units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns by the
   layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
   ps with ideal wires, on the port path from ``rd_item_i`` to
-  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 9 ps,
-  ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 17 ps, ``scp_ctx`` by 30 ps and
+  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
+  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
+  about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
   equivalence.
-- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (780 lines, mostly
+- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (800 lines, mostly
   port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
   than the house guide of about 600 lines.
 
@@ -144,11 +150,6 @@ Review weaknesses
   need 16/17 of their target at the start QP, the QP rises up to 5 steps in
   blocks 4 to 10 and, without row starts, stays there to the end of the
   tile.
-- The QP of block ``k`` depends on ``Wmax`` over blocks 0 to ``k - 1``, so the
-  quantizer can start block ``k`` only after block ``k - 1`` has left
-  ``scp_sdh``. On the dense test frame this lowered the quantizer's eligible
-  rate from 1.882 to 1.823 on the slowest lane of the small build. A ``Wmax``
-  over blocks 0 to ``k - 4`` would remove the wait.
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
