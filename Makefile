@@ -16,8 +16,11 @@ RTL_INCLUDES := -I$(RTL_DIR)/common
 RTL_SOURCES := $(shell find $(RTL_DIR) -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 TB_INCLUDES := -Idv/tb -Idv/model
+COVER_SOURCES := dv/tb/scp_tb_cover_top.sv dv/tb/scp_tb_cover_enc.sv dv/tb/scp_tb_cover_cap.sv \
+	dv/tb/scp_tb_cover_dec.sv dv/tb/scp_tb_cover_dma.sv dv/tb/scp_tb_cover_regs.sv \
+	dv/tb/scp_tb_cover_bind.sv
 TB_SOURCES := dv/tb/scp_tb_if.sv dv/tb/scp_tb_pkg.sv dv/tb/scp_tb_axi_mem.sv dv/tb/scp_tb_axi_monitor.sv \
-	dv/tb/scp_tb_enc_monitor.sv dv/tb/scp_tb_dec_monitor.sv dv/tb/tb.sv
+	dv/tb/scp_tb_enc_monitor.sv dv/tb/scp_tb_dec_monitor.sv $(COVER_SOURCES) dv/tb/tb.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh) $(wildcard dv/model/*.h)
 MODEL_SOURCES := $(filter-out %selftest.c,$(wildcard dv/model/scp_*.c))
 MODEL_DIR = $(abspath $(BUILD_DIR))/model
@@ -47,6 +50,9 @@ SIM_OPTIONS += --coverage-line --coverage-user
 endif
 SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
+# Rebuild the testbenches when the simulation options change, as with COVERAGE
+SIM_STAMP := $(BUILD_DIR)/sim_options
+
 # Registers start at zero, and a subset also runs from a random start state
 SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+$(2) +verilator+coverage+file+{log}.dat
@@ -54,7 +60,7 @@ RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test rd coverage mutant-gen mutants unit formal formal-cover \
+.PHONY: all lint test sim elab model-test rd coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
 	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
@@ -82,7 +88,11 @@ $(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
 	@mkdir -p $(BUILD_DIR)
 	sed -e 's#^+incdir+rtl/#+incdir+$(RTL_DIR)/#' -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
 
-$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+$(SIM_STAMP): FORCE
+	@mkdir -p $(BUILD_DIR)
+	@echo '$(SIM_OPTIONS)' | cmp -s - $@ || echo '$(SIM_OPTIONS)' > $@
+
+$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB) $(SIM_STAMP)
 	@echo "== build $* testbench"
 	@mkdir -p $(BUILD_DIR)/$*
 	verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
@@ -105,10 +115,23 @@ test: $(MODEL_LIB)
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
 		$(ALT_SIM_SUITES)
 
+# Line, branch and cover-point coverage of the regression. CI runs make test with
+# COVERAGE=1 and then coverage-report on the same data, so the regression runs once.
+COVERAGE_TARGET := 90
+COVERAGE_SUITES := --suite large $(REGRESSION) --suite large-macro $(MACRO_CASES) \
+	--suite small $(REGRESSION) --suite small-random $(RANDOM_START_CASES)
 coverage:
-	$(MAKE) test COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage
-	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info \
-		$(BUILD_DIR)/coverage/logs/*.dat
+	rm -f $(BUILD_DIR)/coverage/logs/*.dat
+	status=0; \
+	$(MAKE) test COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage || status=1; \
+	$(MAKE) coverage-report BUILD_DIR=$(BUILD_DIR)/coverage || status=1; \
+	exit $$status
+
+coverage-report:
+	$(PYTHON) scripts/coverage_report.py --logs $(BUILD_DIR)/logs --known $(KNOWN_FAILING) \
+		$(COVERAGE_SUITES) --exclusions dv/coverage/exclusions.txt \
+		--known-misses dv/coverage/known_misses.txt --target $(COVERAGE_TARGET) \
+		--misses $(BUILD_DIR)/coverage_misses.txt --info $(BUILD_DIR)/coverage.info
 
 # C++ of the small testbench, not compiled. Mutant builds run this from a folder holding a
 # changed copy of rtl/, so that they recompile only the files that the fault changed.

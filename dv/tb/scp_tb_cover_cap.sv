@@ -1,0 +1,29 @@
+// Cover points of the cap check and tail escape
+
+module scp_tb_cover_cap #(
+    parameter int unsigned NEED_W  = 40,
+    parameter int unsigned COUNT_W = 32
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               pop_i,
+    input logic               fits_i,
+    input logic               escaped_i,
+    input logic [COUNT_W-1:0] popped_i,
+    input logic [ NEED_W-1:0] need_i,
+    input logic [ NEED_W-1:0] capacity_i
+);
+
+  logic escape_now;
+  assign escape_now = pop_i && !fits_i && !escaped_i;
+
+  tail_escape_at_first_block: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      escape_now && popped_i == '0);
+  tail_escape_mid_tile: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      escape_now && popped_i != '0);
+  cap_check_exactly_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_i && !escaped_i && need_i == capacity_i);
+  cap_check_one_bit_over: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_i && !escaped_i && need_i == capacity_i + NEED_W'(1));
+
+endmodule
