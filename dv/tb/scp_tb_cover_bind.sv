@@ -85,8 +85,8 @@ bind scp_dec_lane scp_tb_cover_dec u_cover_dec (
     .field_error_i   (u_bacd.field_error),
     .residual_error_i(u_bacd.walk_error),
     .end_mismatch_i  (u_bacd.end_mismatch),
-    .read_stop_i     (u_bacd.read_err && u_bacd.state_q inside {[u_bacd.StInit : u_bacd.StRaw]}),
-    .write_error_i   (bw_err_i && u_bacd.state_q != u_bacd.StIdle)
+    .read_stop_i     (u_bacd.read_err && u_bacd.state_q inside {[scp_bacd_pkg::StInit : scp_bacd_pkg::StRaw]}),
+    .write_error_i   (bw_err_i && u_bacd.state_q != scp_bacd_pkg::StIdle)
 );
 
 bind scp_dma scp_tb_cover_dma #(
