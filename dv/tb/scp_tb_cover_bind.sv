@@ -73,20 +73,20 @@ bind scp_bin_cap scp_tb_cover_cap #(
 );
 
 bind scp_dec_lane scp_tb_cover_dec u_cover_dec (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .block_valid_i   (deq_valid),
-    .block_ready_i   (deq_ready),
-    .block_hdr_en_i  (deq_hdr_en),
-    .block_i         (deq_hdr),
-    .block_drop_i    (deq_drop),
-    .header_error_i  (u_bacd.error_a),
-    .field_error_i   (u_bacd.field_error),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i(cfg_i),
+    .block_valid_i(deq_valid),
+    .block_ready_i(deq_ready),
+    .block_hdr_en_i(deq_hdr_en),
+    .block_i(deq_hdr),
+    .block_drop_i(deq_drop),
+    .header_error_i(u_bacd.error_a),
+    .field_error_i(u_bacd.field_error),
     .residual_error_i(u_bacd.walk_error),
-    .end_mismatch_i  (u_bacd.end_mismatch),
+    .end_mismatch_i(u_bacd.end_mismatch),
     .read_stop_i     (u_bacd.read_err && u_bacd.state_q inside {[scp_bacd_pkg::StInit : scp_bacd_pkg::StRaw]}),
-    .write_error_i   (bw_err_i && u_bacd.state_q != scp_bacd_pkg::StIdle)
+    .write_error_i(bw_err_i && u_bacd.state_q != scp_bacd_pkg::StIdle)
 );
 
 bind scp_dma scp_tb_cover_dma #(
@@ -100,15 +100,15 @@ bind scp_dma scp_tb_cover_dma #(
 );
 
 bind scp_regs scp_tb_cover_regs u_cover_regs (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .access_i          (access),
-    .write_i           (apb_pwrite_i),
-    .table_access_i    (is_table),
-    .table_bank_i      (table_bank),
-    .bank_busy_i       (bank_busy),
-    .engine_busy_i     (engine_q != EN_IDLE),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .access_i(access),
+    .write_i(apb_pwrite_i),
+    .table_access_i(is_table),
+    .table_bank_i(table_bank),
+    .bank_busy_i(bank_busy),
+    .engine_busy_i(engine_q != EN_IDLE),
     .doorbell_refused_i(access && apb_pwrite_i && !is_table && word_addr == AddrDoorbell && !doorbell_ok),
-    .irq_set_i         (irq_set),
-    .ring_fill_i       (fill)
+    .irq_set_i(irq_set),
+    .ring_fill_i(fill)
 );

@@ -17,13 +17,15 @@ module scp_tb_cover_cap #(
   logic escape_now;
   assign escape_now = pop_i && !fits_i && !escaped_i;
 
-  tail_escape_at_first_block: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      escape_now && popped_i == '0);
-  tail_escape_mid_tile: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      escape_now && popped_i != '0);
-  cap_check_exactly_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  tail_escape_at_first_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) escape_now && popped_i == '0);
+  tail_escape_mid_tile :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) escape_now && popped_i != '0);
+  cap_check_exactly_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       pop_i && !escaped_i && need_i == capacity_i);
-  cap_check_one_bit_over: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cap_check_one_bit_over :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       pop_i && !escaped_i && need_i == capacity_i + NEED_W'(1));
 
 endmodule

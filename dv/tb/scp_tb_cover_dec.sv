@@ -28,13 +28,20 @@ module scp_tb_cover_dec
       bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};
     }
     shape: cross width, height;
-    component: coverpoint block_i.hdr.comp {bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};}
+    component: coverpoint block_i.hdr.comp {
+      bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};
+    }
     qp: coverpoint block_i.qp {
-      bins qp0 = {0}; bins low = {[1 : 20]}; bins middle = {[21 : 42]}; bins high = {[43 : 62]};
+      bins qp0 = {0};
+      bins low = {[1 : 20]};
+      bins middle = {[21 : 42]};
+      bins high = {[43 : 62]};
       bins qp63 = {63};
     }
     coded: coverpoint block_i.zero {bins coded_block = {0}; bins zero_block = {1};}
-    reconstruction: coverpoint cfg_i.quant {bins uniform = {QUANT_UNIFORM, QUANT_SDH}; bins tcq = {QUANT_TCQ};}
+    reconstruction: coverpoint cfg_i.quant {
+      bins uniform = {QUANT_UNIFORM, QUANT_SDH}; bins tcq = {QUANT_TCQ};
+    }
   endgroup
 
   decode_block_cg decode_blocks = new;
@@ -44,15 +51,20 @@ module scp_tb_cover_dec
   end
 
   // Kinds of decode error
-  decode_error_in_header: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      header_error_i && !field_error_i);
-  decode_error_in_field: cover property (@(posedge clk_i) disable iff (!rst_ni) field_error_i);
-  decode_error_in_residual: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      residual_error_i);
-  decode_error_byte_count: cover property (@(posedge clk_i) disable iff (!rst_ni) end_mismatch_i);
-  decode_read_error_stop: cover property (@(posedge clk_i) disable iff (!rst_ni) read_stop_i);
-  decode_write_error: cover property (@(posedge clk_i) disable iff (!rst_ni) write_error_i);
-  decode_block_dropped: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  decode_error_in_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) header_error_i && !field_error_i);
+  decode_error_in_field :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) field_error_i);
+  decode_error_in_residual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) residual_error_i);
+  decode_error_byte_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) end_mismatch_i);
+  decode_read_error_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_stop_i);
+  decode_write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_error_i);
+  decode_block_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_valid_i && block_ready_i && block_drop_i);
 
 endmodule

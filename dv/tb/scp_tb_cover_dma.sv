@@ -5,8 +5,8 @@ module scp_tb_cover_dma #(
     parameter int unsigned SLOT_CAP  = 8,
     parameter int unsigned CAP_W     = 4
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
+    input logic                            clk_i,
+    input logic                            rst_ni,
     input logic [2*NUM_LANES:0][CAP_W-1:0] outstanding_i
 );
 
@@ -25,7 +25,7 @@ module scp_tb_cover_dma #(
     at_maximum: coverpoint lane {bins lane[] = {[0 : 7]};}
   endgroup
 
-  setup_slots_cg setup_slots = new;
+  setup_slots_cg   setup_slots = new;
   encoder_slots_cg encoder_slots = new;
   decoder_slots_cg decoder_slots = new;
 

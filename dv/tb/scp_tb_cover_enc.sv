@@ -24,9 +24,14 @@ module scp_tb_cover_enc
       bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};
     }
     shape: cross width, height;
-    component: coverpoint meta_i.hdr.comp {bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};}
+    component: coverpoint meta_i.hdr.comp {
+      bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};
+    }
     qp: coverpoint meta_i.qp {
-      bins qp0 = {0}; bins low = {[1 : 20]}; bins middle = {[21 : 42]}; bins high = {[43 : 62]};
+      bins qp0 = {0};
+      bins low = {[1 : 20]};
+      bins middle = {[21 : 42]};
+      bins high = {[43 : 62]};
       bins qp63 = {63};
     }
     coded: coverpoint meta_i.cbf {bins zero_block = {0}; bins coded_block = {1};}
@@ -55,17 +60,22 @@ module scp_tb_cover_enc
     end
   end
 
-  qp_held_at_63: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  qp_held_at_63 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_taken && !first_block_q && last_qp_q == 6'd63 && meta_i.qp == 6'd63);
-  qp_reaches_0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  qp_reaches_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_taken && !first_block_q && last_qp_q != 6'd0 && meta_i.qp == 6'd0);
-  qp_held_at_0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  qp_held_at_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_taken && !first_block_q && last_qp_q == 6'd0 && meta_i.qp == 6'd0);
-  qp_rises: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  qp_rises :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_taken && !first_block_q && meta_i.qp > last_qp_q);
-  qp_falls: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  qp_falls :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_taken && !first_block_q && meta_i.qp < last_qp_q);
-  row_start_block: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      block_taken && meta_i.hdr.row_start);
+  row_start_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) block_taken && meta_i.hdr.row_start);
 
 endmodule

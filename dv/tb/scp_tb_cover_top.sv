@@ -5,49 +5,49 @@ module scp_tb_cover_top
 #(
     parameter int unsigned NUM_LANES = 8
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         rst_n_i,
-    input logic                         sched_idle_i,
-    input logic                         frame_start_i,
-    input frame_cfg_t                   frame_cfg_i,
-    input logic                         frame_done_i,
-    input frame_status_t                frame_status_i,
-    input check_e                       check_code_i,
-    input frame_cfg_t                   lane_cfg_i,
-    input logic         [NUM_LANES-1:0] enc_job_valid_i,
-    input logic         [NUM_LANES-1:0] enc_job_ready_i,
-    input logic         [NUM_LANES-1:0] dec_job_valid_i,
-    input logic         [NUM_LANES-1:0] dec_job_ready_i,
-    input logic         [NUM_LANES-1:0] enc_rpt_valid_i,
-    input logic         [NUM_LANES-1:0] enc_rpt_ready_i,
-    input tile_report_t [NUM_LANES-1:0] enc_rpt_i,
-    input logic         [NUM_LANES-1:0] dec_rpt_valid_i,
-    input logic         [NUM_LANES-1:0] dec_rpt_ready_i,
-    input tile_report_t [NUM_LANES-1:0] dec_rpt_i,
-    input logic                         tbl_beat_valid_i,
-    input logic                         apb_psel_i,
-    input logic                         apb_penable_i,
-    input logic                         apb_pwrite_i,
-    input logic                         apb_pready_i,
-    input logic                         apb_pslverr_i,
-    input logic                         irq_i,
-    input logic                         axi_arvalid_i,
-    input logic                         axi_arready_i,
-    input logic         [ AXI_ID_W-1:0] axi_arid_i,
-    input logic                         axi_rvalid_i,
-    input logic                         axi_rready_i,
-    input logic         [ AXI_ID_W-1:0] axi_rid_i,
-    input logic         [          1:0] axi_rresp_i,
-    input logic                         axi_rlast_i,
-    input logic                         axi_awvalid_i,
-    input logic                         axi_awready_i,
-    input logic                         axi_wvalid_i,
-    input logic                         axi_wready_i,
-    input logic                         axi_wlast_i,
-    input logic                         axi_bvalid_i,
-    input logic                         axi_bready_i,
-    input logic         [          1:0] axi_bresp_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          rst_n_i,
+    input logic                          sched_idle_i,
+    input logic                          frame_start_i,
+    input frame_cfg_t                    frame_cfg_i,
+    input logic                          frame_done_i,
+    input frame_status_t                 frame_status_i,
+    input check_e                        check_code_i,
+    input frame_cfg_t                    lane_cfg_i,
+    input logic          [NUM_LANES-1:0] enc_job_valid_i,
+    input logic          [NUM_LANES-1:0] enc_job_ready_i,
+    input logic          [NUM_LANES-1:0] dec_job_valid_i,
+    input logic          [NUM_LANES-1:0] dec_job_ready_i,
+    input logic          [NUM_LANES-1:0] enc_rpt_valid_i,
+    input logic          [NUM_LANES-1:0] enc_rpt_ready_i,
+    input tile_report_t  [NUM_LANES-1:0] enc_rpt_i,
+    input logic          [NUM_LANES-1:0] dec_rpt_valid_i,
+    input logic          [NUM_LANES-1:0] dec_rpt_ready_i,
+    input tile_report_t  [NUM_LANES-1:0] dec_rpt_i,
+    input logic                          tbl_beat_valid_i,
+    input logic                          apb_psel_i,
+    input logic                          apb_penable_i,
+    input logic                          apb_pwrite_i,
+    input logic                          apb_pready_i,
+    input logic                          apb_pslverr_i,
+    input logic                          irq_i,
+    input logic                          axi_arvalid_i,
+    input logic                          axi_arready_i,
+    input logic          [ AXI_ID_W-1:0] axi_arid_i,
+    input logic                          axi_rvalid_i,
+    input logic                          axi_rready_i,
+    input logic          [ AXI_ID_W-1:0] axi_rid_i,
+    input logic          [          1:0] axi_rresp_i,
+    input logic                          axi_rlast_i,
+    input logic                          axi_awvalid_i,
+    input logic                          axi_awready_i,
+    input logic                          axi_wvalid_i,
+    input logic                          axi_wready_i,
+    input logic                          axi_wlast_i,
+    input logic                          axi_bvalid_i,
+    input logic                          axi_bready_i,
+    input logic          [          1:0] axi_bresp_i
 );
 
   localparam int unsigned MaxReads = 16;
@@ -55,18 +55,26 @@ module scp_tb_cover_top
   // Frame parameters at the descriptor's start
   covergroup encode_frame_cg;
     chroma: coverpoint frame_cfg_i.chroma {
-      bins c400 = {CHROMA_400}; bins c420 = {CHROMA_420}; bins c422 = {CHROMA_422};
+      bins c400 = {CHROMA_400};
+      bins c420 = {CHROMA_420};
+      bins c422 = {CHROMA_422};
       bins c444 = {CHROMA_444};
     }
     bit_depth: coverpoint frame_cfg_i.bit_depth {
-      bins d8 = {8}; bins d10 = {10}; bins d12 = {12}; bins d16 = {16};
+      bins d8 = {8};
+      bins d10 = {10};
+      bins d12 = {12};
+      bins d16 = {16};
       bins other = {9, 11, 13, 14, 15};
     }
     quantizer: coverpoint frame_cfg_i.quant {
       bins uniform = {QUANT_UNIFORM}; bins sign_hiding = {QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
     init_qp: coverpoint frame_cfg_i.init_qp {
-      bins qp0 = {0}; bins low = {[1 : 20]}; bins middle = {[21 : 42]}; bins high = {[43 : 62]};
+      bins qp0 = {0};
+      bins low = {[1 : 20]};
+      bins middle = {[21 : 42]};
+      bins high = {[43 : 62]};
       bins qp63 = {63};
     }
     scaling: coverpoint frame_cfg_i.scaling_en {bins flat = {0}; bins lists = {1};}
@@ -81,11 +89,16 @@ module scp_tb_cover_top
   // Decode parameters come from the stream header, so they are taken at the first tile
   covergroup decode_frame_cg;
     chroma: coverpoint lane_cfg_i.chroma {
-      bins c400 = {CHROMA_400}; bins c420 = {CHROMA_420}; bins c422 = {CHROMA_422};
+      bins c400 = {CHROMA_400};
+      bins c420 = {CHROMA_420};
+      bins c422 = {CHROMA_422};
       bins c444 = {CHROMA_444};
     }
     bit_depth: coverpoint lane_cfg_i.bit_depth {
-      bins d8 = {8}; bins d10 = {10}; bins d12 = {12}; bins d16 = {16};
+      bins d8 = {8};
+      bins d10 = {10};
+      bins d12 = {12};
+      bins d16 = {16};
       bins other = {9, 11, 13, 14, 15};
     }
     quantizer: coverpoint lane_cfg_i.quant {
@@ -98,34 +111,45 @@ module scp_tb_cover_top
   int unsigned status_bit;
   covergroup frame_status_cg;
     bit_set: coverpoint status_bit {
-      bins budget_error = {FS_BUDGET_ERR}; bins setup_read_error = {FS_SETUP_READ_ERR};
-      bins setup_check_error = {FS_SETUP_CHECK_ERR}; bins write_error = {FS_WRITE_ERR};
+      bins budget_error = {FS_BUDGET_ERR};
+      bins setup_read_error = {FS_SETUP_READ_ERR};
+      bins setup_check_error = {FS_SETUP_CHECK_ERR};
+      bins write_error = {FS_WRITE_ERR};
       bins tile_error = {FS_TILE_ERR};
     }
   endgroup
 
   covergroup check_code_cg;
     code: coverpoint check_code_i {
-      bins magic = {CHK_MAGIC}; bins field_range = {CHK_FIELD_RANGE};
-      bins table_id = {CHK_TABLE_ID}; bins slot_range = {CHK_SLOT_RANGE};
-      bins coef_size = {CHK_COEF_SIZE}; bins weight = {CHK_WEIGHT};
-      bins directory_range = {CHK_DIR_RANGE}; bins budget = {CHK_BUDGET};
+      bins magic = {CHK_MAGIC};
+      bins field_range = {CHK_FIELD_RANGE};
+      bins table_id = {CHK_TABLE_ID};
+      bins slot_range = {CHK_SLOT_RANGE};
+      bins coef_size = {CHK_COEF_SIZE};
+      bins weight = {CHK_WEIGHT};
+      bins directory_range = {CHK_DIR_RANGE};
+      bins budget = {CHK_BUDGET};
     }
   endgroup
 
   // Tile status bits in the lanes' reports
   covergroup encode_tile_status_cg;
     bit_set: coverpoint status_bit {
-      bins read_error = {TS_READ_ERR}; bins bad_header = {TS_BAD_HEADER};
-      bins directory_error = {TS_DIR_ERR}; bins cap_overflow = {TS_CAP_OVERFLOW};
-      bins tail_escape = {TS_ESCAPED}; bins write_error = {TS_WRITE_ERR};
+      bins read_error = {TS_READ_ERR};
+      bins bad_header = {TS_BAD_HEADER};
+      bins directory_error = {TS_DIR_ERR};
+      bins cap_overflow = {TS_CAP_OVERFLOW};
+      bins tail_escape = {TS_ESCAPED};
+      bins write_error = {TS_WRITE_ERR};
     }
   endgroup
 
   covergroup decode_tile_status_cg;
     bit_set: coverpoint status_bit {
-      bins read_error = {TS_READ_ERR}; bins decode_error = {TS_DECODE_ERR};
-      bins tail_escape = {TS_ESCAPED}; bins write_error = {TS_WRITE_ERR};
+      bins read_error = {TS_READ_ERR};
+      bins decode_error = {TS_DECODE_ERR};
+      bins tail_escape = {TS_ESCAPED};
+      bins write_error = {TS_WRITE_ERR};
     }
   endgroup
 
@@ -185,7 +209,7 @@ module scp_tb_cover_top
     read_out_of_order = 1'b0;
     read_interleaved  = 1'b0;
     if (!rst_n_i) begin
-      reads_open = 0;
+      reads_open  = 0;
       writes_open = 0;
       read_ids.delete();
       read_mid_burst_q <= 1'b0;
@@ -243,44 +267,59 @@ module scp_tb_cover_top
   end
 
   // Resets in the middle of traffic, and the first cycle after release
-  reset_during_encode: cover property (@(posedge clk_i) reset_hit && encode_busy_q);
-  reset_during_decode: cover property (@(posedge clk_i) reset_hit && decode_busy_q);
-  reset_with_reads_open: cover property (@(posedge clk_i) reset_hit && reads_open_q);
-  reset_with_writes_open: cover property (@(posedge clk_i) reset_hit && writes_open_q);
-  reset_mid_write_burst: cover property (@(posedge clk_i) reset_hit && write_burst_q);
-  reset_during_table_copy: cover property (@(posedge clk_i) reset_hit && table_copy_q);
-  reset_during_apb_wait: cover property (@(posedge clk_i) reset_hit && apb_waiting_q);
-  apb_access_after_reset: cover property (@(posedge clk_i) reset_released && apb_psel_i);
+  reset_during_encode :
+  cover property (@(posedge clk_i) reset_hit && encode_busy_q);
+  reset_during_decode :
+  cover property (@(posedge clk_i) reset_hit && decode_busy_q);
+  reset_with_reads_open :
+  cover property (@(posedge clk_i) reset_hit && reads_open_q);
+  reset_with_writes_open :
+  cover property (@(posedge clk_i) reset_hit && writes_open_q);
+  reset_mid_write_burst :
+  cover property (@(posedge clk_i) reset_hit && write_burst_q);
+  reset_during_table_copy :
+  cover property (@(posedge clk_i) reset_hit && table_copy_q);
+  reset_during_apb_wait :
+  cover property (@(posedge clk_i) reset_hit && apb_waiting_q);
+  apb_access_after_reset :
+  cover property (@(posedge clk_i) reset_released && apb_psel_i);
 
   // AXI backpressure, order and errors
-  read_address_stalled: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      axi_arvalid_i && !axi_arready_i);
-  write_address_stalled: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      axi_awvalid_i && !axi_awready_i);
-  write_data_stalled: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      axi_wvalid_i && !axi_wready_i);
-  reads_at_limit: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      reads_open == MaxReads);
-  read_out_of_order_burst: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      read_out_of_order);
-  read_interleaved_beats: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      read_interleaved);
-  read_error_response: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  read_address_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) axi_arvalid_i && !axi_arready_i);
+  write_address_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) axi_awvalid_i && !axi_awready_i);
+  write_data_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) axi_wvalid_i && !axi_wready_i);
+  reads_at_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) reads_open == MaxReads);
+  read_out_of_order_burst :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) read_out_of_order);
+  read_interleaved_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) read_interleaved);
+  read_error_response :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       axi_rvalid_i && axi_rready_i && axi_rresp_i != 2'b00);
-  write_error_response: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  write_error_response :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       axi_bvalid_i && axi_bready_i && axi_bresp_i != 2'b00);
 
   // Register port
-  apb_error_response: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  apb_error_response :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       apb_psel_i && apb_penable_i && apb_pready_i && apb_pslverr_i);
-  apb_wait_state: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  apb_wait_state :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       apb_psel_i && apb_penable_i && !apb_pready_i);
-  interrupt_raised: cover property (@(posedge clk_i) disable iff (!rst_n_i) irq_i);
+  interrupt_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i) irq_i);
 
   // Lanes
-  all_encoder_lanes_busy: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  all_encoder_lanes_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       !sched_idle_i && lane_cfg_i.dir == DIR_ENCODE && enc_job_ready_i == '0);
-  all_decoder_lanes_busy: cover property (@(posedge clk_i) disable iff (!rst_n_i)
+  all_decoder_lanes_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
       !sched_idle_i && lane_cfg_i.dir == DIR_DECODE && dec_job_ready_i == '0);
 
 endmodule
