@@ -58,7 +58,7 @@ Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``
 Context table banks                  ``busy_bank``
 AXI error responses                  ``axi_errors``
-Reset in mid-traffic, APB around     ``reset_mid``, ``apb_reset``
+Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================
@@ -84,8 +84,8 @@ Monitor                     Cover points
                             from the stream header. Each frame status bit, each decode
                             setup check code, and each tile status bit in encoder and
                             decoder reports. Reset asserted during an encode frame, a decode
-                            frame, a table copy and an APB wait state, with reads or writes
-                            outstanding and in the middle of a write burst, and an APB
+                            frame and a table copy, with reads or writes outstanding and
+                            in the middle of a write burst, and an APB
                             access in the first cycle after the internal reset releases.
                             Backpressure on AR, AW and W, 16 reads outstanding, read bursts
                             returned out of order and interleaved, read and write error

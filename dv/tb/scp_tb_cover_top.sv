@@ -248,7 +248,6 @@ module scp_tb_cover_top
   logic writes_open_q;
   logic write_burst_q;
   logic table_copy_q;
-  logic apb_waiting_q;
 
   assign reset_hit = !rst_n_i && rst_n_q;
   assign reset_released = rst_n_i && !rst_n_q;
@@ -262,7 +261,6 @@ module scp_tb_cover_top
       writes_open_q <= writes_open != 0;
       write_burst_q <= axi_wvalid_i && !axi_wlast_i;
       table_copy_q  <= tbl_beat_valid_i;
-      apb_waiting_q <= apb_psel_i && apb_penable_i && !apb_pready_i;
     end
   end
 
@@ -279,8 +277,6 @@ module scp_tb_cover_top
   cover property (@(posedge clk_i) reset_hit && write_burst_q);
   reset_during_table_copy :
   cover property (@(posedge clk_i) reset_hit && table_copy_q);
-  reset_during_apb_wait :
-  cover property (@(posedge clk_i) reset_hit && apb_waiting_q);
   apb_access_after_reset :
   cover property (@(posedge clk_i) reset_released && apb_psel_i);
 

@@ -1258,6 +1258,7 @@ class scp_tb_env;
   `include "scp_tb_tests_rate.svh"
   `include "scp_tb_tests_gaps.svh"
 `include "scp_tb_tests_tcq.svh"
+  `include "scp_tb_tests_reset.svh"
 
   task run_test(string name);
     case (name)
@@ -1275,6 +1276,7 @@ class scp_tb_env;
       "ring": test_ring();
       "busy_bank": test_busy_bank();
       "reset_mid": test_reset_mid();
+      "reset_sweep": test_reset_sweep();
       "apb_reset": test_apb_reset();
       "axi_errors": test_axi_errors();
       "throughput": test_throughput();
