@@ -1277,6 +1277,7 @@ class scp_tb_env;
       "busy_bank": test_busy_bank();
       "reset_mid": test_reset_mid();
       "reset_sweep": test_reset_sweep();
+      "dec_axi_errors": test_dec_axi_errors();
       "apb_reset": test_apb_reset();
       "axi_errors": test_axi_errors();
       "throughput": test_throughput();
