@@ -49,8 +49,34 @@ The tests that run in ``make test`` but do not fail it are listed in
   example descriptor names, it has been run on the model alone (README,
   Example frame). The design run with TCQ takes about half an hour and has
   not completed.
-- Line and branch coverage has not been measured against the 90% target, and
-  the test plan's cover points are not written yet.
+- Coverage (``make coverage``) has been measured on the small build's suite
+  only, without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
+  loaded machine both passed the runner's 30-minute limit with the
+  instrumented testbench, and the large build's instrumented testbench had not
+  finished compiling after 70 minutes, so the large build, the macro suite and
+  the random-start suite have no figures yet. On the 33 runs measured, lines
+  are at 97.94% and branches at 97.11%, and every unit is above 90% in both.
+  The uncovered points are mostly decoder checks for truncated bits and level
+  ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the defaults of state
+  machines that list every state but one (``scp_deq``, ``scp_pack_ctl``,
+  ``scp_sched``, ``scp_regs``), and back-pressure arms where a ready is never
+  low in the same cycle as its valid.
+- 325 of the 376 cover points were hit on that data. Of the rest, 12 are the
+  DMA lanes 2 to 7 that only the large build has, 24 are TCQ crosses that
+  ``enc_tcq_sweep`` should reach, 4 are the decoder's read and write errors
+  that ``dec_axi_errors`` aims at, and one (reset during an APB wait) was
+  taken out of the plan because the specification does not say what an
+  access cut by reset returns. The remaining 10 are listed with their reasons
+  in ``dv/coverage/known_misses.txt``: a cap overflow, which the cap check
+  prevents, an input error after a tail escape, a tile-owned write error on
+  encode, three same-cycle races in ``scp_regs``, a decoded byte count that
+  differs from the index, a residual level out of range, and the directory
+  range check code.
+- The new tests ``reset_sweep`` and ``dec_axi_errors`` have not yet passed a
+  full regression. ``dec_axi_errors`` expects frame status bits 5 and 8 for a
+  read error on decode tile data and bits 4 and 14 for a write error on it.
+- Tests that fail with ``$fatal`` write no coverage data, so the known-failing
+  ``throughput`` and ``throughput_tcq`` add nothing to the figures.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
   aim of ten. The regression and the mutant runs take about 19 minutes each
   side by side, and the longest single jobs are the trellis and decoder unit
