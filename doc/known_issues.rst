@@ -57,10 +57,11 @@ The tests that run in ``make test`` but do not fail it are listed in
   the random-start suite have no figures yet. On the 33 runs measured, lines
   are at 97.94% and branches at 97.11%, and every unit is above 90% in both.
   The uncovered points are mostly decoder checks for truncated bits and level
-  ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the defaults of state
-  machines that list every state but one (``scp_deq``, ``scp_pack_ctl``,
-  ``scp_sched``, ``scp_regs``), and back-pressure arms where a ready is never
-  low in the same cycle as its valid.
+  ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the default arms of
+  state-machine cases in ``scp_deq``, ``scp_pack_ctl``, ``scp_sched`` and
+  ``scp_regs`` (not excluded, because their cases were not checked to be
+  full), and the arms taken when a ready is low while its valid is high, which
+  the tests never arrange for those handshakes.
 - 325 of the 376 cover points were hit on that data. Of the rest, 12 are the
   DMA lanes 2 to 7 that only the large build has, 24 are TCQ crosses that
   ``enc_tcq_sweep`` should reach, 4 are the decoder's read and write errors
