@@ -57,7 +57,7 @@ Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``
 Context table banks                  ``busy_bank``
-AXI error responses                  ``axi_errors``
+AXI error responses                  ``axi_errors``, ``dec_axi_errors``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Throughput targets                   ``throughput``, ``throughput_tcq``
@@ -153,3 +153,6 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as a
 file pattern, the source text that marks the excluded lines (or a region from
 one text to the next, or ``*`` for the whole file), and the reason. The report
 prints how many points each entry removes.
+
+The figures of the last measurement are given in ``README.rst``, and the
+cover points and units that miss their targets in ``doc/known_issues.rst``.
