@@ -73,9 +73,17 @@ The tests that run in ``make test`` but do not fail it are listed in
   encode, three same-cycle races in ``scp_regs``, a decoded byte count that
   differs from the index, a residual level out of range, and the directory
   range check code.
-- The new tests ``reset_sweep`` and ``dec_axi_errors`` have not yet passed a
-  full regression. ``dec_axi_errors`` expects frame status bits 5 and 8 for a
-  read error on decode tile data and bits 4 and 14 for a write error on it.
+- ``reset_sweep`` passes on the small build and has not run on the large
+  one. ``dec_axi_errors`` fails on the small build. Its read error on decode
+  tile data gives frame status bits 5 and 8 as expected, but its write error
+  on the tile data gives bits 5 and 14 (status 0x4020) without bit 4, which
+  the test expects. The interface specification says that a write error is
+  recorded in the frame status and in the tile that owns the write, and that
+  bit 4 alone marks one without a tile, so it does not settle whether bit 4 is
+  also set here. On encode, ``axi_errors`` sees the opposite, bit 4 set and no
+  tile's write-error bit, although the slot writes belong to tiles. The
+  specification must say which is meant, and then the test or the design
+  changes.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
@@ -159,8 +167,8 @@ Review weaknesses
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
-- The tile write-error bit (status bit 6, frame bit 14) and an input error
-  after a tail escape are reached only by cover points, not by a test.
+- The encoder's tile write-error bit (status bit 6, frame bit 14) and an
+  input error after a tail escape are not reached by any test.
 - The ``CutReadError`` case of the ``scp_bacd`` unit testbench sends its read
   error in place of the fourth data word, so a tile of four words or fewer
   ends normally and the case fails. Its draws follow the design's cycle
