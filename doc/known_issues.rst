@@ -49,13 +49,13 @@ The tests that run in ``make test`` but do not fail it are listed in
   example descriptor names, it has been run on the model alone (README,
   Example frame). The design run with TCQ takes about half an hour and has
   not completed.
-- Coverage (``make coverage``) has been measured on the small build's suite
-  only, without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
+- Coverage (``make coverage``) has been measured on the small build only
+  (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
   loaded machine both passed the runner's 30-minute limit with the
   instrumented testbench, and the large build's instrumented testbench had not
-  finished compiling after 70 minutes, so the large build, the macro suite and
-  the random-start suite have no figures yet. On the 33 runs measured, lines
-  are at 97.94% and branches at 97.11%, and every unit is above 90% in both.
+  finished compiling after 100 minutes, so the large build and the macro suite
+  have no figures yet. On the runs measured, lines are at 98.31% and branches
+  at 97.45%, and every unit is above 90% in both.
   The uncovered points are mostly decoder checks for truncated bits and level
   ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the default arms of
   state-machine cases in ``scp_deq``, ``scp_pack_ctl``, ``scp_sched`` and
