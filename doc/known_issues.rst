@@ -55,7 +55,9 @@ The tests that run in ``make test`` but do not fail it are listed in
   instrumented testbench, and the large build's instrumented testbench had not
   finished compiling after 100 minutes, so the large build and the macro suite
   have no figures yet. On the runs measured, lines are at 98.31% and branches
-  at 97.45%, and every unit is above 90% in both.
+  at 97.45%, and every unit is above 90% in both. Four runs of the large build
+  (``smoke``, ``enc_frames``, ``dec_frames`` and ``enc_sweep``) added to that
+  data leave both figures unchanged and hit the 12 DMA lane bins below.
   The uncovered points are mostly decoder checks for truncated bits and level
   ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the default arms of
   state-machine cases in ``scp_deq``, ``scp_pack_ctl``, ``scp_sched`` and
