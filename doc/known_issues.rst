@@ -62,8 +62,45 @@ The tests that run in ``make test`` but do not fail it are listed in
   example descriptor names, it has been run on the model alone (README,
   Example frame). The design run with TCQ takes about half an hour and has
   not completed.
-- Line and branch coverage has not been measured against the 90% target, and
-  the test plan's cover points are not written yet.
+- Coverage (``make coverage``) has been measured on the small build only
+  (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
+  loaded machine both passed the runner's 30-minute limit with the
+  instrumented testbench, and the large build's instrumented testbench had not
+  finished compiling after 100 minutes, so the large build and the macro suite
+  have no figures yet. On the runs measured, lines are at 98.31% and branches
+  at 97.45%, and every unit is above 90% in both. Four runs of the large build
+  (``smoke``, ``enc_frames``, ``dec_frames`` and ``enc_sweep``) added to that
+  data leave both figures unchanged and hit the 12 DMA lane bins below.
+  The uncovered points are mostly decoder checks for truncated bits and level
+  ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the default arms of
+  state-machine cases in ``scp_deq``, ``scp_pack_ctl``, ``scp_sched`` and
+  ``scp_regs`` (not excluded, because their cases were not checked to be
+  full), and the arms taken when a ready is low while its valid is high, which
+  the tests never arrange for those handshakes.
+- 325 of the 376 cover points were hit on that data. Of the rest, 12 are the
+  DMA lanes 2 to 7 that only the large build has, 24 are TCQ crosses that
+  ``enc_tcq_sweep`` should reach, 4 are the decoder's read and write errors
+  that ``dec_axi_errors`` aims at, and one (reset during an APB wait) was
+  taken out of the plan because the specification does not say what an
+  access cut by reset returns. The remaining 10 are listed with their reasons
+  in ``dv/coverage/known_misses.txt``: a cap overflow, which the cap check
+  prevents, an input error after a tail escape, a tile-owned write error on
+  encode, three same-cycle races in ``scp_regs``, a decoded byte count that
+  differs from the index, a residual level out of range, and the directory
+  range check code.
+- ``reset_sweep`` passes on the small build and has not run on the large
+  one. ``dec_axi_errors`` fails on the small build. Its read error on decode
+  tile data gives frame status bits 5 and 8 as expected, but its write error
+  on the tile data gives bits 5 and 14 (status 0x4020) without bit 4, which
+  the test expects. The interface specification says that a write error is
+  recorded in the frame status and in the tile that owns the write, and that
+  bit 4 alone marks one without a tile, so it does not settle whether bit 4 is
+  also set here. On encode, ``axi_errors`` sees the opposite, bit 4 set and no
+  tile's write-error bit, although the slot writes belong to tiles. The
+  specification must say which is meant, and then the test or the design
+  changes.
+- Tests that fail with ``$fatal`` write no coverage data, so the known-failing
+  ``throughput`` and ``throughput_tcq`` add nothing to the figures.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
   aim of ten. The regression and the mutant runs take about 19 minutes each
   side by side, and the longest single jobs are the trellis and decoder unit
