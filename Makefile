@@ -76,18 +76,22 @@ sim: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
 
 # The model is C, which Verilator would compile as C++, so it is linked as a library
 $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard dv/model/*.h) sw/scp_ctx_tables.h
-	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) $(MODEL_LIB)
+	@mkdir -p $(MODEL_DIR)
+	flock $(MODEL_DIR).lock $(MAKE) -C dv/model BUILD=$(MODEL_DIR) $(MODEL_LIB)
 
 $(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
 	@mkdir -p $(BUILD_DIR)
 	sed -e 's#^+incdir+rtl/#+incdir+$(RTL_DIR)/#' -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
 
+# The regression and the mutant runs may ask for the small testbench at once, so a lock lets
+# one of them build it while the other waits and then finds it up to date
 $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
 	@echo "== build $* testbench"
 	@mkdir -p $(BUILD_DIR)/$*
-	verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
-		-o Vtb -f $(RTL_LIST) $(TB_SOURCES) $(MODEL_LIB) \
-		> $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
+	flock $(BUILD_DIR)/$*.lock sh -c 'if [ -e $@ ] && [ -z "$$(find $^ -newer $@)" ]; then exit 0; fi; \
+		verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
+		-o Vtb -f $(RTL_LIST) $(TB_SOURCES) $(MODEL_LIB) > $(BUILD_DIR)/$*/build.log 2>&1' \
+		|| (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
 
 include tools/tools.mk
 
@@ -120,9 +124,9 @@ mutant-gen:
 # Deliberate one-line faults of the units listed in dv/mutants/units.txt
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
-mutants:
+mutants: $(BUILD_DIR)/small/Vtb
 	$(PYTHON) scripts/mutants.py run --units-file dv/mutants/units.txt --jobs $(MUTANT_JOBS) \
-		--build $(BUILD_DIR)/mutants --build-jobs $(MUTANT_BUILD_JOBS)
+		--build $(BUILD_DIR)/mutants --build-jobs $(MUTANT_BUILD_JOBS) --base $(BUILD_DIR)/small
 
 # Unit testbenches alone
 unit:

@@ -16,20 +16,28 @@ only when its line is gone or its fault does not build, and later draws only
 add rows.
 
 ``make mutants`` runs the rows of every unit listed in
-``dv/mutants/units.txt`` with ``scripts/mutants.py run``. It first builds the
-small testbench once, unchanged, as the base. For each row it copies
-``rtl/``, applies the fault, generates the testbench's C++ from the copy with
-``make mutant-gen`` and copies the base's object folder. Only the generated
-files that differ from the base's are replaced, so the compiler rebuilds only
-the files that the fault changed, usually two or three. The named test then
-runs with ``+max_errors=1`` so that it stops at its first error. A failing test,
-a failed assertion or the testbench's cycle watchdog kills the mutant. A build
+``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is the
+small testbench of the regression, unchanged, which it builds first unless
+``make test`` has built it already (a lock lets the two share one build when
+they run at once). For each row it copies ``rtl/``, applies the fault,
+generates the testbench's C++ from the copy with ``make mutant-gen`` and
+copies the base's object folder. Only the generated files that differ from
+the base's are replaced, so the compiler rebuilds only the files that the
+fault changed, usually two or three. The named test then runs with
+``+max_errors=1`` so that it stops at its first error. A failing test, a
+failed assertion or the testbench's cycle watchdog kills the mutant. A build
 error or a wall-clock time-out is no kill and is reported as such.
+
+The rows that take longest start first: unit rows, which build their own
+testbench, then rows in the order of their test's clean-run cycles, because a
+survivor runs its test to the end. The run fails when a row gives no verdict
+or when a row survives that is neither listed in
+``dv/mutants/equivalent.txt`` nor waived in ``dv/mutants/waived.txt``.
 
 The test column names a top-level test as ``test/seed``. A unit testbench is
 named ``unit:NAME/seed`` and runs through ``dv/unit/NAME/run.sh`` on the small
-build, with ``RTL_DIR`` pointing at the changed copy, which only the DMA's
-script takes so far. Options of the script
+build, with ``RTL_DIR`` pointing at the changed copy, which the DMA's and the
+context memory's scripts take so far. Options of the script
 select rows (``--rows``), try another test (``--test``) and keep each row's
 sources and objects for debugging (``--keep``). Each row's build and test logs
 stay in ``$BUILD_DIR/mutants/rows/``.

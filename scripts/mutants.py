@@ -18,6 +18,8 @@ import zlib
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 
 # Fixed operator list, tried in this order from a drawn starting point
 OPERATORS = [
@@ -390,11 +392,18 @@ def run(args):
     start = time.time()
     base = None
     if any(not row["test"].startswith("unit:") for row in selected):
-        base = build_base(build, args.jobs * args.build_jobs)
-        if base is None:
-            print(f"mutants: the base testbench did not build, see {os.path.join(build, 'base.log')}")
-            return 2
-        print(f"mutants: base built in {time.time() - start:.0f} s", flush=True)
+        if args.base:
+            base = os.path.abspath(args.base)
+            if not os.path.exists(os.path.join(base, "Vtb")):
+                print(f"mutants: no testbench in {base}")
+                return 2
+            print(f"mutants: base is the small testbench in {base}", flush=True)
+        else:
+            base = build_base(build, args.jobs * args.build_jobs)
+            if base is None:
+                print(f"mutants: the base testbench did not build, see {os.path.join(build, 'base.log')}")
+                return 2
+            print(f"mutants: base built in {time.time() - start:.0f} s", flush=True)
 
     # Give each mutant's watchdog three times the cycles of its test's clean run, so that a
     # mutant that hangs is caught in seconds rather than at the frame time-out
@@ -405,8 +414,10 @@ def run(args):
             budget[test] = 3 * cycles + 50000 if cycles else None
             print(f"mutants: clean run of {test}: " + (f"{cycles} cycles" if cycles else "FAILED"), flush=True)
 
-    # Unit rows first, since their own builds take longest
-    selected.sort(key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
+    # Start the longest rows first: unit rows, which build their own testbench, then rows
+    # whose test runs longest, since a survivor runs its test to the end
+    selected.sort(key=lambda row: (not row["test"].startswith("unit:"), -(budget.get(row["test"]) or 0),
+                                   int(row["id"])))
     print(f"mutants: running {len(selected)} rows with {args.jobs} at a time", flush=True)
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -429,7 +440,36 @@ def run(args):
                    key=int)
     print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other} "
           f"in {time.time() - start:.0f} s")
-    return 0 if not other else 2
+
+    # A survivor needs an equivalence proof or one of the few waivers
+    proved = listed_rows(EQUIVALENT)
+    waived = listed_rows(WAIVED)
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows are waived, and at most two may be")
+        return 1
+    for key in survived:
+        if key in proved:
+            print(f"mutants: row {key} survives and is proved equivalent (make mutants-equiv)")
+        elif key in waived:
+            print(f"mutants: row {key} survives and is waived: {waived[key]}")
+    unexplained = [key for key in survived if key not in proved and key not in waived]
+    if unexplained:
+        print(f"mutants: rows {unexplained} survive with neither a proof nor a waiver")
+    if other:
+        return 2
+    return 1 if unexplained else 0
+
+
+def listed_rows(path):
+    """Rows named in the first column of a list, with the rest of the first line of each."""
+    rows = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split(None, 1)
+                if words and not words[0].startswith("#"):
+                    rows.setdefault(words[0], words[1].strip() if len(words) > 1 else "")
+    return rows
 
 
 def timed(function, *arguments):
@@ -455,6 +495,7 @@ def main():
     two.add_argument("--test", default="", help="run the rows against this test/seed instead of their own")
     two.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     two.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each mutant build")
+    two.add_argument("--base", default="", help="a built small testbench folder to start each mutant build from")
     two.add_argument("--timeout", type=int, default=900)
     two.add_argument("--keep", action="store_true", help="keep each row's sources and objects")
     three = sub.add_parser("apply")

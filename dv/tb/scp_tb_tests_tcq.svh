@@ -71,15 +71,17 @@
     flush_frames(descs, decodes);
   endtask
 
-  // Shapes, bit depths, every QP, chroma formats and scaling weights
-  task test_enc_tcq_sweep();
+  // Shapes, bit depths, every QP, chroma formats and scaling weights. Part 0 runs the four
+  // sections in turn, and parts 1 to 4 run one each, so that the regression can run them side
+  // by side.
+  task test_enc_tcq_sweep(input int part);
     params_t params;
     desc_t descs[$];
     bit decodes[$];
     start_tests();
 
     // Every block shape, five blocks so that one rates from a merged shadow
-    for (int lw = 2; lw <= 6; lw++) begin
+    for (int lw = 2; lw <= 6 && part inside {0, 1}; lw++) begin
       for (int lh = 2; lh <= 6; lh++) begin
         tcq_params(params);
         params[P_SHAPE] = SHAPE_FIXED;
@@ -95,7 +97,7 @@
     flush_frames(descs, decodes);
 
     // QP 0 to 63 with bit depth, chroma format and weights turning over
-    for (int qp = 0; qp < 64; qp++) begin
+    for (int qp = 0; qp < 64 && part inside {0, 2}; qp++) begin
       tcq_params(params);
       params[P_QP] = qp;
       params[P_BIT_DEPTH] = 8 + qp % 9;
@@ -111,7 +113,7 @@
     flush_frames(descs, decodes);
 
     // The widest shift and the smallest Lambda: 64-wide blocks at depth 16 and QP 0 to 4
-    for (int qp = 0; qp <= 4; qp++) begin
+    for (int qp = 0; qp <= 4 && part inside {0, 3}; qp++) begin
       tcq_params(params);
       params[P_QP] = qp;
       params[P_BIT_DEPTH] = 16;
@@ -129,6 +131,7 @@
 
     // Directed cases with the trellis
     foreach (tcq_cases[i]) begin
+      if (!(part inside {0, 4})) break;
       tcq_params(params);
       params[P_CASE] = tcq_cases[i];
       $display("[tb] TCQ case %0d: %s", tcq_cases[i], case_name(tcq_cases[i]));

@@ -3,21 +3,22 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build}/unit_ctx
 seed=${SEED:-1}
 
 mkdir -p "$build"
 echo "building scp_ctx testbench in $build"
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
-  -I"$root/rtl/common" \
-  "$root/rtl/pkg/scp_pkg.sv" \
-  "$root/rtl/common/scp_ram_1r1w.sv" \
-  "$root/rtl/enc/scp_ctx.sv" \
+  -I"$rtl/common" \
+  "$rtl/pkg/scp_pkg.sv" \
+  "$rtl/common/scp_ram_1r1w.sv" \
+  "$rtl/enc/scp_ctx.sv" \
   "$root/dv/unit/ctx/tb_scp_ctx.sv" \
   --top-module tb_scp_ctx --Mdir "$build" -o tb_scp_ctx > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"
-  exit 1
+  exit 2
 }
 
 echo "running with seed $seed"
