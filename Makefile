@@ -52,7 +52,8 @@ SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed}
 	+verilator+rand+reset+$(2) +verilator+coverage+file+{log}.dat
 RANDOM_START_CASES := dv/tests/cases/second_simulator.txt
 UNIT_CASES := dv/tests/cases/unit.txt
-UNIT_RUN = bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
+UNIT_BUILD_JOBS ?= 2
+UNIT_RUN = env UNIT_BUILD_JOBS=$(UNIT_BUILD_JOBS) bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
 .PHONY: all lint test sim elab model-test rd coverage mutant-gen mutants unit formal formal-cover \
 	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))

@@ -89,27 +89,14 @@ Timing and sign-off
 Surviving mutants
 -----------------
 
-Rows 9, 10, 18 and 23 of ``dv/mutants/table.csv`` survive and are proved
-equivalent to the design by ``make mutants-equiv`` (``doc/mutants.rst``).
-Row 23 was proved against ``scp_ctx`` before the rate shadow was added, and
-must be proved again. These rows survive without a proof:
-
-- Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
-  codes nothing, and is probably equivalent in function.
-- Row 34 (``scp_bin_cap``, bound of block ``k`` cut to 23 bits): a block's
-  bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
-  16-bit levels, is 58,312), so the cut never changes the sum.
-
-- Row 36 (``scp_tcq_trellis_acs``, end choice cleared to 1 instead of 0):
-  the cleared value is probably overwritten before it is read. No proof has
-  been run.
-- Row 38 (``scp_tcq_trellis_front``, ``>`` for ``>=`` in a clamp to a cap):
-  equivalent by inspection, because a value equal to the cap gives the cap
-  either way. No proof has been run.
-- Row 39 (``scp_tcq_trellis_acs``, loop bound one past the end): the extra
-  iteration only reads past an array, and the row is probably equivalent.
-- Row 44 (``scp_ctx``, read enable of a context bank raised for every way):
-  it reads a way whose data is not used, so it probably changes only power.
+Rows 9, 10, 18, 23, 36, 38 and 39 of ``dv/mutants/table.csv`` survive and are
+proved equivalent to the design by ``make mutants-equiv``. Rows 20 and 34
+survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
+Row 44 survives its original test, ``enc_frames``, and is run against the
+context memory's unit testbench instead (``doc/mutants.rst``). After a change
+to the RTL, rows whose line moved are followed with
+``python3 scripts/mutants.py relocate``, and a change to a unit that holds a
+proved row needs ``make mutants-equiv`` again.
 
 Review weaknesses
 -----------------

@@ -61,21 +61,60 @@ run against the design's own reference, so that a proof cannot pass on a job
 that compares nothing. Any result other than a proof fails the target.
 ``tools/README.rst`` names the tools that run these steps.
 
-===== ==================== ========================================== ================================
-Row   Unit                 Fault                                      Proved by ``make mutants-equiv``
-===== ==================== ========================================== ================================
-9     ``scp_dma_rd_issue`` burst split generated once past the last   equivalent in both builds
-                           client
-10    ``scp_dma_rd_slots`` free-slot search starts two slots past the equivalent in both builds
-                           last
-18    ``scp_sdh``          candidate pricing runs to position 16      equivalent
-23    ``scp_ctx``          forwarding compare runs to a third read    equivalent as encoder and as
-                                                                      decoder context memory
-===== ==================== ========================================== ================================
+A proof at the ports of the unit that holds the line covers the whole design,
+because the rest of the design sees the unit only through those ports and the
+proof holds for every input sequence, legal or not. Each row is therefore
+proved at the smallest unit that holds its line, which keeps ``scp_tcq``
+(about 200,000 cells) out of the proofs.
 
-In each of them the extra iteration only writes past the end of an array,
-which the language drops, or tests a bit past the end, which reads as x and so
-takes the ``else`` branch. The proofs hold for the units as they are now, so
-a change to a listed unit or to one of its parameters needs
+===== ========================= ======================================== ================================
+Row   Unit                      Fault                                    Proved by ``make mutants-equiv``
+===== ========================= ======================================== ================================
+9     ``scp_dma_rd_issue``      burst split generated once past the last equivalent in both builds
+                                client
+10    ``scp_dma_rd_slots``      free-slot search starts two slots past   equivalent in both builds
+                                the last
+18    ``scp_sdh``               candidate pricing runs to position 16    equivalent
+23    ``scp_ctx``               forwarding compare runs to a third read  equivalent as encoder and as
+                                                                         decoder context memory, with
+                                                                         the rate shadow
+36    ``scp_tcq_trellis_acs``   end choice of the block-end register     equivalent
+                                cleared to 1
+38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
+                                lowest candidate level
+39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       equivalent
+===== ========================= ======================================== ================================
+
+In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of
+an array, which the language drops, or tests a bit past the end, which reads
+as x and so takes the ``else`` branch. In row 36 the cleared field never
+reaches a port, because the block-end output takes its end choice from the
+comparison of the end metrics. In row 38 a half level equal to the cap gives
+the cap either way. The proofs hold for the units as they are now, so a
+change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
 
+Waived and retargeted rows
+--------------------------
+
+Two rows survive with neither a test nor a proof, and are waived in
+``dv/mutants/waived.txt``, each with its reason.
+
+===== ================ ================================================================
+Row   Unit             Reason
+===== ================ ================================================================
+20    ``scp_bin``      A group reaches pass 2 only with a level above 3, so its sign
+                       count is 1 to 16, never 0 or 31, and both conditions pick the
+                       sign pass. A proof of ``scp_bin`` would need that invariant
+                       across the group record of ``scp_bin_prep``.
+34    ``scp_bin_cap``  The cut drops bit 23 of the block bound, which is below 2^17 for
+                       every legal block (at most 58,312 for a block of 1,024 16-bit
+                       levels), so the sum never changes. At the unit's ports the bound
+                       is free, so no unit proof holds.
+===== ================ ================================================================
+
+Row 44 (``scp_ctx``, read enable raised for every way) survives
+``enc_frames``, in which no stall of the coder falls on such a read, and is run
+against the context memory's unit testbench (``unit:ctx/1``). That testbench
+holds the coder packets back on a quarter of the cycles, so the read data of
+a stalled packet is overwritten by a read of another way before it is used.

@@ -282,12 +282,12 @@ def verdict_of(status, log_path):
     return "not run"
 
 
-def run_unit(row, work, seed, timeout):
+def run_unit(row, work, seed, timeout, jobs):
     """Run a unit testbench (test column unit:NAME/SEED) on the mutated copy; its script exits 2
     when the testbench does not build."""
     unit = row["test"].split(":", 1)[1].partition("/")[0]
     environment = dict(os.environ, RTL_DIR=os.path.join(work, "rtl"), BUILD_DIR=os.path.join(work, "unit"),
-                       SEED=str(seed), UNIT_BUILDS="small")
+                       SEED=str(seed), UNIT_BUILDS="small", UNIT_BUILD_JOBS=str(jobs))
     log_path = os.path.join(work, "test.log")
     with open(log_path, "w") as log:
         try:
@@ -339,7 +339,7 @@ def run_row(row, base, build, jobs, timeout, keep, cycles=None):
         test, _, seed = row["test"].partition("/")
         seed = int(seed or 1)
         if test.startswith("unit:"):
-            return run_unit(row, work, seed, timeout)
+            return run_unit(row, work, seed, timeout, jobs)
 
         # Generate from relative paths, as the base was, so that unchanged files compare equal
         for name in ("Makefile", "dv", "tools"):

@@ -30,7 +30,7 @@ for variant in unit lane; do
   echo "building the $variant testbench in $dir"
   # Compile without optimization. The build takes a third of the compile time of -Os, which
   # outweighs the slower runs of its three seeds.
-  if ! verilator --binary -j 2 -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary -j "${UNIT_BUILD_JOBS:-2}" -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \

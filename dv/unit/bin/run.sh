@@ -8,7 +8,8 @@ seed=${SEED:-1}
 
 mkdir -p "$build"
 echo "building scp_bin testbench in $build"
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+# Compile without optimization, because the build takes far longer than the run
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
   -I"$root/rtl/common" -I"$root/dv/unit/bace" \
   "$root/rtl/pkg/scp_pkg.sv" \
   "$root/rtl/common/scp_fifo.sv" \

@@ -9,7 +9,8 @@ seed=${SEED:-1}
 
 mkdir -p "$build"
 echo "building scp_ctx testbench in $build"
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+# Compile without optimization, because the build takes far longer than the run
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
   -I"$rtl/common" \
   "$rtl/pkg/scp_pkg.sv" \
   "$rtl/common/scp_ram_1r1w.sv" \

@@ -14,8 +14,9 @@ for build_params in "small -GNUM_LANES=2 -GAXI_DATA_W=128" "large -GNUM_LANES=8 
   build=${BUILD_DIR:-$root/build}/unit_dma_$name
   mkdir -p "$build"
   echo "building scp_dma testbench, $name build, in $build"
+  # Compile without optimization, because the build takes far longer than the run
   # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
     -I"$rtl/common" \
     "$rtl/pkg/scp_pkg.sv" \
     "$rtl/common/scp_fifo.sv" \

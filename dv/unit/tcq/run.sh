@@ -10,7 +10,7 @@ mkdir -p "$build"
 echo "building scp_tcq testbench in $build"
 # Compile without optimization. The run takes about 16 s longer, and compiling the large
 # generated code takes minutes less.
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 -CFLAGS -O0 \
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
   -I"$root/rtl/common" \
   "$root/rtl/pkg/scp_pkg.sv" \
   "$root/rtl/common/scp_fifo.sv" \

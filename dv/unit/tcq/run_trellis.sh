@@ -16,7 +16,8 @@ make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libscp_model.a" >
 
 echo "building scp_tcq trellis testbench in $build"
 cd "$root"
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+# Compile without optimization, because the build takes far longer than the run
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
   -Irtl/common -Idv/model \
   -f rtl/scp.f \
   dv/unit/tcq/tb_scp_tcq_trellis.sv "$build/model/libscp_model.a" \
