@@ -2,11 +2,13 @@
 # Regression runner
 
 import argparse
-import concurrent.futures
+import heapq
 import os
+import queue
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -147,43 +149,74 @@ def main():
         print(f"{'BUILT' if code == 0 else 'FAIL '} {name} testbench ({time.time() - start:.0f} s)", flush=True)
         return code == 0
 
-    # Tests without a build start at once, in the order given, while the builds run beside them
+    # Tests without a build start at once while the builds run beside them. A free job takes the
+    # ready test of the earliest suite, then the earliest line of its list, so that the tests of
+    # a build that finishes late (the large one) go ahead of shorter ones queued before them.
     passed = failed = expected = 0
     unexpected_passes = []
     times = []
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(builds))) as builders:
-        building = {builders.submit(run_build, name): name for name in builds}
-        futures = [pool.submit(run_one, job, args.logs, args.timeout) for job in jobs
-                   if build_of(job[0]) is None]
-        for done in concurrent.futures.as_completed(building):
-            name = building[done]
-            waiting = [job for job in jobs if build_of(job[0]) == name]
-            if done.result():
-                futures += [pool.submit(run_one, job, args.logs, args.timeout) for job in waiting]
-            else:
-                for suite, test, seed, _ in waiting:
-                    failed += 1
-                    print(f"FAIL  {suite}/{test} seed {seed}: the {name} testbench did not build, "
-                          f"see {os.path.join(args.logs, f'build.{name}.log')}", flush=True)
-        for future in concurrent.futures.as_completed(futures):
-            (suite, test, seed, _), ok, seconds, log = future.result()
-            times.append((seconds, f"{suite}/{test}/{seed}"))
-            reason = known_reason(known, suite, test, seed)
-            label = f"{suite}/{test} seed {seed} ({seconds:.0f} s)"
-            if ok:
-                passed += 1
-                print(f"PASS  {label}", flush=True)
-                if reason is not None:
-                    unexpected_passes.append(f"{suite}/{test}/{seed}")
-            elif reason is not None:
-                expected += 1
-                print(f"KNOWN {label}: {reason}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {label}: {last_error(log)}", flush=True)
-                print(f"      log {log}", flush=True)
+    suite_rank = {name: index for index, (name, _, _) in enumerate(args.suite)}
+    ready = []
+    ready_lock = threading.Condition()
+    results = queue.Queue()
+    pending = [len(builds)]
+
+    def make_ready(batch):
+        with ready_lock:
+            for job in batch:
+                heapq.heappush(ready, (suite_rank[job[0]], jobs.index(job), job))
+            ready_lock.notify_all()
+
+    def worker():
+        while True:
+            with ready_lock:
+                while not ready and pending[0]:
+                    ready_lock.wait()
+                if not ready:
+                    return
+                job = heapq.heappop(ready)[2]
+            results.put(run_one(job, args.logs, args.timeout))
+
+    def build_and_release(name):
+        waiting = [job for job in jobs if build_of(job[0]) == name]
+        if run_build(name):
+            make_ready(waiting)
+        else:
+            for suite, test, seed, _ in waiting:
+                results.put(((suite, test, seed, None), None, 0.0, os.path.join(args.logs, f"build.{name}.log")))
+        with ready_lock:
+            pending[0] -= 1
+            ready_lock.notify_all()
+
+    make_ready([job for job in jobs if build_of(job[0]) is None])
+    threads = [threading.Thread(target=build_and_release, args=(name,)) for name in builds]
+    threads += [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for _ in range(len(jobs)):
+        (suite, test, seed, _), ok, seconds, log = results.get()
+        if ok is None:
+            failed += 1
+            print(f"FAIL  {suite}/{test} seed {seed}: its testbench did not build, see {log}", flush=True)
+            continue
+        times.append((seconds, f"{suite}/{test}/{seed}"))
+        reason = known_reason(known, suite, test, seed)
+        label = f"{suite}/{test} seed {seed} ({seconds:.0f} s)"
+        if ok:
+            passed += 1
+            print(f"PASS  {label}", flush=True)
+            if reason is not None:
+                unexpected_passes.append(f"{suite}/{test}/{seed}")
+        elif reason is not None:
+            expected += 1
+            print(f"KNOWN {label}: {reason}", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL  {label}: {last_error(log)}", flush=True)
+            print(f"      log {log}", flush=True)
+    for thread in threads:
+        thread.join()
 
     slowest = ", ".join(f"{name} {seconds:.0f} s" for seconds, name in sorted(times, reverse=True)[:5])
     print(f"regression took {time.time() - start:.0f} s; slowest: {slowest}")
