@@ -13,6 +13,7 @@ shift 3
 
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
+budget=${EQUIV_BUDGET:-900}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 libs=()
 for group in SIMPLE INVBUF AO OA SEQ; do
@@ -60,18 +61,25 @@ for golden in design mutant; do
     echo "coarse_cells: true"
     echo "clock: ['clk_i']"
     echo "hints: ['in/stages']"
-    echo "budget_wall_s: 900"
+    echo "budget_wall_s: $budget"
     echo "report_json: $golden.json"
     echo "log_file: $golden.log"
   } > "$out/$golden.yaml"
 done
 
-# Prove the design, then the mutant
+# Prove the design, then the mutant. A mutant whose reference is the design's, byte for byte,
+# has the design's job, so the design's proof stands for it.
+goldens=(design mutant)
+if cmp -s "$out/in/design_ref.v" "$out/in/mutant_ref.v"; then
+  echo "equiv: the mutant's reference is the design's"
+  goldens=(design)
+fi
 status=0
-for golden in design mutant; do
+for golden in "${goldens[@]}"; do
   echo "equiv: $golden reference against the design's netlist"
   if (cd "$out" && "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1); then
     echo "equiv: row $row $top $golden: equivalent"
+    [ "${#goldens[@]}" -eq 2 ] || echo "equiv: row $row $top mutant: equivalent, with the design's reference"
   else
     code=$?
     status=1
