@@ -37,13 +37,23 @@ echo "equiv: row $row on $top $*"
 # Apply the fault to a copy
 python3 scripts/mutants.py apply --row "$row" --out "$out/mutant"
 
-# Write both references and the design's netlist
-echo "equiv: references and netlist"
+# Write both references
+echo "equiv: references"
 "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" -o "$out/in/design_ref.v" \
   --findings "$out/in/design_ref.findings" "${sources[@]}" > "$out/ref_design.log" 2>&1
 (cd "$out/mutant" && "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" \
   -o "$out/in/mutant_ref.v" --findings "$out/in/mutant_ref.findings" "${sources[@]}") \
   > "$out/ref_mutant.log" 2>&1
+
+# A faulty copy that elaborates to the design's reference, byte for byte, is the same logic,
+# which proves the row with no job to run
+if grep -q "^module $top(" "$out/in/design_ref.v" && cmp -s "$out/in/design_ref.v" "$out/in/mutant_ref.v"; then
+  echo "equiv: row $row $top mutant: equivalent, its reference is the design's"
+  exit 0
+fi
+
+# Synthesize the design
+echo "equiv: netlist"
 "$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --threads 2 --stages "$out/in/stages" \
   -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" > "$out/synth.log" 2>&1
 
@@ -67,21 +77,24 @@ for golden in design mutant; do
   } > "$out/$golden.yaml"
 done
 
-# Prove the design, then the mutant. A mutant whose reference is the design's, byte for byte,
-# has the design's job, so the design's proof stands for it.
-goldens=(design mutant)
-if cmp -s "$out/in/design_ref.v" "$out/in/mutant_ref.v"; then
-  echo "equiv: the mutant's reference is the design's"
-  goldens=(design)
-fi
-status=0
-for golden in "${goldens[@]}"; do
+# Prove the design and the mutant side by side
+for golden in design mutant; do
   echo "equiv: $golden reference against the design's netlist"
-  if (cd "$out" && "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1); then
+  (
+    cd "$out"
+    code=0
+    "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1 || code=$?
+    echo "$code" > "$golden.status"
+  ) &
+done
+wait
+
+status=0
+for golden in design mutant; do
+  code=$(cat "$out/$golden.status")
+  if [ "$code" -eq 0 ]; then
     echo "equiv: row $row $top $golden: equivalent"
-    [ "${#goldens[@]}" -eq 2 ] || echo "equiv: row $row $top mutant: equivalent, with the design's reference"
   else
-    code=$?
     status=1
     echo "equiv: row $row $top $golden: exit $code"
     grep -v "^\[" "$out/$golden.out" | head -20
