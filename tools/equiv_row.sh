@@ -2,7 +2,7 @@
 # Equivalence of one mutant row with the design
 # Usage, from the repository top: tools/equiv_row.sh ROW TOP OUT_DIR [NAME=VALUE ..]
 # The mutant's reference is the golden with its x values free, so the design's netlist must match
-# whatever value a read past an end gives. The design's own reference is checked first, to show
+# whatever value a read past an end gives. The design's own reference is checked as well, to show
 # that the job passes without the fault.
 set -euo pipefail
 
