@@ -52,13 +52,16 @@ A row whose fault changes nothing that a port can see survives every test,
 and is proved equivalent to the design instead. ``make mutants-equiv`` takes
 each line of ``dv/mutants/equivalent.txt`` (a row, the unit module that holds
 its line, and the unit's parameters in one build), applies the fault to a copy
-of ``rtl/``, writes an equivalence reference of the faulty unit and
-synthesizes the unit from the design. The design's netlist is then checked
-against the faulty reference, with every undefined value of the reference
-(such as a read past the end of an array) left free, so the proof holds
-whatever value a simulator or a synthesis gives it. The same check is first
-run against the design's own reference, so that a proof cannot pass on a job
-that compares nothing. Any result other than a proof fails the target.
+of ``rtl/`` and writes an equivalence reference of the unit from the design
+and from the faulty copy. When the two references are the same, byte for
+byte, the fault elaborates to the same logic and the row is proved. Otherwise
+the unit is synthesized from the design, and its netlist is checked against
+the faulty reference, with every undefined value of the reference (such as a
+read past the end of an array) left free, so the proof holds whatever value a
+simulator or a synthesis gives it. The same check is run beside it against
+the design's own reference, so that a proof cannot pass on a job that
+compares nothing. Any result other than a proof fails the target, and each
+check has a wall budget of 900 seconds unless ``EQUIV_BUDGET`` gives another.
 ``tools/README.rst`` names the tools that run these steps.
 
 A proof at the ports of the unit that holds the line covers the whole design,
