@@ -78,14 +78,14 @@ Row   Unit                      Fault                                    Proved 
 10    ``scp_dma_rd_slots``      free-slot search starts two slots past   equivalent in both builds
                                 the last
 18    ``scp_sdh``               candidate pricing runs to position 16    equivalent
-23    ``scp_ctx``               forwarding compare runs to a third read  equivalent as encoder and as
-                                                                         decoder context memory, with
-                                                                         the rate shadow
+23    ``scp_ctx``               forwarding compare runs to a third read  same reference as the design, as
+                                                                         encoder and as decoder context
+                                                                         memory
 36    ``scp_tcq_trellis_acs``   end choice of the block-end register     equivalent
                                 cleared to 1
 38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
                                 lowest candidate level
-39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       equivalent
+39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
 ===== ========================= ======================================== ================================
 
 In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of
