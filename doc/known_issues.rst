@@ -52,9 +52,13 @@ The tests that run in ``make test`` but do not fail it are listed in
 - Line and branch coverage has not been measured against the 90% target, and
   the test plan's cover points are not written yet.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
-  aim of ten. The regression and the mutant runs take about 19 minutes each
-  side by side, and the longest single jobs are the trellis and decoder unit
-  testbenches and ``enc_tcq_sweep`` on the large build.
+  aim of ten, before the mutant runs were given the regression's small
+  testbench and the unit testbenches were compiled without optimization
+  (README, CI time). The new layout has not been timed on a machine of its
+  own. On the shared development machine, at a load average of 60 to 87, the
+  ``scp_dma`` and ``scp_tcq`` unit testbenches reached the regression's
+  1,800 s time-out while compiling, so that run failed for want of CPU and
+  gave no figure.
 
 Timing and sign-off
 -------------------
