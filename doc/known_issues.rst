@@ -93,8 +93,17 @@ Timing and sign-off
 Surviving mutants
 -----------------
 
-Rows 9, 10, 18, 23, 36, 38 and 39 of ``dv/mutants/table.csv`` survive and are
-proved equivalent to the design by ``make mutants-equiv``. Rows 20 and 34
+Rows 9, 10, 18, 23 and 39 of ``dv/mutants/table.csv`` survive and are
+proved equivalent to the design by ``make mutants-equiv``. Rows 36
+(``scp_tcq_trellis_acs``, end choice cleared to 1) and 38
+(``scp_tcq_trellis_front``, ``>=`` for ``>`` in a clamp) survive and are
+equivalent by inspection, but their checks ran out of a 3,600 s budget on a
+loaded machine, for the design's own reference as well, so they have no proof
+yet and ``make mutants`` fails on them (``doc/mutants.rst``). For
+``scp_tcq_trellis_acs`` the checker found no relation between the registers
+and asked for the reset (``rst_ni``) to be named, which the job does not do
+yet. Naming it, or raising ``EQUIV_BUDGET`` on an idle machine, is the next
+step. Rows 20 and 34
 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
 Row 44 survives its original test, ``enc_frames``, and is run against the
 context memory's unit testbench instead (``doc/mutants.rst``). After a change

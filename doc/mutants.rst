@@ -81,21 +81,24 @@ Row   Unit                      Fault                                    Proved 
 23    ``scp_ctx``               forwarding compare runs to a third read  same reference as the design, as
                                                                          encoder and as decoder context
                                                                          memory
-36    ``scp_tcq_trellis_acs``   end choice of the block-end register     equivalent
-                                cleared to 1
-38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
-                                lowest candidate level
 39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
 ===== ========================= ======================================== ================================
 
-In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of
-an array, which the language drops, or tests a bit past the end, which reads
-as x and so takes the ``else`` branch. In row 36 the cleared field never
-reaches a port, because the block-end output takes its end choice from the
-comparison of the end metrics. In row 38 a half level equal to the cap gives
-the cap either way. The proofs hold for the units as they are now, so a
+In each of them the extra iteration only writes past the end of an array,
+which the language drops, or tests a bit past the end, which reads as x and
+so takes the ``else`` branch. The proofs hold for the units as they are now, so a
 change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
+
+Rows 36 and 38 are listed in ``dv/mutants/equivalent.txt`` but commented
+out, because their checks gave no answer. On ``scp_tcq_trellis_acs`` and
+``scp_tcq_trellis_front`` (about 50,000 cells each) the check of the design's
+own reference and that of the faulty one both ran out of a 3,600 s budget on a
+machine at a load average of about 75. Both rows are equivalent by
+inspection. In row 36 the cleared field never reaches a port, because the
+block-end output takes its end choice from the comparison of the end metrics,
+and in row 38 a half level equal to the cap gives the cap either way. Until
+they are proved, ``make mutants`` fails on them.
 
 Waived and retargeted rows
 --------------------------
