@@ -102,9 +102,13 @@ The tests that run in ``make test`` but do not fail it are listed in
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
-  aim of ten. The regression and the mutant runs take about 19 minutes each
-  side by side, and the longest single jobs are the trellis and decoder unit
-  testbenches and ``enc_tcq_sweep`` on the large build.
+  aim of ten, before the mutant runs were given the regression's small
+  testbench and the unit testbenches were compiled without optimization
+  (README, CI time). The new layout has not been timed on a machine of its
+  own. On the shared development machine, at a load average of 60 to 87, the
+  ``scp_dma`` and ``scp_tcq`` unit testbenches reached the regression's
+  1,800 s time-out while compiling, so that run failed for want of CPU and
+  gave no figure.
 - ``tile_write_error`` fails its decode frame. A write response error on
   the output of decoder tile 1 sets that tile's write-error bit (tile status
   0x40, frame bits 5 and 14), but frame status bit 4 stays clear, so
@@ -149,27 +153,23 @@ Timing and sign-off
 Surviving mutants
 -----------------
 
-Rows 9, 10, 18 and 23 of ``dv/mutants/table.csv`` survive and are proved
-equivalent to the design by ``make mutants-equiv`` (``doc/mutants.rst``).
-Row 23 was proved against ``scp_ctx`` before the rate shadow was added, and
-must be proved again. These rows survive without a proof:
-
-- Row 20 (``scp_bin``, sign pass entered with no signs): costs a cycle and
-  codes nothing, and is probably equivalent in function.
-- Row 34 (``scp_bin_cap``, bound of block ``k`` cut to 23 bits): a block's
-  bound is below ``2^17`` for every legal block (the largest, a 32x32 block of
-  16-bit levels, is 58,312), so the cut never changes the sum.
-
-- Row 36 (``scp_tcq_trellis_acs``, end choice cleared to 1 instead of 0):
-  the cleared value is probably overwritten before it is read. No proof has
-  been run.
-- Row 38 (``scp_tcq_trellis_front``, ``>`` for ``>=`` in a clamp to a cap):
-  equivalent by inspection, because a value equal to the cap gives the cap
-  either way. No proof has been run.
-- Row 39 (``scp_tcq_trellis_acs``, loop bound one past the end): the extra
-  iteration only reads past an array, and the row is probably equivalent.
-- Row 44 (``scp_ctx``, read enable of a context bank raised for every way):
-  it reads a way whose data is not used, so it probably changes only power.
+Rows 9, 10, 18, 23 and 39 of ``dv/mutants/table.csv`` survive and are
+proved equivalent to the design by ``make mutants-equiv``. Rows 36
+(``scp_tcq_trellis_acs``, end choice cleared to 1) and 38
+(``scp_tcq_trellis_front``, ``>=`` for ``>`` in a clamp) survive and are
+equivalent by inspection, but their checks ran out of a 3,600 s budget on a
+loaded machine, for the design's own reference as well, so they have no proof
+yet and ``make mutants`` fails on them (``doc/mutants.rst``). For
+``scp_tcq_trellis_acs`` the checker found no relation between the registers
+and asked for the reset (``rst_ni``) to be named, which the job does not do
+yet. Naming it, or raising ``EQUIV_BUDGET`` on an idle machine, is the next
+step. Rows 20 and 34
+survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
+Row 44 survives its original test, ``enc_frames``, and is run against the
+context memory's unit testbench instead (``doc/mutants.rst``). After a change
+to the RTL, rows whose line moved are followed with
+``python3 scripts/mutants.py relocate``, and a change to a unit that holds a
+proved row needs ``make mutants-equiv`` again.
 
 Review weaknesses
 -----------------

@@ -16,20 +16,28 @@ only when its line is gone or its fault does not build, and later draws only
 add rows.
 
 ``make mutants`` runs the rows of every unit listed in
-``dv/mutants/units.txt`` with ``scripts/mutants.py run``. It first builds the
-small testbench once, unchanged, as the base. For each row it copies
-``rtl/``, applies the fault, generates the testbench's C++ from the copy with
-``make mutant-gen`` and copies the base's object folder. Only the generated
-files that differ from the base's are replaced, so the compiler rebuilds only
-the files that the fault changed, usually two or three. The named test then
-runs with ``+max_errors=1`` so that it stops at its first error. A failing test,
-a failed assertion or the testbench's cycle watchdog kills the mutant. A build
+``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is the
+small testbench of the regression, unchanged, which it builds first unless
+``make test`` has built it already (a lock lets the two share one build when
+they run at once). For each row it copies ``rtl/``, applies the fault,
+generates the testbench's C++ from the copy with ``make mutant-gen`` and
+copies the base's object folder. Only the generated files that differ from
+the base's are replaced, so the compiler rebuilds only the files that the
+fault changed, usually two or three. The named test then runs with
+``+max_errors=1`` so that it stops at its first error. A failing test, a
+failed assertion or the testbench's cycle watchdog kills the mutant. A build
 error or a wall-clock time-out is no kill and is reported as such.
+
+The rows that take longest start first: unit rows, which build their own
+testbench, then rows in the order of their test's clean-run cycles, because a
+survivor runs its test to the end. The run fails when a row gives no verdict
+or when a row survives that is neither listed in
+``dv/mutants/equivalent.txt`` nor waived in ``dv/mutants/waived.txt``.
 
 The test column names a top-level test as ``test/seed``. A unit testbench is
 named ``unit:NAME/seed`` and runs through ``dv/unit/NAME/run.sh`` on the small
-build, with ``RTL_DIR`` pointing at the changed copy, which only the DMA's
-script takes so far. Options of the script
+build, with ``RTL_DIR`` pointing at the changed copy, which the DMA's and the
+context memory's scripts take so far. Options of the script
 select rows (``--rows``), try another test (``--test``) and keep each row's
 sources and objects for debugging (``--keep``). Each row's build and test logs
 stay in ``$BUILD_DIR/mutants/rows/``.
@@ -44,30 +52,75 @@ A row whose fault changes nothing that a port can see survives every test,
 and is proved equivalent to the design instead. ``make mutants-equiv`` takes
 each line of ``dv/mutants/equivalent.txt`` (a row, the unit module that holds
 its line, and the unit's parameters in one build), applies the fault to a copy
-of ``rtl/``, writes an equivalence reference of the faulty unit and
-synthesizes the unit from the design. The design's netlist is then checked
-against the faulty reference, with every undefined value of the reference
-(such as a read past the end of an array) left free, so the proof holds
-whatever value a simulator or a synthesis gives it. The same check is first
-run against the design's own reference, so that a proof cannot pass on a job
-that compares nothing. Any result other than a proof fails the target.
+of ``rtl/`` and writes an equivalence reference of the unit from the design
+and from the faulty copy. When the two references are the same, byte for
+byte, the fault elaborates to the same logic and the row is proved. Otherwise
+the unit is synthesized from the design, and its netlist is checked against
+the faulty reference, with every undefined value of the reference (such as a
+read past the end of an array) left free, so the proof holds whatever value a
+simulator or a synthesis gives it. The same check is run beside it against
+the design's own reference, so that a proof cannot pass on a job that
+compares nothing. Any result other than a proof fails the target, and each
+check has a wall budget of 900 seconds unless ``EQUIV_BUDGET`` gives another.
 ``tools/README.rst`` names the tools that run these steps.
 
-===== ==================== ========================================== ================================
-Row   Unit                 Fault                                      Proved by ``make mutants-equiv``
-===== ==================== ========================================== ================================
-9     ``scp_dma_rd_issue`` burst split generated once past the last   equivalent in both builds
-                           client
-10    ``scp_dma_rd_slots`` free-slot search starts two slots past the equivalent in both builds
-                           last
-18    ``scp_sdh``          candidate pricing runs to position 16      equivalent
-23    ``scp_ctx``          forwarding compare runs to a third read    equivalent as encoder and as
-                                                                      decoder context memory
-===== ==================== ========================================== ================================
+A proof at the ports of the unit that holds the line covers the whole design,
+because the rest of the design sees the unit only through those ports and the
+proof holds for every input sequence, legal or not. Each row is therefore
+proved at the smallest unit that holds its line, which keeps ``scp_tcq``
+(about 200,000 cells) out of the proofs.
+
+===== ========================= ======================================== ================================
+Row   Unit                      Fault                                    Proved by ``make mutants-equiv``
+===== ========================= ======================================== ================================
+9     ``scp_dma_rd_issue``      burst split generated once past the last equivalent in both builds
+                                client
+10    ``scp_dma_rd_slots``      free-slot search starts two slots past   equivalent in both builds
+                                the last
+18    ``scp_sdh``               candidate pricing runs to position 16    equivalent
+23    ``scp_ctx``               forwarding compare runs to a third read  same reference as the design, as
+                                                                         encoder and as decoder context
+                                                                         memory
+39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
+===== ========================= ======================================== ================================
 
 In each of them the extra iteration only writes past the end of an array,
-which the language drops, or tests a bit past the end, which reads as x and so
-takes the ``else`` branch. The proofs hold for the units as they are now, so
-a change to a listed unit or to one of its parameters needs
+which the language drops, or tests a bit past the end, which reads as x and
+so takes the ``else`` branch. The proofs hold for the units as they are now, so a
+change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
 
+Rows 36 and 38 are listed in ``dv/mutants/equivalent.txt`` but commented
+out, because their checks gave no answer. On ``scp_tcq_trellis_acs`` and
+``scp_tcq_trellis_front`` (about 50,000 cells each) the check of the design's
+own reference and that of the faulty one both ran out of a 3,600 s budget on a
+machine at a load average of about 75. Both rows are equivalent by
+inspection. In row 36 the cleared field never reaches a port, because the
+block-end output takes its end choice from the comparison of the end metrics,
+and in row 38 a half level equal to the cap gives the cap either way. Until
+they are proved, ``make mutants`` fails on them.
+
+Waived and retargeted rows
+--------------------------
+
+Two rows survive with neither a test nor a proof, and are waived in
+``dv/mutants/waived.txt``, each with its reason.
+
+===== ================ ================================================================
+Row   Unit             Reason
+===== ================ ================================================================
+20    ``scp_bin``      A group reaches pass 2 only with a level above 3, so its sign
+                       count is 1 to 16, never 0 or 31, and both conditions pick the
+                       sign pass. A proof of ``scp_bin`` would need that invariant
+                       across the group record of ``scp_bin_prep``.
+34    ``scp_bin_cap``  The cut drops bit 23 of the block bound, which is below 2^17 for
+                       every legal block (at most 58,312 for a block of 1,024 16-bit
+                       levels), so the sum never changes. At the unit's ports the bound
+                       is free, so no unit proof holds.
+===== ================ ================================================================
+
+Row 44 (``scp_ctx``, read enable raised for every way) survives
+``enc_frames``, in which no stall of the coder falls on such a read, and is run
+against the context memory's unit testbench (``unit:ctx/1``). That testbench
+holds the coder packets back on a quarter of the cycles, so the read data of
+a stalled packet is overwritten by a read of another way before it is used.

@@ -2,7 +2,7 @@
 # Equivalence of one mutant row with the design
 # Usage, from the repository top: tools/equiv_row.sh ROW TOP OUT_DIR [NAME=VALUE ..]
 # The mutant's reference is the golden with its x values free, so the design's netlist must match
-# whatever value a read past an end gives. The design's own reference is checked first, to show
+# whatever value a read past an end gives. The design's own reference is checked as well, to show
 # that the job passes without the fault.
 set -euo pipefail
 
@@ -13,6 +13,7 @@ shift 3
 
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
+budget=${EQUIV_BUDGET:-900}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 libs=()
 for group in SIMPLE INVBUF AO OA SEQ; do
@@ -36,13 +37,23 @@ echo "equiv: row $row on $top $*"
 # Apply the fault to a copy
 python3 scripts/mutants.py apply --row "$row" --out "$out/mutant"
 
-# Write both references and the design's netlist
-echo "equiv: references and netlist"
+# Write both references
+echo "equiv: references"
 "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" -o "$out/in/design_ref.v" \
   --findings "$out/in/design_ref.findings" "${sources[@]}" > "$out/ref_design.log" 2>&1
 (cd "$out/mutant" && "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" \
   -o "$out/in/mutant_ref.v" --findings "$out/in/mutant_ref.findings" "${sources[@]}") \
   > "$out/ref_mutant.log" 2>&1
+
+# A faulty copy that elaborates to the design's reference, byte for byte, is the same logic,
+# which proves the row with no job to run
+if grep -q "^module $top(" "$out/in/design_ref.v" && cmp -s "$out/in/design_ref.v" "$out/in/mutant_ref.v"; then
+  echo "equiv: row $row $top mutant: equivalent, its reference is the design's"
+  exit 0
+fi
+
+# Synthesize the design
+echo "equiv: netlist"
 "$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --threads 2 --stages "$out/in/stages" \
   -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" > "$out/synth.log" 2>&1
 
@@ -60,20 +71,30 @@ for golden in design mutant; do
     echo "coarse_cells: true"
     echo "clock: ['clk_i']"
     echo "hints: ['in/stages']"
-    echo "budget_wall_s: 900"
+    echo "budget_wall_s: $budget"
     echo "report_json: $golden.json"
     echo "log_file: $golden.log"
   } > "$out/$golden.yaml"
 done
 
-# Prove the design, then the mutant
-status=0
+# Prove the design and the mutant side by side
 for golden in design mutant; do
   echo "equiv: $golden reference against the design's netlist"
-  if (cd "$out" && "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1); then
+  (
+    cd "$out"
+    code=0
+    "$eqcheck" --config "$golden.yaml" > "$golden.out" 2>&1 || code=$?
+    echo "$code" > "$golden.status"
+  ) &
+done
+wait
+
+status=0
+for golden in design mutant; do
+  code=$(cat "$out/$golden.status")
+  if [ "$code" -eq 0 ]; then
     echo "equiv: row $row $top $golden: equivalent"
   else
-    code=$?
     status=1
     echo "equiv: row $row $top $golden: exit $code"
     grep -v "^\[" "$out/$golden.out" | head -20
