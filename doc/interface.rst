@@ -395,8 +395,9 @@ A decode error stops the decoder tile. The blocks written before it stay, the
 directory entry gives them, and the lane takes the next tile. The decoder never
 writes outside the tile's region of ``decoded bytes``.
 
-A write error is recorded in the frame status and in the tile that owns the
-write; the frame runs to completion.
+A write error sets frame status bit [4] on either direction, and also the
+write-error bit of the tile that owns the write, when there is one. The frame
+runs to completion.
 
 Meeting requests
 ----------------

@@ -243,7 +243,7 @@ module scp_top #(
       .pk_done_i        (pk_done),
       .pk_bytes_i       (pk_bytes),
       .wr_idle_i        (wr_idle),
-      .wr_err_i         (|wr_err),
+      .wr_err_i         ((|wr_err) || (|bw_err)),
       .wr_tile_err_i    (|wr_err[NUM_LANES-1:0])
   );
 
