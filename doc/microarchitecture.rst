@@ -187,25 +187,42 @@ Module                      Job
 ``scp_tcq_trellis_acs``     the rate stage (lagged template sums and budget,
                             one cycle) and the add-compare-select of one step
                             a cycle, with the survivor registers
-``scp_tcq_trellis_trace``   traceback from the survivor memory, one step a
+``scp_tcq_trellis_trace``   traceback from the survivor memory, two steps a
                             cycle, writing each finished group to the level
                             buffer
 ``scp_tcq_trellis_out``     the block items, and the groups from the last
-                            group down to 0 with the final metadata
+                            group down to 0 with the final metadata, one
+                            item a cycle
 =========================== ================================================
 
-The survivor memory (``scp_ram_1r1w``, 1,024 words) is a ring of steps. A
-word holds both positions' ``z`` capped at 16 bits, their signs, the group
-coordinates and, for every end state, the 3-bit decision and the two
-zero-or-even bits. A coded block takes eight words a group when
-``scp_tcq_quant`` takes it, which it may do only while that many words are
-free, and gives them back when its traceback ends (an all-zero block gives
-them back when the traceback takes it). The add-compare-select writes each
-block from its own base address, which advances by the block's step count,
-so the forward passes of several small blocks, or of one 32x32 block, run
-while an earlier block is traced back. The level buffer (``scp_ram_1r1w``,
-128 group words) has two block slots, taken by the traceback and freed when
-the block item leaves.
+The survivor memory is a ring of 1,024 steps in two ``scp_ram_1r1w`` banks of
+512 words, one for the even and one for the odd addresses. A word holds both
+positions' ``z`` capped at 16 bits, their signs, the group coordinates and,
+for every end state, the 3-bit decision and the two zero-or-even bits. A
+coded block takes eight words a group when ``scp_tcq_quant`` takes it, which
+it may do only while that many words are free. The add-compare-select writes
+each block from its own base address, which advances by the block's step
+count, and places step ``t`` of a block with last step ``T`` at word
+``T - t`` above the base. The traceback therefore reads upwards, in the order
+in which the ring is allocated, two words (one step pair) a cycle from one row
+of both banks, and frees each pair as it reads it. An all-zero block gives
+its words back when it passes the traceback. The forward passes of several
+small blocks, or of one 32x32 block, run while an earlier block is traced
+back, and a large block's words come free over its traceback instead of at
+its end.
+
+The traceback takes a block in the cycle of the previous block's last read,
+so blocks follow each other with no gap. An all-zero block passes in one
+cycle, which keeps the blocks in order. The level buffer (``scp_ram_1r1w``,
+128 group words) is a ring as well. The traceback takes a block's groups (its
+start group plus one) when it starts the block, and the output frees them when
+the block item leaves. At most four blocks hold level words, which is also the
+depth of the queue of traceback results, so the traceback never waits on that
+queue. The output issues one item a cycle, either a group read or a block
+item, and each item waits one cycle in a push register, where a group meets
+its level word, so a coded block of ``g`` groups leaves in ``g + 1`` cycles.
+A 4x4 block thus takes 8 cycles in the forward pass, 4 in the traceback and 2
+in the output, and none of the three adds a cycle between blocks.
 
 In TCQ mode ``scp_tcq_quant`` takes a coded block only when the trellis has
 survivor words for it and the lane's context copy is done (``shadow_ready_i``

@@ -30,6 +30,9 @@ module scp_tcq_trellis
   // Blocks between take and the end of their traceback, which bounds the forward results waiting
   localparam int unsigned BlocksInFlight = 4;
 
+  // Blocks between the start of their traceback and their block item
+  localparam int unsigned LevelBlocks = 4;
+
   logic  step_valid;
   step_t step;
 
@@ -52,8 +55,8 @@ module scp_tcq_trellis
   logic [SURV_ADDR_W-1:0] surv_waddr;
   surv_word_t             surv_wdata;
   logic                   surv_re;
-  logic [SURV_ADDR_W-1:0] surv_raddr;
-  surv_word_t             surv_rdata;
+  logic [SURV_ADDR_W-2:0] surv_raddr;
+  surv_word_t [1:0]       surv_rdata;
   logic                   fwd_valid;
   fwd_done_t              fwd;
 
@@ -70,19 +73,22 @@ module scp_tcq_trellis
       .done_o       (fwd)
   );
 
-  scp_ram_1r1w #(
-      .DEPTH(SURV_WORDS),
-      .WIDTH($bits(surv_word_t))
-  ) u_survivors (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (surv_we),
-      .waddr_i(surv_waddr),
-      .wdata_i(surv_wdata),
-      .re_i   (surv_re),
-      .raddr_i(surv_raddr),
-      .rdata_o(surv_rdata)
-  );
+  // Survivor banks of the even and the odd words, so that the traceback reads two steps a cycle
+  for (genvar bank = 0; bank < 2; bank++) begin : g_survivors
+    scp_ram_1r1w #(
+        .DEPTH(SURV_WORDS / 2),
+        .WIDTH($bits(surv_word_t))
+    ) u_survivors (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (surv_we && (surv_waddr[0] == bank[0])),
+        .waddr_i(surv_waddr[SURV_ADDR_W-1:1]),
+        .wdata_i(surv_wdata),
+        .re_i   (surv_re),
+        .raddr_i(surv_raddr),
+        .rdata_o(surv_rdata[bank])
+    );
+  end
 
   // Forward results wait here for the traceback
   logic      fwd_q_valid;
@@ -107,51 +113,62 @@ module scp_tcq_trellis
       .count_o    (unused_fwd_count)
   );
 
-  // Level slots: two blocks between traceback and output
-  logic [1:0]  level_used_q;
-  logic        level_take;
-  logic        level_release;
-  logic        surv_release;
-  logic [SURV_ADDR_W:0] surv_release_steps;
-  logic        level_we;
+  // Level buffer: a ring of group words, taken in traceback order and freed in output order
+  logic [POOL_ADDR_W:0]   level_free_q;
+  logic [$clog2(LevelBlocks+1)-1:0] level_blocks_q;
+  logic                   level_take;
+  logic [POOL_ADDR_W:0]   level_take_words;
+  logic                   level_release;
+  logic [GROUP_IDX_W:0]   level_release_words;
+  logic                   surv_release;
+  logic                   block_release;
+  logic [SURV_ADDR_W:0]   surv_release_steps;
+  logic                   level_we;
   logic [POOL_ADDR_W-1:0] level_waddr;
   logic [GROUP_WORD_W-1:0] level_wdata;
-  logic        level_re;
+  logic                   level_re;
   logic [POOL_ADDR_W-1:0] level_raddr;
   logic [GROUP_WORD_W-1:0] level_rdata;
-  logic        trace_valid;
-  trace_done_t trace;
-
-  assign level_take = fwd_q_valid && fwd_q_ready;
+  logic                   trace_valid;
+  trace_done_t            trace;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_used_q <= '0;
+      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
+      level_blocks_q <= '0;
     end else if (tile_start_i) begin
-      level_used_q <= '0;
+      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
+      level_blocks_q <= '0;
     end else begin
-      level_used_q <= level_used_q + 2'(level_take) - 2'(level_release);
+      level_free_q <= level_free_q - (level_take ? level_take_words : '0)
+          + (level_release ? (POOL_ADDR_W + 1)'(level_release_words) : '0);
+      level_blocks_q <= level_blocks_q + ($clog2(LevelBlocks + 1))'(level_take)
+          - ($clog2(LevelBlocks + 1))'(level_release);
     end
   end
 
   scp_tcq_trellis_trace u_trace (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tile_start_i (tile_start_i),
-      .fwd_valid_i  (fwd_q_valid),
-      .fwd_ready_o  (fwd_q_ready),
-      .fwd_i        (fwd_q),
-      .level_free_i (level_used_q < 2'd2),
-      .surv_re_o    (surv_re),
-      .surv_raddr_o (surv_raddr),
-      .surv_rdata_i (surv_rdata),
-      .level_we_o   (level_we),
-      .level_waddr_o(level_waddr),
-      .level_wdata_o(level_wdata),
-      .release_valid_o(surv_release),
-      .release_steps_o(surv_release_steps),
-      .done_valid_o (trace_valid),
-      .done_o       (trace)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_start_i      (tile_start_i),
+      .fwd_valid_i       (fwd_q_valid),
+      .fwd_ready_o       (fwd_q_ready),
+      .fwd_i             (fwd_q),
+      .level_slot_i      (32'(level_blocks_q) < LevelBlocks),
+      .level_free_i      (level_free_q),
+      .level_take_o      (level_take),
+      .level_take_words_o(level_take_words),
+      .surv_re_o         (surv_re),
+      .surv_raddr_o      (surv_raddr),
+      .surv_rdata_i      (surv_rdata),
+      .level_we_o        (level_we),
+      .level_waddr_o     (level_waddr),
+      .level_wdata_o     (level_wdata),
+      .release_valid_o   (surv_release),
+      .release_steps_o   (surv_release_steps),
+      .block_release_o   (block_release),
+      .done_valid_o      (trace_valid),
+      .done_o            (trace)
   );
 
   scp_ram_1r1w #(
@@ -168,14 +185,15 @@ module scp_tcq_trellis
       .rdata_o(level_rdata)
   );
 
+  // Every block holding level words has a place here, so the traceback never waits on it
   logic        done_q_valid;
   logic        done_q_ready;
   trace_done_t done_q;
   logic        done_in_ready;
-  logic [1:0]  unused_done_count;
+  logic [$clog2(LevelBlocks+1)-1:0] unused_done_count;
 
   scp_fifo #(
-      .DEPTH(2),
+      .DEPTH(LevelBlocks),
       .WIDTH($bits(trace_done_t))
   ) u_done_fifo (
       .clk_i      (clk_i),
@@ -204,12 +222,14 @@ module scp_tcq_trellis
       .level_raddr_o  (level_raddr),
       .level_rdata_i  (level_rdata),
       .level_release_o(level_release),
+      .level_release_words_o(level_release_words),
       .item_valid_o   (item_valid_o),
       .item_ready_i   (item_ready_i),
       .item_o         (item_o)
   );
 
-  // Survivor words: a block holds eight a group from its take until its traceback ends
+  // Survivor words: a block takes eight a group when it is taken, and gives each back when the
+  // traceback has read it. A block is open from its take until the traceback's last read.
   logic [SURV_ADDR_W:0] surv_free_q;
   logic [SURV_ADDR_W:0] take_steps;
   logic [2:0]           open_q;
@@ -227,17 +247,26 @@ module scp_tcq_trellis
     end else begin
       surv_free_q <= surv_free_q - (take_i ? take_steps : '0)
           + (surv_release ? surv_release_steps : '0);
-      open_q <= open_q + 3'(take_i) - 3'(surv_release);
+      open_q <= open_q + 3'(take_i) - 3'(block_release);
     end
   end
 
   `SCP_ASSERT(take_allowed, take_i |-> take_ok_o)
   `SCP_ASSERT(fwd_room, fwd_valid |-> fwd_in_ready)
   `SCP_ASSERT(done_room, trace_valid |-> done_in_ready)
-  `SCP_ASSERT(level_count, level_used_q <= 2'd2 && !(level_release && level_used_q == '0))
+  `SCP_ASSERT(level_count, 32'(level_blocks_q) <= LevelBlocks
+      && !(level_release && level_blocks_q == '0))
+  `SCP_ASSERT(level_words, 32'(level_free_q) <= POOL_WORDS)
+  `SCP_ASSERT(level_release_held,
+              level_release |-> 32'(level_free_q) + 32'(level_release_words) <= POOL_WORDS)
   `SCP_ASSERT(surv_count, 32'(surv_free_q) <= SURV_WORDS)
-  `SCP_ASSERT(open_count, 32'(open_q) <= BlocksInFlight && !(surv_release && open_q == '0 && !take_i))
+  `SCP_ASSERT(open_count, 32'(open_q) <= BlocksInFlight && !(block_release && open_q == '0))
   `SCP_ASSERT(surv_release_held,
               surv_release |-> 32'(surv_free_q) + 32'(surv_release_steps) <= SURV_WORDS)
+
+  // The forward pass of a later block never writes a word that the traceback reads
+  `SCP_ASSERT(surv_no_overwrite, surv_we && surv_re |-> surv_waddr[SURV_ADDR_W-1:1] != surv_raddr)
+  `SCP_COVER(trace_overlaps_forward, surv_we && surv_re)
+  `SCP_COVER(trace_back_to_back, level_take && trace_valid)
 
 endmodule

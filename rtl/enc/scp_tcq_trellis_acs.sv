@@ -457,9 +457,10 @@ module scp_tcq_trellis_acs
     end
   end
 
-  // Survivor word of the step
+  // Survivor word of the step, from the top of the block's words down. The traceback then
+  // reads upwards, in the order of allocation, and frees each word as soon as it has read it.
   assign surv_we_o = a_valid_q;
-  assign surv_waddr_o = base_q + SURV_ADDR_W'(a_step_q.step);
+  assign surv_waddr_o = base_q + SURV_ADDR_W'({a_step_q.start_group, 3'b111} - a_step_q.step);
 
   always_comb begin
     surv_wdata_o = '0;
@@ -519,6 +520,7 @@ module scp_tcq_trellis_acs
 
   assign done_valid_o = end_valid_q;
 
+  `SCP_ASSERT(step_in_block, a_valid_q |-> a_step_q.step <= STEP_W'({a_step_q.start_group, 3'b111}))
   `SCP_ASSERT(start_first, step_valid_i && step_i.block_start |-> step_i.group_first)
   `SCP_ASSERT(one_winner, a_valid_q |-> ($countones(win[0]) <= 1 && $countones(win[1]) <= 1
       && $countones(win[2]) <= 1 && $countones(win[3]) <= 1))

@@ -20,6 +20,7 @@ module scp_tcq_trellis_out
     output logic [POOL_ADDR_W-1:0]   level_raddr_o,
     input  logic [GROUP_WORD_W-1:0]  level_rdata_i,
     output logic                     level_release_o,
+    output logic [GROUP_IDX_W:0]     level_release_words_o,
     output logic                     item_valid_o,
     input  logic                     item_ready_i,
     output tq_item_t                 item_o
@@ -59,9 +60,11 @@ module scp_tcq_trellis_out
 
   // Patch the coded block's metadata with the trellis result
   logic        coded;
+  logic        has_groups;
   block_meta_t meta;
 
   assign coded = queue_head.cbf && !queue_head.no_block;
+  assign has_groups = coded && trace_i.cbf;
 
   always_comb begin
     meta = queue_head;
@@ -75,110 +78,91 @@ module scp_tcq_trellis_out
     end
   end
 
-  // Walk the groups from the last one down to 0, then the block item
-  logic                   emit_q;
-  logic [GROUP_IDX_W-1:0] group_q;
-  logic                   read_q;
-  logic [GROUP_IDX_W-1:0] read_group_q;
-  logic                   ready_block;
-  logic                   room;
-  logic                   issue_group;
-  logic                   issue_block;
+  // Issue one item a cycle: the groups from the last one down to 0, then the block item.
+  // Every issue waits one cycle in the push stage, where a group meets its level word.
+  logic                          walk_q;
+  logic [GROUP_IDX_W-1:0]        group_q;
+  logic                          tail_q;
+  logic                          push_q;
+  logic                          push_group_q;
+  logic [GROUP_IDX_W-1:0]        push_index_q;
+  block_meta_t                   push_meta_q;
   logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic                   out_in_ready;
-  logic                   start_emit;
-  logic                   pend1_q;
-  logic                   pend2_q;
+  logic                          out_in_ready;
+  logic                          room;
+  logic                          ready_block;
+  logic                          issue_first;
+  logic                          issue_walk;
+  logic                          issue_block;
+  logic [GROUP_IDX_W-1:0]        read_group;
 
-  assign start_emit = !emit_q && ready_block && coded && trace_i.cbf && !read_q;
-
-  assign room = (out_count <= 3'd1) && !read_q && !pend1_q && !pend2_q;
+  // Count the item in the push stage, so that a full queue never meets a push
+  assign room = (32'(out_count) + 32'(push_q)) < OutDepth;
   assign ready_block = queue_valid && (!coded || trace_valid_i);
-  assign issue_group = emit_q && room;
-  assign issue_block = ready_block && room
-      && (!coded || !trace_i.cbf || (emit_q && group_q == '0 && issue_group));
+  assign issue_first = room && !walk_q && !tail_q && ready_block && has_groups;
+  assign issue_walk = room && walk_q;
+  assign issue_block = room && (tail_q || (!walk_q && ready_block && !has_groups));
+  assign read_group = walk_q ? group_q : trace_i.last_group;
 
   assign queue_pop = issue_block;
   assign trace_ready_o = issue_block && coded;
   assign level_release_o = issue_block && coded;
+  assign level_release_words_o = trace_i.level_words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_q       <= 1'b0;
-      group_q      <= '0;
-      read_q       <= 1'b0;
-      read_group_q <= '0;
+      walk_q  <= 1'b0;
+      group_q <= '0;
+      tail_q  <= 1'b0;
     end else if (tile_start_i) begin
-      emit_q <= 1'b0;
-      read_q <= 1'b0;
+      walk_q <= 1'b0;
+      tail_q <= 1'b0;
     end else begin
-      read_q       <= issue_group;
-      read_group_q <= group_q;
-      if (start_emit) begin
-        emit_q  <= 1'b1;
-        group_q <= trace_i.last_group;
-      end else if (issue_group) begin
-        if (group_q == '0) begin
-          emit_q <= 1'b0;
-        end else begin
-          group_q <= group_q - 1'b1;
-        end
+      if (issue_first || issue_walk) begin
+        walk_q  <= read_group != '0;
+        tail_q  <= read_group == '0;
+        group_q <= read_group - 1'b1;
+      end
+      if (issue_block) begin
+        tail_q <= 1'b0;
       end
     end
   end
 
-  assign level_re_o = issue_group;
-  assign level_raddr_o = {trace_i.slot, group_q};
+  assign level_re_o = issue_first || issue_walk;
+  assign level_raddr_o = trace_i.level_base + POOL_ADDR_W'(read_group);
 
-  // Output queue
-  tq_item_t    push_item;
-  logic        push;
-  block_meta_t block_meta_q;
-  block_meta_t group_meta_q;
-
-  // A block item issued with its last group read follows that group two cycles later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend1_q <= 1'b0;
-      pend2_q <= 1'b0;
+      push_q <= 1'b0;
     end else if (tile_start_i) begin
-      pend1_q <= 1'b0;
-      pend2_q <= 1'b0;
+      push_q <= 1'b0;
     end else begin
-      pend1_q <= issue_block && issue_group;
-      pend2_q <= pend1_q;
+      push_q <= issue_first || issue_walk || issue_block;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_block) begin
-      block_meta_q <= meta;
-    end
-    if (start_emit) begin
-      group_meta_q <= meta;
-    end
+    push_group_q <= !issue_block;
+    push_index_q <= read_group;
+    push_meta_q  <= meta;
   end
+
+  // Output queue
+  tq_item_t push_item;
 
   always_comb begin
     push_item = '0;
-    push = 1'b0;
-    if (read_q) begin
-      push = 1'b1;
+    push_item.meta = push_meta_q;
+    if (push_group_q) begin
       push_item.kind = TQ_ITEM_GROUP;
-      push_item.group = read_group_q;
+      push_item.group = push_index_q;
       push_item.levels = level_rdata_i;
       for (int i = 0; i < 16; i++) begin
         push_item.coef_neg[i] = level_rdata_i[i*LEVEL_W+LEVEL_W-1];
       end
-      push_item.meta = group_meta_q;
-    end else if (pend2_q) begin
-      push = 1'b1;
+    end else begin
       push_item.kind = TQ_ITEM_BLOCK;
-      push_item.meta = block_meta_q;
-    end else if (issue_block && !issue_group) begin
-      push = 1'b1;
-      push_item.kind = TQ_ITEM_BLOCK;
-      push_item.meta = meta;
     end
   end
 
@@ -189,7 +173,7 @@ module scp_tcq_trellis_out
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (tile_start_i),
-      .in_valid_i (push),
+      .in_valid_i (push_q),
       .in_ready_o (out_in_ready),
       .in_data_i  (push_item),
       .out_valid_o(item_valid_o),
@@ -198,8 +182,11 @@ module scp_tcq_trellis_out
       .count_o    (out_count)
   );
 
-  `SCP_ASSERT(out_room, push |-> out_in_ready)
-  `SCP_ASSERT(one_push_source, !(read_q && pend2_q) && !((read_q || pend2_q) && issue_block && !issue_group))
+  `SCP_ASSERT(out_room, push_q |-> out_in_ready)
+  `SCP_ASSERT(one_issue, $countones({issue_first, issue_walk, issue_block}) <= 1)
+  `SCP_ASSERT(walk_or_tail, !(walk_q && tail_q))
+  `SCP_ASSERT(walk_has_block, walk_q || tail_q |-> ready_block && has_groups)
+  `SCP_ASSERT(group_in_block, issue_first |-> trace_i.last_group <= GROUP_IDX_W'(trace_i.level_words - 1'b1))
   `SCP_ASSERT_HANDSHAKE(item_hs, item_valid_o, item_ready_i, item_o)
 
 endmodule

@@ -141,7 +141,8 @@ package scp_tcq_trellis_pkg;
     logic [POS_W-1:0]       last_x;
     logic [POS_W-1:0]       last_y;
     logic [MAX_GROUPS-1:0]  cg_flags;
-    logic                   slot;
+    logic [POOL_ADDR_W-1:0] level_base;
+    logic [GROUP_IDX_W:0]   level_words;
   } trace_done_t;
 
   localparam logic [15:0][3:0] RASTER_OF_SCAN = {

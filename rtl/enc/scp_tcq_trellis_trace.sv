@@ -4,101 +4,227 @@ module scp_tcq_trellis_trace
   import scp_pkg::*;
   import scp_tcq_trellis_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     tile_start_i,
-    input  logic                     fwd_valid_i,
-    output logic                     fwd_ready_o,
-    input  fwd_done_t                fwd_i,
-    input  logic                     level_free_i,
-    output logic                     surv_re_o,
-    output logic [SURV_ADDR_W-1:0]   surv_raddr_o,
-    input  surv_word_t               surv_rdata_i,
-    output logic                     level_we_o,
-    output logic [POOL_ADDR_W-1:0]   level_waddr_o,
-    output logic [GROUP_WORD_W-1:0]  level_wdata_o,
-    output logic                     release_valid_o,
-    output logic [SURV_ADDR_W:0]     release_steps_o,
-    output logic                     done_valid_o,
-    output trace_done_t              done_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       tile_start_i,
+    input  logic                       fwd_valid_i,
+    output logic                       fwd_ready_o,
+    input  fwd_done_t                  fwd_i,
+    input  logic                       level_slot_i,
+    input  logic [POOL_ADDR_W:0]       level_free_i,
+    output logic                       level_take_o,
+    output logic [POOL_ADDR_W:0]       level_take_words_o,
+    output logic                       surv_re_o,
+    output logic [SURV_ADDR_W-2:0]     surv_raddr_o,
+    input  surv_word_t [1:0]           surv_rdata_i,
+    output logic                       level_we_o,
+    output logic [POOL_ADDR_W-1:0]     level_waddr_o,
+    output logic [GROUP_WORD_W-1:0]    level_wdata_o,
+    output logic                       release_valid_o,
+    output logic [SURV_ADDR_W:0]       release_steps_o,
+    output logic                       block_release_o,
+    output logic                       done_valid_o,
+    output trace_done_t                done_o
 );
 
   `include "scp_assert.svh"
 
-  function automatic logic [LEVEL_W-1:0] level_of(input logic [ZC_W-1:0] zc, input logic neg,
-                                                  input logic k, input logic parity);
-    logic [ZC_W:0] half;
+  localparam int unsigned PairW = STEP_W - 1;
+
+  // Level of a position for every quantizer and parity, so that the late state only selects
+  function automatic logic [1:0][1:0][LEVEL_W-1:0] levels_of(input logic [ZC_W-1:0] zc,
+                                                             input logic neg);
+    logic [1:0][1:0][LEVEL_W-1:0] levels;
     logic [ZC_W-1:0] cap;
-    logic [ZC_W-1:0] base;
-    logic [ZC_W-1:0] level;
-    half = ({1'b0, zc} + 17'(k)) >> 1;
     cap = neg ? 16'd32767 : 16'd32766;
-    base = (half > 17'(cap)) ? cap : half[15:0];
-    level = (base[0] == parity) ? base : base + 16'd1;
-    return neg ? LEVEL_W'(-level) : level;
+    for (int k = 0; k < 2; k++) begin
+      logic [ZC_W:0] half;
+      logic [ZC_W-1:0] base;
+      half = ({1'b0, zc} + 17'(k)) >> 1;
+      base = (half > 17'(cap)) ? cap : half[15:0];
+      for (int parity = 0; parity < 2; parity++) begin
+        logic [ZC_W-1:0] level;
+        level = (base[0] == parity[0]) ? base : base + 16'd1;
+        levels[k][parity] = neg ? LEVEL_W'(-level) : level;
+      end
+    end
+    return levels;
   endfunction
 
-  // Job and read pointer
-  logic                    run_q;
-  logic                    level_slot_q;
-  fwd_done_t               job_q;
-  logic [STEP_W-1:0]       read_step_q;
-  logic                    reading_q;
-  logic                    data_valid_q;
-  logic [STEP_W-1:0]       data_step_q;
-  logic                    start;
-  logic                    zero_block;
-  logic                    finish;
+  // One step of the traceback, from the state at the step's end
+  typedef struct packed {
+    logic [1:0]         state;
+    logic               uncoded;
+    logic [2:0]         skip;
+    logic               exit_first;
+    logic               exit_second;
+    logic [LEVEL_W-1:0] level_first;
+    logic [LEVEL_W-1:0] level_second;
+  } back_t;
 
+  // The group coordinates of the word are read by the caller
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic back_t step_back(input surv_word_t word, input logic [1:0] entry,
+                                      input logic uncoded, input logic [2:0] skip);
+    back_t result;
+    logic [2:0] decision;
+    logic [1:0] even;
+    logic [1:0] parities;
+    logic [1:0] middle;
+    logic [1:0][1:0][LEVEL_W-1:0] first;
+    logic [1:0][1:0][LEVEL_W-1:0] second;
+    first = levels_of(word.zc[0], word.neg[0]);
+    second = levels_of(word.zc[1], word.neg[1]);
+    result = '0;
+    result.state = entry;
+    result.uncoded = uncoded;
+    result.skip = skip;
+    decision = word.decision[entry];
+    even = word.even[entry];
+    parities = step_parities(decision[1:0], entry);
+    middle = tcq_next(decision[1:0], parities[1]);
+    if (uncoded) begin
+      result.state = entry;
+    end else if (skip != '0) begin
+      result.skip = skip - 3'd1;
+    end else if (decision < 3'd4) begin
+      if (parities[1] || even[1]) begin
+        result.level_first = first[decision[1]][parities[1]];
+      end
+      if (parities[0] || even[0]) begin
+        result.level_second = second[middle[1]][parities[0]];
+      end
+      result.state = decision[1:0];
+    end else if (decision == DEC_U_FIRST) begin
+      result.level_first = first[0][entry[0]];
+      if (entry[1] || even[0]) begin
+        result.level_second = second[entry[0]][entry[1]];
+      end
+      result.exit_first = 1'b1;
+      result.uncoded = 1'b1;
+    end else if (decision == DEC_U_SECOND) begin
+      result.level_second = second[0][entry[1]];
+      result.exit_second = 1'b1;
+      result.uncoded = 1'b1;
+    end else if (decision == DEC_GROUP_ZERO) begin
+      result.skip = 3'd7;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read stage: two survivor words a cycle, the odd and the even step of a pair, from the last
+  // pair of a job down to pair 0. The steps of a block lie from the top of its words down, and
+  // blocks start on multiples of eight words, so a pair shares a row with the odd step in bank 0.
+  logic                    read_q;
+  logic                    read_zero_q;
+  logic [STEP_W-1:0]       read_last_q;
+  logic [GROUP_IDX_W-1:0]  read_start_group_q;
+  logic [1:0]              read_end_q;
+  logic [POOL_ADDR_W-1:0]  read_level_q;
+  logic [PairW-1:0]        read_pair_q;
+  logic [SURV_ADDR_W-2:0]  read_row_q;
+  logic [POOL_ADDR_W-1:0]  level_next_q;
+  logic                    last_read;
+  logic                    zero_block;
+  logic [POOL_ADDR_W:0]    words;
+  logic                    start;
+
+  // A job may enter in the cycle of the previous job's last read, so blocks follow with no gap.
+  // An all-zero block spends one cycle in each stage without a read, which keeps block order.
+  assign last_read = read_q && (read_zero_q || (read_pair_q == '0));
   assign zero_block = fwd_i.end_choice == END_ZERO_BLOCK;
-  assign fwd_ready_o = !run_q && level_free_i;
+  assign words = zero_block ? '0 : (POOL_ADDR_W + 1)'(fwd_i.start_group) + 1'b1;
+  assign fwd_ready_o = (!read_q || last_read) && level_slot_i && (level_free_i >= words);
   assign start = fwd_valid_i && fwd_ready_o;
+
+  assign level_take_o = start;
+  assign level_take_words_o = words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q        <= 1'b0;
-      level_slot_q <= 1'b0;
-      job_q        <= '0;
-      read_step_q  <= '0;
-      reading_q    <= 1'b0;
-      data_valid_q <= 1'b0;
-      data_step_q  <= '0;
+      read_q       <= 1'b0;
+      read_zero_q  <= 1'b0;
+      read_last_q  <= '0;
+      read_start_group_q <= '0;
+      read_end_q   <= '0;
+      read_level_q <= '0;
+      read_pair_q  <= '0;
+      read_row_q   <= '0;
+      level_next_q <= '0;
     end else if (tile_start_i) begin
-      run_q        <= 1'b0;
-      level_slot_q <= 1'b0;
-      reading_q    <= 1'b0;
-      data_valid_q <= 1'b0;
+      read_q       <= 1'b0;
+      read_zero_q  <= 1'b0;
+      level_next_q <= '0;
     end else begin
-      data_valid_q <= reading_q;
-      data_step_q  <= read_step_q;
       if (start) begin
-        job_q        <= fwd_i;
-        run_q        <= !zero_block;
-        reading_q    <= !zero_block;
-        read_step_q  <= fwd_i.last_step;
-        level_slot_q <= !level_slot_q;
-      end else if (reading_q) begin
-        if (read_step_q == '0) begin
-          reading_q <= 1'b0;
-        end else begin
-          read_step_q <= read_step_q - STEP_W'(1);
-        end
-      end
-      if (finish) begin
-        run_q <= 1'b0;
+        read_q       <= 1'b1;
+        read_zero_q  <= zero_block;
+        read_last_q  <= fwd_i.last_step;
+        read_start_group_q <= fwd_i.start_group;
+        read_end_q   <= fwd_i.end_choice[1:0];
+        read_level_q <= level_next_q;
+        read_pair_q  <= PairW'(fwd_i.last_step >> 1);
+        read_row_q   <= fwd_i.base[SURV_ADDR_W-1:1];
+        level_next_q <= level_next_q + POOL_ADDR_W'(words);
+      end else if (last_read) begin
+        read_q <= 1'b0;
+      end else if (read_q) begin
+        read_pair_q <= read_pair_q - PairW'(1);
+        read_row_q  <= read_row_q + 1'b1;
       end
     end
   end
 
-  assign surv_re_o = reading_q;
-  assign surv_raddr_o = job_q.base + SURV_ADDR_W'(read_step_q);
+  assign surv_re_o = read_q && !read_zero_q;
+  assign surv_raddr_o = read_row_q;
 
-  // Free the block's survivor words when its traceback ends, or at once for an all-zero block
-  assign release_valid_o = (start && zero_block) || finish;
-  assign release_steps_o = start ? (SURV_ADDR_W + 1)'(fwd_i.last_step) + 1'b1
-      : (SURV_ADDR_W + 1)'(job_q.last_step) + 1'b1;
+  // Free each pair of words as it is read, and the words of an all-zero block at once
+  assign release_valid_o = read_q;
+  assign release_steps_o = read_zero_q ? (SURV_ADDR_W + 1)'(read_last_q) + 1'b1
+      : (SURV_ADDR_W + 1)'(2);
+  assign block_release_o = last_read;
 
-  // Follow the survivor decisions back to the start of the block
+  // Data stage: the pair read in the cycle before, with its job
+  logic                    data_valid_q;
+  logic                    data_zero_q;
+  logic [PairW-1:0]        data_pair_q;
+  logic [PairW-1:0]        data_last_q;
+  logic [GROUP_IDX_W-1:0]  data_start_group_q;
+  logic [1:0]              data_end_q;
+  logic [POOL_ADDR_W-1:0]  data_level_q;
+  logic                    data_coded;
+  logic                    data_first;
+  logic                    finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q       <= 1'b0;
+      data_zero_q        <= 1'b0;
+      data_pair_q        <= '0;
+      data_last_q        <= '0;
+      data_start_group_q <= '0;
+      data_end_q         <= '0;
+      data_level_q       <= '0;
+    end else if (tile_start_i) begin
+      data_valid_q <= 1'b0;
+      data_zero_q  <= 1'b0;
+    end else begin
+      data_valid_q       <= read_q;
+      data_zero_q        <= read_zero_q;
+      data_pair_q        <= read_pair_q;
+      data_last_q        <= PairW'(read_last_q >> 1);
+      data_start_group_q <= read_start_group_q;
+      data_end_q         <= read_end_q;
+      data_level_q       <= read_level_q;
+    end
+  end
+
+  assign data_coded = data_valid_q && !data_zero_q;
+  assign data_first = data_pair_q == data_last_q;
+  assign finish = data_valid_q && (data_zero_q || (data_pair_q == '0));
+
+  // Follow the survivor decisions back through the odd step, then the even step
   logic [1:0]                      state_q;
   logic                            uncoded_q;
   logic [2:0]                      skip_q;
@@ -109,81 +235,54 @@ module scp_tcq_trellis_trace
   logic [POS_W-1:0]                last_x_q;
   logic [POS_W-1:0]                last_y_q;
 
-  logic [2:0]                      step_in_group;
+  logic [1:0]                      pair_in_group;
   logic [GROUP_IDX_W-1:0]          group;
-  logic [3:0]                      pos_first;
-  logic [3:0]                      pos_second;
-  logic [LEVEL_W-1:0]              level_first;
-  logic [LEVEL_W-1:0]              level_second;
-  logic [1:0]                      state_next;
-  logic                            uncoded_next;
-  logic [2:0]                      skip_next;
-  logic                            exit_first;
-  logic                            exit_second;
+  logic [1:0][3:0]                 pos_first;
+  logic [1:0][3:0]                 pos_second;
+  back_t                           odd_step;
+  back_t                           even_step;
+  logic                            exit_any;
+  logic [3:0]                      exit_n;
+  logic [2:0]                      exit_group_x;
+  logic [2:0]                      exit_group_y;
   logic [15:0][LEVEL_W-1:0]        group_next;
-  logic [1:0]                      entry_state;
 
-  assign step_in_group = data_step_q[2:0];
-  assign group = GROUP_IDX_W'(job_q.start_group - GROUP_IDX_W'(data_step_q >> 3));
-  assign pos_first = 4'd15 - {step_in_group, 1'b0};
-  assign pos_second = 4'd14 - {step_in_group, 1'b0};
-  assign entry_state = (data_step_q == job_q.last_step) ? job_q.end_choice[1:0] : state_q;
+  assign pair_in_group = data_pair_q[1:0];
+  assign group = GROUP_IDX_W'(data_start_group_q - GROUP_IDX_W'(data_pair_q >> 2));
+
+  // Positions of the even step [0] and the odd step [1]
+  assign pos_first[0] = 4'd15 - {pair_in_group, 2'b00};
+  assign pos_second[0] = 4'd14 - {pair_in_group, 2'b00};
+  assign pos_first[1] = 4'd13 - {pair_in_group, 2'b00};
+  assign pos_second[1] = 4'd12 - {pair_in_group, 2'b00};
 
   always_comb begin
-    logic [2:0] decision;
-    logic [1:0] even;
-    logic [1:0] parities;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [1:0] middle;
-    /* verilator lint_on UNUSEDSIGNAL */
-    level_first = '0;
-    level_second = '0;
-    state_next = entry_state;
-    uncoded_next = uncoded_q && (data_step_q != job_q.last_step);
-    skip_next = (data_step_q == job_q.last_step) ? '0 : skip_q;
-    exit_first = 1'b0;
-    exit_second = 1'b0;
-    decision = surv_rdata_i.decision[entry_state];
-    even = surv_rdata_i.even[entry_state];
-    parities = '0;
-    middle = '0;
-    if (uncoded_next) begin
-      state_next = entry_state;
-    end else if (skip_next != '0) begin
-      skip_next = skip_next - 3'd1;
-    end else if (decision < 3'd4) begin
-      parities = step_parities(decision[1:0], entry_state);
-      middle = tcq_next(decision[1:0], parities[1]);
-      if (parities[1] || even[1]) begin
-        level_first = level_of(surv_rdata_i.zc[0], surv_rdata_i.neg[0], decision[1],
-                               parities[1]);
-      end
-      if (parities[0] || even[0]) begin
-        level_second = level_of(surv_rdata_i.zc[1], surv_rdata_i.neg[1], middle[1],
-                                parities[0]);
-      end
-      state_next = decision[1:0];
-    end else if (decision == DEC_U_FIRST) begin
-      level_first = level_of(surv_rdata_i.zc[0], surv_rdata_i.neg[0], 1'b0, entry_state[0]);
-      if (entry_state[1] || even[0]) begin
-        level_second = level_of(surv_rdata_i.zc[1], surv_rdata_i.neg[1], entry_state[0],
-                                entry_state[1]);
-      end
-      exit_first = 1'b1;
-      uncoded_next = 1'b1;
-    end else if (decision == DEC_U_SECOND) begin
-      level_second = level_of(surv_rdata_i.zc[1], surv_rdata_i.neg[1], 1'b0, entry_state[1]);
-      exit_second = 1'b1;
-      uncoded_next = 1'b1;
-    end else if (decision == DEC_GROUP_ZERO) begin
-      skip_next = 3'd7;
-    end
-    group_next = (step_in_group == 3'd7) ? '0 : group_q;
-    group_next[RASTER_OF_SCAN[pos_first]] = level_first;
-    group_next[RASTER_OF_SCAN[pos_second]] = level_second;
-  end
+    odd_step = step_back(surv_rdata_i[0], data_first ? data_end_q : state_q,
+                         uncoded_q && !data_first, data_first ? '0 : skip_q);
+    even_step = step_back(surv_rdata_i[1], odd_step.state, odd_step.uncoded, odd_step.skip);
 
-  assign finish = data_valid_q && (data_step_q == '0);
+    exit_any = odd_step.exit_first || odd_step.exit_second || even_step.exit_first
+        || even_step.exit_second;
+    exit_group_x = (odd_step.exit_first || odd_step.exit_second) ? surv_rdata_i[0].group_x
+        : surv_rdata_i[1].group_x;
+    exit_group_y = (odd_step.exit_first || odd_step.exit_second) ? surv_rdata_i[0].group_y
+        : surv_rdata_i[1].group_y;
+    if (odd_step.exit_first) begin
+      exit_n = pos_first[1];
+    end else if (odd_step.exit_second) begin
+      exit_n = pos_second[1];
+    end else if (even_step.exit_first) begin
+      exit_n = pos_first[0];
+    end else begin
+      exit_n = pos_second[0];
+    end
+
+    group_next = (pair_in_group == 2'd3) ? '0 : group_q;
+    group_next[RASTER_OF_SCAN[pos_first[1]]] = odd_step.level_first;
+    group_next[RASTER_OF_SCAN[pos_second[1]]] = odd_step.level_second;
+    group_next[RASTER_OF_SCAN[pos_first[0]]] = even_step.level_first;
+    group_next[RASTER_OF_SCAN[pos_second[0]]] = even_step.level_second;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,64 +295,69 @@ module scp_tcq_trellis_trace
       last_n_q     <= '0;
       last_x_q     <= '0;
       last_y_q     <= '0;
-    end else if (data_valid_q) begin
-      state_q   <= state_next;
-      uncoded_q <= uncoded_next;
-      skip_q    <= skip_next;
+    end else if (data_coded) begin
+      state_q   <= even_step.state;
+      uncoded_q <= even_step.uncoded;
+      skip_q    <= even_step.skip;
       group_q   <= group_next;
-      if (data_step_q == job_q.last_step) begin
+      if (data_first) begin
         flags_q <= '0;
       end
-      if (step_in_group == 3'd0) begin
+      if (pair_in_group == 2'd0) begin
         flags_q[group] <= |group_next;
-        if (data_step_q == job_q.last_step) begin
+        if (data_first) begin
           flags_q <= '0;
           flags_q[group] <= |group_next;
         end
       end
-      if (exit_first || exit_second) begin
-        logic [3:0] raster;
-        raster = RASTER_OF_SCAN[exit_first ? pos_first : pos_second];
+      if (exit_any) begin
         last_group_q <= group;
-        last_n_q     <= exit_first ? pos_first : pos_second;
-        last_x_q     <= {surv_rdata_i.group_x, raster[1:0]};
-        last_y_q     <= {surv_rdata_i.group_y, raster[3:2]};
+        last_n_q     <= exit_n;
+        last_x_q     <= {exit_group_x, RASTER_OF_SCAN[exit_n][1:0]};
+        last_y_q     <= {exit_group_y, RASTER_OF_SCAN[exit_n][3:2]};
       end
     end
   end
 
-  // Write each group once its first step has been read back
-  assign level_we_o = data_valid_q && (step_in_group == 3'd0);
-  assign level_waddr_o = {level_slot_q, group};
+  // Write each group once its first pair has been read back
+  assign level_we_o = data_coded && (pair_in_group == 2'd0);
+  assign level_waddr_o = data_level_q + POOL_ADDR_W'(group);
   assign level_wdata_o = group_next;
 
   // Report the block
   always_comb begin
     done_o = '0;
-    done_o.slot = start ? !level_slot_q : level_slot_q;
-    if (!start) begin
+    done_o.level_base = data_level_q;
+    if (!data_zero_q) begin
       done_o.cbf = 1'b1;
+      done_o.level_words = (GROUP_IDX_W + 1)'(data_start_group_q) + 1'b1;
       done_o.last_group = last_group_q;
       done_o.last_n = last_n_q;
       done_o.last_x = last_x_q;
       done_o.last_y = last_y_q;
       done_o.cg_flags = flags_q;
-      if (step_in_group == 3'd0) begin
+      if (pair_in_group == 2'd0) begin
         done_o.cg_flags[group] = |group_next;
       end
-      if (exit_first || exit_second) begin
+      if (exit_any) begin
         done_o.last_group = group;
-        done_o.last_n = exit_first ? pos_first : pos_second;
-        done_o.last_x = {surv_rdata_i.group_x, RASTER_OF_SCAN[done_o.last_n][1:0]};
-        done_o.last_y = {surv_rdata_i.group_y, RASTER_OF_SCAN[done_o.last_n][3:2]};
+        done_o.last_n = exit_n;
+        done_o.last_x = {exit_group_x, RASTER_OF_SCAN[exit_n][1:0]};
+        done_o.last_y = {exit_group_y, RASTER_OF_SCAN[exit_n][3:2]};
       end
     end
   end
 
-  assign done_valid_o = (start && zero_block) || finish;
+  assign done_valid_o = finish;
 
-  `SCP_ASSERT(exit_found, finish |-> uncoded_next)
-  `SCP_ASSERT(no_double_done, !(start && zero_block && finish))
-  `SCP_ASSERT(single_job, start |-> !run_q)
+  `SCP_ASSERT(exit_found, finish && !data_zero_q |-> even_step.uncoded)
+  `SCP_ASSERT(one_exit, data_coded |-> $countones({odd_step.exit_first, odd_step.exit_second,
+      even_step.exit_first, even_step.exit_second}) <= 1)
+  `SCP_ASSERT(start_at_last_read, start |-> !read_q || last_read)
+  `SCP_ASSERT(job_on_row, start && !zero_block |-> fwd_i.base[2:0] == '0 && fwd_i.last_step[2:0] == 3'd7)
+  `SCP_ASSERT(data_follows_read, data_coded && !data_first
+      |-> data_pair_q + PairW'(1) == $past(data_pair_q))
+  `SCP_ASSERT(job_starts_at_top, data_coded && data_first |-> pair_in_group == 2'd3)
+  `SCP_ASSERT(level_room, start |-> level_slot_i && level_free_i >= words)
 
 endmodule
