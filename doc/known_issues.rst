@@ -12,12 +12,6 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- The trellis unit testbench (``tcq_trellis``) passes every level and metadata
-  check and fails its back-to-back rate: 1.705 coefficients a cycle on dense
-  QP-4 blocks with an always-ready consumer, against 1.8. The trellis output
-  takes two cycles a group and its level buffer holds two blocks, which small
-  blocks feel most. At the top level with AXI latency 150, ``throughput_tcq``
-  measures 1.89 to 1.96 coefficients an eligible cycle.
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
