@@ -69,7 +69,12 @@ Timing and sign-off
   ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 9 ps,
   ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 17 ps, ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
-  small RTL changes.
+  small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
+  traceback went to two steps a cycle and its output to one item a cycle.
+  A run of ``make synth-unit UNIT=scp_tcq`` after that change had not
+  finished after 65 minutes on a loaded machine, so the unit must be
+  synthesized again. The new traceback chains two steps' state selects in one
+  cycle, with every candidate level formed ahead from the survivor words.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
