@@ -16,9 +16,13 @@ The tests that run in ``make test`` but do not fail it are listed in
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
   takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.74
-  to 1.80 on the small build, against 1.8, and 1.23 to 1.34 in TCQ mode on
-  the small build, where a lane also waits for its context copy before the
-  trellis can rate block 0. The coder (2.80 to 2.83 bins) and the decoder
+  to 1.80 on the small build, against 1.8, and 0.61 to 1.01 in TCQ mode on
+  the small build (seed 1), where a lane also waits for its context copy
+  before the trellis can rate block 0. Before the trellis's traceback went to
+  two steps a cycle the same run gave 1.23 to 1.33, and the frame took
+  slightly longer. The faster trellis meets the retirement wait, which is not
+  counted, less often, so the lane now waits for input instead, which is
+  counted. The coder (2.80 to 2.83 bins) and the decoder
   (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
   part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
   pool only when the whole block fits and is started only once every group
