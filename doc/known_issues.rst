@@ -20,9 +20,10 @@ The tests that run in ``make test`` but do not fail it are listed in
   the small build (seed 1), where a lane also waits for its context copy
   before the trellis can rate block 0. Before the trellis's traceback went to
   two steps a cycle the same run gave 1.23 to 1.33, and the frame took
-  slightly longer. The faster trellis meets the retirement wait, which is not
-  counted, less often, so the lane now waits for input instead, which is
-  counted. The coder (2.80 to 2.83 bins) and the decoder
+  slightly longer, with the same eligible-cycle rates. The likely cause, not
+  yet confirmed, is that the faster trellis leaves the lane in the retirement
+  wait, which is not counted, less often, so it waits for input instead, which
+  is counted. The coder (2.80 to 2.83 bins) and the decoder
   (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
   part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
   pool only when the whole block fits and is started only once every group
