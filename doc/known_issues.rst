@@ -12,19 +12,18 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- The trellis unit testbench (``tcq_trellis``) passes every level and metadata
-  check and fails its back-to-back rate: 1.705 coefficients a cycle on dense
-  QP-4 blocks with an always-ready consumer, against 1.8. The trellis output
-  takes two cycles a group and its level buffer holds two blocks, which small
-  blocks feel most. At the top level with AXI latency 150, ``throughput_tcq``
-  measures 1.89 to 1.96 coefficients an eligible cycle.
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
   takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.74
-  to 1.80 on the small build, against 1.8, and 1.23 to 1.34 in TCQ mode on
-  the small build, where a lane also waits for its context copy before the
-  trellis can rate block 0. The coder (2.80 to 2.83 bins) and the decoder
+  to 1.80 on the small build, against 1.8, and 0.61 to 1.01 in TCQ mode on
+  the small build (seed 1), where a lane also waits for its context copy
+  before the trellis can rate block 0. Before the trellis's traceback went to
+  two steps a cycle the same run gave 1.23 to 1.33, and the frame took
+  slightly longer, with the same eligible-cycle rates. The likely cause, not
+  yet confirmed, is that the faster trellis leaves the lane in the retirement
+  wait, which is not counted, less often, so it waits for input instead, which
+  is counted. The coder (2.80 to 2.83 bins) and the decoder
   (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
   part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
   pool only when the whole block fits and is started only once every group
@@ -141,7 +140,12 @@ Timing and sign-off
   ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
   about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
-  small RTL changes.
+  small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
+  traceback went to two steps a cycle and its output to one item a cycle.
+  A run of ``make synth-unit UNIT=scp_tcq`` after that change had not
+  finished after 65 minutes on a loaded machine, so the unit must be
+  synthesized again. The new traceback chains two steps' state selects in one
+  cycle, with every candidate level formed ahead from the survivor words.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
