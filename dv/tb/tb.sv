@@ -244,6 +244,64 @@ module tb;
     end
   end
 
+  // Break the quantizer's counted idle cycles down by cause, under +stall_detail
+  localparam int unsigned StallKinds = 12;
+  localparam string StallName[StallKinds] = '{
+      "output or trellis",
+      "block not taken",
+      "group walk",
+      "rate control",
+      "landing, data",
+      "landing, reads out",
+      "landing, no read",
+      "pool full",
+      "no header, reads out",
+      "no header, no read",
+      "drain",
+      "other"
+  };
+  bit stall_detail;
+  initial stall_detail = $test$plusargs("stall_detail");
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_stalls
+    longint unsigned stalls[StallKinds];
+    longint unsigned busy;
+    int kind;
+
+    always @(posedge bus.clk) begin
+      if (stall_detail && bus.rst_n) begin
+        if (perf_q_counted[i] && perf_q_coefs[i] != 0) busy++;
+        if (perf_q_counted[i] && perf_q_coefs[i] == 0) begin
+          if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.u_quant.active_q) kind = 0;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.rec_valid) kind = 1;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.prep_busy) kind = 2;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.state_q != 2'd1) kind = 10;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.block_valid &&
+                   dut.gen_enc_lane[i].u_enc_lane.u_tcq.landed >
+                   dut.gen_enc_lane[i].u_enc_lane.u_tcq.prep_index_q) kind = 3;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.block_valid &&
+                   dut.gen_enc_lane[i].u_enc_lane.rd_item_valid_i) kind = 4;
+          else if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.block_valid)
+            kind = (dut.u_dma.outstanding[1+i] != 0) ? 5 : 6;
+          else if (dut.gen_enc_lane[i].u_enc_lane.rd_item_valid_i &&
+                   !dut.gen_enc_lane[i].u_enc_lane.rd_item_ready_o) kind = 7;
+          else if (!dut.gen_enc_lane[i].u_enc_lane.rd_item_valid_i)
+            kind = (dut.u_dma.outstanding[1+i] != 0) ? 8 : 9;
+          else kind = 11;
+          stalls[kind]++;
+        end
+        if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.tile_last) begin
+          $display("[tb] lane %0d tile end at cycle %0d: %0d issuing cycles", i, bus.cycles, busy);
+          for (int k = 0; k < StallKinds; k++) begin
+            if (stalls[k] != 0) $display("[tb]   lane %0d idle, %-18s %8d", i, StallName[k], stalls[k]);
+            stalls[k] = 0;
+          end
+          busy = 0;
+        end
+      end
+    end
+  end
+
   // Level monitors
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_monitor
     scp_tb_enc_monitor u_enc_monitor (

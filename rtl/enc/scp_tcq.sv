@@ -151,11 +151,17 @@ module scp_tcq
   logic                            group_re;
   logic         [ POOL_ADDR_W-1:0] group_addr;
   logic         [GROUP_WORD_W-1:0] group_data;
-  logic                            release_valid;
-  logic         [   POOL_ADDR_W:0] release_words;
+  logic         [             1:0] free_valid;
+  logic         [             1:0][POOL_ADDR_W-1:0] free_word;
+  logic         [  MAP_ADDR_W-1:0] walk_map_addr;
+  logic         [ POOL_ADDR_W-1:0] walk_map_word;
+  logic         [  MAP_ADDR_W-1:0] quant_map_addr;
+  logic         [ POOL_ADDR_W-1:0] quant_map_word;
+  logic         [  MAP_ADDR_W-1:0] map_head;
+  logic                            map_alloc;
   logic                            block_valid;
   block_hdr_t                      block_hdr;
-  logic         [ POOL_ADDR_W-1:0] block_base;
+  logic         [  MAP_ADDR_W-1:0] block_base;
   logic                            block_take;
   logic         [            31:0] landed;
   logic                            ingest_done;
@@ -170,8 +176,12 @@ module scp_tcq
       .rd_item_valid_i(rd_item_valid_i),
       .rd_item_ready_o(rd_item_ready_o),
       .rd_item_i      (rd_item_i),
-      .release_valid_i(release_valid),
-      .release_words_i(release_words),
+      .free_valid_i    (free_valid),
+      .free_word_i     (free_word),
+      .walk_map_addr_i (walk_map_addr),
+      .walk_map_word_o (walk_map_word),
+      .quant_map_addr_i(quant_map_addr),
+      .quant_map_word_o(quant_map_word),
       .row_we_o       (row_we),
       .row_bank_o     (row_bank),
       .row_addr_o     (row_addr),
@@ -183,6 +193,8 @@ module scp_tcq
       .block_hdr_o    (block_hdr),
       .block_base_o   (block_base),
       .block_pop_i    (block_take),
+      .map_head_o     (map_head),
+      .alloc_o        (map_alloc),
       .landed_o       (landed),
       .done_o         (ingest_done),
       .end_ok_o       (ingest_end_ok),
@@ -278,7 +290,8 @@ module scp_tcq
   logic                         flags_final;
   logic                         rec_take;
   block_hdr_t                   rec_hdr;
-  logic       [POOL_ADDR_W-1:0] rec_base;
+  logic       [ MAP_ADDR_W-1:0] rec_base;
+  logic       [POOL_ADDR_W-1:0] rec_word;
   logic                         rec_last;
   logic       [ MAX_GROUPS-1:0] rec_flags;
   logic                         rec_cbf;
@@ -299,6 +312,10 @@ module scp_tcq
       .block_base_i (block_base),
       .block_last_i (block_last),
       .block_take_o (block_take),
+      .map_addr_o   (walk_map_addr),
+      .map_word_i   (walk_map_word),
+      .free_valid_o (free_valid[1]),
+      .free_word_o  (free_word[1]),
       .max_re_o     (max_re),
       .max_raddr_o  (max_raddr),
       .max_rdata_i  (max_rdata),
@@ -310,6 +327,7 @@ module scp_tcq
       .rec_take_i   (rec_take),
       .rec_hdr_o    (rec_hdr),
       .rec_base_o   (rec_base),
+      .rec_word_o   (rec_word),
       .rec_last_o   (rec_last),
       .rec_flags_o  (rec_flags),
       .rec_cbf_o    (rec_cbf),
@@ -353,6 +371,7 @@ module scp_tcq
       .rec_take_o     (rec_take),
       .rec_hdr_i      (rec_hdr),
       .rec_base_i     (rec_base),
+      .rec_word_i     (rec_word),
       .rec_last_i     (rec_last),
       .rec_flags_i    (rec_flags),
       .rec_cbf_i      (rec_cbf),
@@ -368,8 +387,10 @@ module scp_tcq
       .group_re_o     (group_re),
       .group_addr_o   (group_addr),
       .group_data_i   (group_data),
-      .release_valid_o(release_valid),
-      .release_words_o(release_words),
+      .map_addr_o     (quant_map_addr),
+      .map_word_i     (quant_map_word),
+      .free_valid_o   (free_valid[0]),
+      .free_word_o    (free_word[0]),
       .item_valid_o   (quant_valid),
       .item_ready_i   (quant_ready),
       .item_o         (quant_item),
@@ -462,6 +483,27 @@ module scp_tcq
   // A TCQ block waiting for the context copy waits like one held by the retirement wait,
   // because blocks 0 to 3 are rated from the copied table
   assign perf_eligible_o = quant_eligible && (!tcq || shadow_ready_i);
+
+`ifndef SYNTHESIS
+  // Check that the map never laps the oldest block still using it
+  logic [MAP_ADDR_W-1:0] map_floor;
+  logic [MAP_ADDR_W-1:0] map_span;
+
+  always_comb begin
+    map_floor = map_head;
+    if (u_quant.active_q) begin
+      map_floor = u_quant.blk_base_q;
+    end else if (prep_busy || rec_valid) begin
+      map_floor = rec_base;
+    end else if (block_valid) begin
+      map_floor = block_base;
+    end
+  end
+
+  assign map_span = map_head - map_floor;
+
+  `SCP_ASSERT(map_no_lap, map_alloc |-> map_span < MAP_ADDR_W'(2 ** MAP_ADDR_W - 1))
+`endif
 
   `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
   `SCP_ASSERT(mode_steady, !$stable(tcq) |-> !item_valid_o && !quant_valid)

@@ -12,8 +12,12 @@ module scp_tcq_ingest
     input  logic                                                rd_item_valid_i,
     output logic                                                rd_item_ready_o,
     input  rd_item_t                                            rd_item_i,
-    input  logic                                                release_valid_i,
-    input  logic         [  POOL_ADDR_W:0]                      release_words_i,
+    input  logic         [            1:0]                      free_valid_i,
+    input  logic         [            1:0][ POOL_ADDR_W-1:0]    free_word_i,
+    input  logic         [ MAP_ADDR_W-1:0]                      walk_map_addr_i,
+    output logic         [POOL_ADDR_W-1:0]                      walk_map_word_o,
+    input  logic         [ MAP_ADDR_W-1:0]                      quant_map_addr_i,
+    output logic         [POOL_ADDR_W-1:0]                      quant_map_word_o,
     output logic                                                row_we_o,
     output logic         [            1:0]                      row_bank_o,
     output logic         [POOL_ADDR_W-1:0]                      row_addr_o,
@@ -23,8 +27,10 @@ module scp_tcq_ingest
     output logic         [           31:0]                      max_wdata_o,
     output logic                                                block_valid_o,
     output block_hdr_t                                          block_hdr_o,
-    output logic         [POOL_ADDR_W-1:0]                      block_base_o,
+    output logic         [ MAP_ADDR_W-1:0]                      block_base_o,
     input  logic                                                block_pop_i,
+    output logic         [ MAP_ADDR_W-1:0]                      map_head_o,
+    output logic                                                alloc_o,
     output logic         [           31:0]                      landed_o,
     output logic                                                done_o,
     output logic                                                end_ok_o,
@@ -34,6 +40,7 @@ module scp_tcq_ingest
   `include "scp_assert.svh"
 
   localparam int unsigned QueuePtrW = $clog2(QUEUE_DEPTH);
+  localparam int unsigned MapDepth = 2 * POOL_WORDS;
 
   typedef struct packed {
     logic [1:0]             bank;
@@ -55,22 +62,32 @@ module scp_tcq_ingest
 
   // Block queue
   block_hdr_t                             queue_hdr_q   [QUEUE_DEPTH];
-  logic           [POOL_ADDR_W-1:0]       queue_base_q  [QUEUE_DEPTH];
+  logic           [ MAP_ADDR_W-1:0]       queue_base_q  [QUEUE_DEPTH];
   logic           [    QueuePtrW:0]       queue_wr_q;
   logic           [    QueuePtrW:0]       queue_rd_q;
   logic                                   queue_full;
+
+  // Free pool words and the group map
+  logic           [POOL_ADDR_W-1:0]       free_list_q   [POOL_WORDS];
+  logic           [  POOL_ADDR_W:0]       free_head_q;
+  logic           [  POOL_ADDR_W:0]       free_tail_q;
+  logic                                   free_any;
+  logic           [POOL_ADDR_W-1:0]       free_second;
+  logic           [POOL_ADDR_W-1:0]       map_q         [MapDepth];
+  logic           [ MAP_ADDR_W-1:0]       map_head_q;
+  logic           [POOL_ADDR_W-1:0]       column_word_q [8];
+  logic                                   alloc;
+  logic           [POOL_ADDR_W-1:0]       alloc_word;
+  logic           [POOL_ADDR_W-1:0]       row_word;
 
   // Intake state
   logic                                   open_q;
   logic                                   in_block_q;
   block_hdr_t                             hdr_q;
-  logic           [POOL_ADDR_W-1:0]       base_q;
-  logic           [POOL_ADDR_W-1:0]       next_base_q;
   logic           [            1:0]       width_log_q;
   logic           [            2:0]       column_q;
   logic           [            4:0]       row_q;
   logic           [            8:0]       items_left_q;
-  logic           [  POOL_ADDR_W:0]       used_q;
   logic           [           31:0]       landed_q;
   logic                                   term_q;
   logic                                   end_ok_q;
@@ -82,14 +99,11 @@ module scp_tcq_ingest
   /* verilator lint_on UNUSEDSIGNAL */
   block_hdr_t                             hdr_in;
   logic           [            1:0]       width_log_in;
-  logic           [            1:0]       height_log_in;
-  logic           [  POOL_ADDR_W:0]       groups_in;
   logic                                   take;
   logic                                   take_header;
   logic                                   take_data;
   logic                                   take_end;
   logic                                   take_error;
-  logic                                   header_fits;
 
   // Pipeline registers
   logic                                   r1_valid_q;
@@ -115,24 +129,16 @@ module scp_tcq_ingest
   assign hdr_in.row_start = raw.flags[0];
   assign hdr_in.stored = raw.stored[10:0];
   assign width_log_in = (raw.log2w[2:0] > 3'd5) ? 2'd3 : 2'(raw.log2w[2:0] - 3'd2);
-  assign height_log_in = (raw.log2h[2:0] > 3'd5) ? 2'd3 : 2'(raw.log2h[2:0] - 3'd2);
-  assign groups_in = (POOL_ADDR_W + 1)'(1) << ({1'b0, width_log_in} + {1'b0, height_log_in});
 
   assign queue_full = (queue_wr_q[QueuePtrW] != queue_rd_q[QueuePtrW])
       && (queue_wr_q[QueuePtrW-1:0] == queue_rd_q[QueuePtrW-1:0]);
-  assign header_fits = !queue_full && ((POOL_ADDR_W + 1)'(POOL_WORDS) - used_q >= groups_in);
+  assign free_any = (free_tail_q != free_head_q);
 
-  // Accept items, looking at the kind only while it is valid
-  always_comb begin
-    rd_item_ready_o = 1'b0;
-    if (open_q && rd_item_valid_i) begin
-      if (rd_item_i.kind == RD_ITEM_HEADER) begin
-        rd_item_ready_o = !in_block_q && header_fits;
-      end else begin
-        rd_item_ready_o = 1'b1;
-      end
-    end
-  end
+  // Accept items from state alone. Inside a block the next item is data, and
+  // the first row of a group needs a free pool word; between blocks it is a
+  // header, which needs a queue entry. Pool space is taken group by group.
+  assign rd_item_ready_o = open_q && (in_block_q ? ((row_q[1:0] != 2'd0) || free_any)
+      : !queue_full);
 
   assign take = rd_item_valid_i && rd_item_ready_o;
   assign take_header = take && (rd_item_i.kind == RD_ITEM_HEADER);
@@ -146,8 +152,6 @@ module scp_tcq_ingest
       open_q       <= 1'b0;
       in_block_q   <= 1'b0;
       hdr_q        <= '0;
-      base_q       <= '0;
-      next_base_q  <= '0;
       width_log_q  <= '0;
       column_q     <= '0;
       row_q        <= '0;
@@ -156,18 +160,15 @@ module scp_tcq_ingest
       end_ok_q     <= 1'b0;
       status_q     <= '0;
     end else if (tile_start_i) begin
-      open_q      <= 1'b1;
-      in_block_q  <= 1'b0;
-      next_base_q <= '0;
-      term_q      <= 1'b0;
-      end_ok_q    <= 1'b0;
-      status_q    <= '0;
+      open_q     <= 1'b1;
+      in_block_q <= 1'b0;
+      term_q     <= 1'b0;
+      end_ok_q   <= 1'b0;
+      status_q   <= '0;
     end else begin
       if (take_header) begin
         in_block_q   <= 1'b1;
         hdr_q        <= hdr_in;
-        base_q       <= next_base_q;
-        next_base_q  <= next_base_q + POOL_ADDR_W'(groups_in);
         width_log_q  <= width_log_in;
         column_q     <= '0;
         row_q        <= '0;
@@ -202,16 +203,61 @@ module scp_tcq_ingest
     end
   end
 
-  // Pool occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q <= '0;
-    end else if (tile_start_i) begin
-      used_q <= '0;
-    end else begin
-      used_q <= used_q + (take_header ? groups_in : '0) - (release_valid_i ? release_words_i : '0);
+  // Take a pool word for the first row of every group. Groups of a block are
+  // met in raster order, so group g of a block is map entry base + g.
+  assign alloc = take_data && (row_q[1:0] == 2'd0);
+  assign alloc_word = free_list_q[free_head_q[POOL_ADDR_W-1:0]];
+  assign row_word = (row_q[1:0] == 2'd0) ? alloc_word : column_word_q[column_q];
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      column_word_q[column_q] <= alloc_word;
+      map_q[map_head_q] <= alloc_word;
     end
   end
+
+  assign walk_map_word_o  = map_q[walk_map_addr_i];
+  assign quant_map_word_o = map_q[quant_map_addr_i];
+
+  // Return freed words, up to two a cycle
+  assign free_second = free_tail_q[POOL_ADDR_W-1:0] + POOL_ADDR_W'(free_valid_i[0]);
+
+  always_ff @(posedge clk_i) begin
+    if (tile_start_i) begin
+      for (int w = 0; w < POOL_WORDS; w++) begin
+        free_list_q[w] <= POOL_ADDR_W'(w);
+      end
+    end else begin
+      if (free_valid_i[0]) begin
+        free_list_q[free_tail_q[POOL_ADDR_W-1:0]] <= free_word_i[0];
+      end
+      if (free_valid_i[1]) begin
+        free_list_q[free_second] <= free_word_i[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_head_q <= '0;
+      free_tail_q <= '0;
+      map_head_q  <= '0;
+    end else if (tile_start_i) begin
+      free_head_q <= '0;
+      free_tail_q <= (POOL_ADDR_W + 1)'(POOL_WORDS);
+      map_head_q  <= '0;
+    end else begin
+      free_tail_q <= free_tail_q + (POOL_ADDR_W + 1)'(free_valid_i[0])
+          + (POOL_ADDR_W + 1)'(free_valid_i[1]);
+      if (alloc) begin
+        free_head_q <= free_head_q + 1'b1;
+        map_head_q  <= map_head_q + 1'b1;
+      end
+    end
+  end
+
+  assign map_head_o = map_head_q;
+  assign alloc_o = alloc;
 
   // Block queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,7 +280,7 @@ module scp_tcq_ingest
   always_ff @(posedge clk_i) begin
     if (take_header) begin
       queue_hdr_q[queue_wr_q[QueuePtrW-1:0]]  <= hdr_in;
-      queue_base_q[queue_wr_q[QueuePtrW-1:0]] <= next_base_q;
+      queue_base_q[queue_wr_q[QueuePtrW-1:0]] <= map_head_q;
     end
   end
 
@@ -255,8 +301,7 @@ module scp_tcq_ingest
     if (take_data) begin
       r1_data_q <= rd_item_i.data;
       r1_tag_q.bank <= row_q[1:0];
-      r1_tag_q.addr      <= base_q + POOL_ADDR_W'({row_q[4:2], 3'b000} >> (3 - width_log_q))
-          + POOL_ADDR_W'(column_q);
+      r1_tag_q.addr <= row_word;
       r1_tag_q.column <= column_q;
       r1_tag_q.row <= row_q;
       r1_tag_q.group_end <= (row_q[1:0] == 2'd3);
@@ -374,10 +419,39 @@ module scp_tcq_ingest
   `SCP_ASSERT_HANDSHAKE(rd_item_hs, rd_item_valid_i, rd_item_ready_o, rd_item_i)
   `SCP_ASSERT(header_in_block, take |-> !(in_block_q && rd_item_i.kind == RD_ITEM_HEADER))
   `SCP_ASSERT(data_in_block, take && rd_item_i.kind == RD_ITEM_DATA |-> in_block_q)
-  `SCP_ASSERT(used_bound, used_q <= (POOL_ADDR_W + 1)'(POOL_WORDS))
-  `SCP_ASSERT(release_bound, release_valid_i |-> release_words_i <= used_q)
+  `SCP_ASSERT(free_bound, (POOL_ADDR_W + 1)'(free_tail_q - free_head_q) <= (POOL_ADDR_W + 1)'(POOL_WORDS))
+  `SCP_ASSERT(alloc_from_free, alloc |-> free_any)
   `SCP_ASSERT(pop_nonempty, block_pop_i |-> block_valid_o)
   `SCP_ASSERT(item_in_tile, rd_item_valid_i |-> open_q)
   `SCP_ASSERT_KNOWN(ready_known, rd_item_ready_o)
+  `SCP_COVER(pool_words_out, in_block_q && row_q[1:0] == 2'd0 && !free_any)
+  `SCP_COVER(two_frees, free_valid_i == 2'b11)
+
+`ifndef SYNTHESIS
+  // Check that every word is taken once and returned once
+  logic [POOL_WORDS-1:0] owned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else if (tile_start_i) begin
+      owned_q <= '0;
+    end else begin
+      if (alloc) begin
+        owned_q[alloc_word] <= 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (free_valid_i[k]) begin
+          owned_q[free_word_i[k]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `SCP_ASSERT(alloc_unowned, alloc |-> !owned_q[alloc_word])
+  `SCP_ASSERT(free_owned_0, free_valid_i[0] |-> owned_q[free_word_i[0]])
+  `SCP_ASSERT(free_owned_1, free_valid_i[1] |-> owned_q[free_word_i[1]])
+  `SCP_ASSERT(free_distinct, free_valid_i == 2'b11 |-> free_word_i[0] != free_word_i[1])
+`endif
 
 endmodule

@@ -10,9 +10,13 @@ module scp_tcq_prep
     input  logic       [       QP_W-1:0] qp_i,
     input  logic                         block_ready_i,
     input  block_hdr_t                   block_hdr_i,
-    input  logic       [POOL_ADDR_W-1:0] block_base_i,
+    input  logic       [ MAP_ADDR_W-1:0] block_base_i,
     input  logic                         block_last_i,
     output logic                         block_take_o,
+    output logic       [ MAP_ADDR_W-1:0] map_addr_o,
+    input  logic       [POOL_ADDR_W-1:0] map_word_i,
+    output logic                         free_valid_o,
+    output logic       [POOL_ADDR_W-1:0] free_word_o,
     output logic                         max_re_o,
     output logic       [POOL_ADDR_W-1:0] max_raddr_o,
     input  logic       [           31:0] max_rdata_i,
@@ -23,7 +27,8 @@ module scp_tcq_prep
     output logic                         flags_final_o,
     input  logic                         rec_take_i,
     output block_hdr_t                   rec_hdr_o,
-    output logic       [POOL_ADDR_W-1:0] rec_base_o,
+    output logic       [ MAP_ADDR_W-1:0] rec_base_o,
+    output logic       [POOL_ADDR_W-1:0] rec_word_o,
     output logic                         rec_last_o,
     output logic       [ MAX_GROUPS-1:0] rec_flags_o,
     output logic                         rec_cbf_o,
@@ -41,6 +46,7 @@ module scp_tcq_prep
     logic [2:0]             x;
     logic [2:0]             y;
     logic                   last;
+    logic [POOL_ADDR_W-1:0] word;
   } walk_tag_t;
 
   localparam int unsigned TagW = $bits(walk_tag_t);
@@ -105,6 +111,8 @@ module scp_tcq_prep
   logic      [            1:0] height_log_q;
   logic      [            2:0] step_x;
   logic      [            2:0] step_y;
+  logic                        map_valid_q;
+  walk_tag_t                   map_tag_q;
   logic                        read_valid_q;
   walk_tag_t                   read_tag_q;
   logic                        pending_q;
@@ -158,24 +166,31 @@ module scp_tcq_prep
     end
   end
 
-  assign max_re_o = walk_q;
-  assign max_raddr_o = rec_base_o + POOL_ADDR_W'({walk_y_q, 3'b000} >> (2'd3 - width_log_q))
-      + POOL_ADDR_W'(walk_x_q);
+  // Find each group's pool word in the map, then read its maximum
+  assign map_addr_o = rec_base_o + MAP_ADDR_W'({walk_y_q, 3'b000} >> (2'd3 - width_log_q))
+      + MAP_ADDR_W'(walk_x_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      map_valid_q  <= 1'b0;
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= walk_q && !tile_start_i;
+      map_valid_q  <= walk_q && !tile_start_i;
+      read_valid_q <= map_valid_q && !tile_start_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    read_tag_q.group <= walk_group_q;
-    read_tag_q.x     <= walk_x_q;
-    read_tag_q.y     <= walk_y_q;
-    read_tag_q.last  <= (walk_group_q == '0);
+    map_tag_q.group <= walk_group_q;
+    map_tag_q.x     <= walk_x_q;
+    map_tag_q.y     <= walk_y_q;
+    map_tag_q.last  <= (walk_group_q == '0);
+    map_tag_q.word  <= map_word_i;
+    read_tag_q      <= map_tag_q;
   end
+
+  assign max_re_o = map_valid_q;
+  assign max_raddr_o = map_tag_q.word;
 
   // Compare each maximum with the block's threshold
   logic             flag_valid;
@@ -216,6 +231,7 @@ module scp_tcq_prep
       rec_group_y_o <= '0;
       rec_hdr_o     <= '0;
       rec_base_o    <= '0;
+      rec_word_o    <= '0;
       rec_last_o    <= 1'b0;
       rec_qs_o      <= '0;
       rec_shift9_o  <= '0;
@@ -247,6 +263,7 @@ module scp_tcq_prep
           rec_group_o   <= flag_tag.group;
           rec_group_x_o <= flag_tag.x;
           rec_group_y_o <= flag_tag.y;
+          rec_word_o    <= flag_tag.word;
         end
         if (flag_tag.last) begin
           pending_q   <= 1'b0;
@@ -263,6 +280,11 @@ module scp_tcq_prep
     end
   end
 
+  // Free the words of the groups ahead of the first coded one, which the
+  // quantizer never reads
+  assign free_valid_o = flag_valid && pending_q && !flag_nonzero && !found_q;
+  assign free_word_o  = flag_tag.word;
+
   // Offer a coded block as soon as its last coded group is known. The walk
   // runs ahead of the quantizer from there, and the remaining flags follow.
   assign rec_valid_o = rec_valid_q || (pending_q && found_q && !taken_q);
@@ -278,5 +300,6 @@ module scp_tcq_prep
   `SCP_ASSERT(shift_in_range, start |-> (shift9 >= 6'd10 && shift9 <= 6'd32))
   `SCP_COVER(empty_block, rec_valid_q && !found_q)
   `SCP_COVER(early_take, rec_take_i && pending_q)
+  `SCP_COVER(skipped_group_freed, free_valid_o)
 
 endmodule

@@ -18,7 +18,8 @@ module scp_tcq_quant
     input  logic                                                 flags_final_i,
     output logic                                                 rec_take_o,
     input  block_hdr_t                                           rec_hdr_i,
-    input  logic         [ POOL_ADDR_W-1:0]                      rec_base_i,
+    input  logic         [  MAP_ADDR_W-1:0]                      rec_base_i,
+    input  logic         [ POOL_ADDR_W-1:0]                      rec_word_i,
     input  logic                                                 rec_last_i,
     input  logic         [  MAX_GROUPS-1:0]                      rec_flags_i,
     input  logic                                                 rec_cbf_i,
@@ -34,8 +35,10 @@ module scp_tcq_quant
     output logic                                                 group_re_o,
     output logic         [ POOL_ADDR_W-1:0]                      group_addr_o,
     input  logic         [GROUP_WORD_W-1:0]                      group_data_i,
-    output logic                                                 release_valid_o,
-    output logic         [   POOL_ADDR_W:0]                      release_words_o,
+    output logic         [  MAP_ADDR_W-1:0]                      map_addr_o,
+    input  logic         [ POOL_ADDR_W-1:0]                      map_word_i,
+    output logic                                                 free_valid_o,
+    output logic         [ POOL_ADDR_W-1:0]                      free_word_o,
     output logic                                                 item_valid_o,
     input  logic                                                 item_ready_i,
     output tq_item_t                                             item_o,
@@ -135,7 +138,8 @@ module scp_tcq_quant
   logic  [            2:0] blk_log2w_q;
   logic  [            2:0] blk_log2h_q;
   comp_e                   blk_comp_q;
-  logic  [POOL_ADDR_W-1:0] blk_base_q;
+  logic  [ MAP_ADDR_W-1:0] blk_base_q;
+  logic  [POOL_ADDR_W-1:0] word_q;
   logic  [ MAX_GROUPS-1:0] blk_flags_q;
   logic  [GROUP_IDX_W-1:0] blk_group_q;
   logic                    blk_last_q;
@@ -216,6 +220,7 @@ module scp_tcq_quant
       blk_log2h_q  <= '0;
       blk_comp_q   <= COMP_Y;
       blk_base_q   <= '0;
+      word_q       <= '0;
       blk_flags_q  <= '0;
       blk_group_q  <= '0;
       blk_last_q   <= 1'b0;
@@ -243,6 +248,7 @@ module scp_tcq_quant
         group_q <= group_q - 1'b1;
         x_q     <= step_x;
         y_q     <= step_y;
+        word_q  <= map_word_i;
         if (group_q == '0) begin
           active_q <= 1'b0;
         end
@@ -256,6 +262,7 @@ module scp_tcq_quant
         blk_log2h_q  <= rec_hdr_i.log2h;
         blk_comp_q   <= rec_hdr_i.comp;
         blk_base_q   <= rec_base_i;
+        word_q       <= rec_word_i;
         blk_flags_q  <= rec_flags_i;
         blk_group_q  <= rec_group_i;
         blk_last_q   <= rec_last_i;
@@ -273,23 +280,16 @@ module scp_tcq_quant
     end
   end
 
-  // Read a coded group once, before its first pair
+  // Read a coded group once, before its first pair. The next group's pool
+  // word is looked up in the map while this one is quantized.
   assign group_re_o = issue_pair && (pair_q == '0);
-  assign group_addr_o = blk_base_q + POOL_ADDR_W'({y_q, 3'b000} >> (2'd3 - width_log_q))
-      + POOL_ADDR_W'(x_q);
+  assign group_addr_o = word_q;
+  assign map_addr_o = blk_base_q + MAP_ADDR_W'({step_y, 3'b000} >> (2'd3 - width_log_q))
+      + MAP_ADDR_W'(step_x);
 
-  // Free the block's words after its last read
-  always_comb begin
-    release_valid_o = 1'b0;
-    release_words_o = '0;
-    if (block_done) begin
-      release_valid_o = 1'b1;
-      release_words_o = (POOL_ADDR_W + 1)'(1) << ({1'b0, width_log_q} + {1'b0, height_log_q});
-    end else if (take_solo) begin
-      release_valid_o = 1'b1;
-      release_words_o = (POOL_ADDR_W + 1)'(1) << ({1'b0, rec_width_log} + {1'b0, rec_height_log});
-    end
-  end
+  // Free each group's word once it is done
+  assign free_valid_o = group_done;
+  assign free_word_o  = word_q;
 
   // Output reservations
   always_ff @(posedge clk_i or negedge rst_ni) begin

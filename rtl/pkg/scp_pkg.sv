@@ -35,6 +35,8 @@ package scp_pkg;
   localparam int unsigned SCAN_W = 10;
   localparam int unsigned POOL_WORDS = 128;
   localparam int unsigned POOL_ADDR_W = 7;
+  // The quantizer's group map holds twice the pool, see scp_tcq_ingest
+  localparam int unsigned MAP_ADDR_W = POOL_ADDR_W + 1;
   localparam int unsigned POOL_BLOCKS = 4;
   localparam int unsigned RETIRE_LAG = 4;
   localparam int unsigned WBOUND_W = 24;
