@@ -21,21 +21,28 @@ The tests that run in ``make test`` but do not fail it are listed in
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
-  takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.74
-  to 1.80 on the small build, against 1.8, and 1.23 to 1.34 in TCQ mode on
-  the small build, where a lane also waits for its context copy before the
-  trellis can rate block 0. The coder (2.80 to 2.83 bins) and the decoder
-  (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
-  part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
-  pool only when the whole block fits and is started only once every group
-  has landed, while the DMA delivers one 8-byte item a cycle, so a 32x32 block
-  behind a busy pool costs up to 256 idle cycles. The rest is the start of a
-  tile, when all eight lanes fill their landing buffers at once on the shared
-  bus. Letting a block start before its last group lands, or a wider read
-  item, would remove most of it. Keeping the DMA's last four read slots for
-  clients with less than half of their landing buffer reserved gained under
-  1%, and was taken back because the DMA unit testbench's long raw range then
-  stopped short in the large build.
+  takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.734
+  to 1.800 on the small build, against 1.8, and 1.229 to 1.329 in TCQ mode on
+  the small build. The testbench option ``+stall_detail`` sorts every counted
+  cycle without a coefficient by its cause and prints the counts at each tile
+  end. The largest cause is the wait for the block's QP, because ``scp_rc``
+  waits for the bound ``W`` of block ``k - 1`` to leave ``scp_sdh``: 729 to
+  753 counted cycles a tile on the small build, 3,924 to 6,730 in TCQ mode and
+  up to 17,410 on the large build. The next is the start of a tile, about 155
+  cycles of read latency and then the landing of the first block (about 260
+  cycles for a 32x32 block on the small build). A block cannot start before
+  it has landed, because the first group in coding order is the last to arrive
+  in raster order. The input pool now takes its words group by group, which
+  removes the whole-block reservation but leaves the small build's figures
+  unchanged, since its remaining wait is at the tile start. With ``scp_rc``
+  changed locally to decide from the retirement of block ``k - 4`` alone (not
+  part of the design), the earlier whole-block pool gave 1.69 to 1.83 on the
+  large build. Its remaining wait is the 11 cycles of each QP decision after a
+  retirement and the first blocks' landing at the shared bus rate of 4 bytes a
+  cycle a lane. Keeping the DMA's last four read slots for clients with less
+  than half of their landing buffer reserved gained under 1%, and was taken
+  back because the DMA unit testbench's long raw range then stopped short in
+  the large build.
 - The trellis misses its second rate-distortion target (``make rd``): 78.0%
   of the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. The floating-point reference trellis reaches 80.9% on

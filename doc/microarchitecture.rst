@@ -114,6 +114,34 @@ marked ``block_end`` is coded. After ``scp_pack`` reports the slot's length
 (``sub_done``), ``scp_bin`` sends the tile report, whose final QP is that of the
 last block coded before any escape.
 
+Quantizer input pool
+~~~~~~~~~~~~~~~~~~~~
+
+The input pool holds 128 group words in four row banks. ``scp_tcq_ingest``
+takes a word for a group only when the first row of that group arrives, from
+a list of free words, and appends the word to a group map of 256 entries. The
+groups of a block arrive in raster order, so group ``g`` of a block is map
+entry ``base + g``, where ``base`` is the map position when the block's header
+was taken. The group walk and the quantizer look each group up in the map, one
+cycle ahead of their reads. The quantizer frees a group's word when it has
+finished the group, and the walk frees the words of the groups ahead of the
+first coded group, which the quantizer never reads. Up to two words are freed
+a cycle.
+
+A header is taken whenever the block queue (eight entries) has room, and a
+data row is held only when it starts a group and no word is free, so the ready
+of the read item depends on registers alone. Blocks are quantized in coding
+order, which runs nearly opposite to their raster arrival, so the first groups
+of a block to arrive are the last to be read. Because words are taken group by
+group, the next block lands in the words of groups already quantized instead
+of waiting for a whole block's space.
+
+The map never laps an entry still in use. Its span, from the base of the block
+being quantized to the newest entry, is at most 255: that block (up to 64
+groups), the block being walked (up to 64) and at most 127 live words after
+them. Simulation checks this span and that every word is taken and freed
+exactly once.
+
 Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
