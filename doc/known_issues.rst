@@ -83,6 +83,15 @@ Timing and sign-off
   ``scp_dec_lane`` by 49 ps, ``scp_rc`` by 17 ps, ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes.
+- ``scp_tcq`` has not been synthesized since its input pool took words from a
+  free list with a group map (``make synth-unit UNIT=scp_tcq``). The one run
+  was stopped by the host running out of memory. The read item's ready no
+  longer depends on the item, so the port path above is gone, but the free
+  list and map add about 2,700 flops a lane with their read multiplexers, and
+  the map lookup for the quantizer's next group and the walk's new map stage
+  are untimed. The run's early gate count put about a fifth of the gates in the
+  free list, so a bit map of free words with a priority encoder may be the
+  smaller choice.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
