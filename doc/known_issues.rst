@@ -21,7 +21,7 @@ The tests that run in ``make test`` but do not fail it are listed in
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
-  takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.734
+  takes 0.930 to 1.805 coefficients a counted cycle on the large build and 1.734
   to 1.800 on the small build, against 1.8, and 1.229 to 1.329 in TCQ mode on
   the small build. The testbench option ``+stall_detail`` sorts every counted
   cycle without a coefficient by its cause and prints the counts at each tile
@@ -33,8 +33,11 @@ The tests that run in ``make test`` but do not fail it are listed in
   cycles for a 32x32 block on the small build). A block cannot start before
   it has landed, because the first group in coding order is the last to arrive
   in raster order. The input pool now takes its words group by group, which
-  removes the whole-block reservation but leaves the small build's figures
-  unchanged, since its remaining wait is at the tile start. With ``scp_rc``
+  removes the whole-block reservation. On the large build it cut the counted
+  wait for a landing block from up to 1,030 cycles a tile to at most 290, and
+  with the QP wait left out of the count the lanes would take 1.83 to 1.93.
+  The small build's figures are unchanged, since its remaining wait is at the
+  tile start. With ``scp_rc``
   changed locally to decide from the retirement of block ``k - 4`` alone (not
   part of the design), the earlier whole-block pool gave 1.69 to 1.83 on the
   large build. Its remaining wait is the 11 cycles of each QP decision after a
