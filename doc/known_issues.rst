@@ -15,26 +15,31 @@ The tests that run in ``make test`` but do not fail it are listed in
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
-  takes 0.92 to 1.79 coefficients a counted cycle on the large build and 1.74
-  to 1.80 on the small build, against 1.8, and 0.61 to 1.01 in TCQ mode on
-  the small build (seed 1), where a lane also waits for its context copy
-  before the trellis can rate block 0. Before the trellis's traceback went to
-  two steps a cycle the same run gave 1.23 to 1.33, and the frame took
-  slightly longer, with the same eligible-cycle rates. The likely cause, not
-  yet confirmed, is that the faster trellis leaves the lane in the retirement
-  wait, which is not counted, less often, so it waits for input instead, which
-  is counted. The coder (2.80 to 2.83 bins) and the decoder
-  (2.61 to 2.64 bins) meet their targets with starvation counted. The largest
-  part of the quantizer's wait is inside ``scp_tcq``: a block enters the input
-  pool only when the whole block fits and is started only once every group
-  has landed, while the DMA delivers one 8-byte item a cycle, so a 32x32 block
-  behind a busy pool costs up to 256 idle cycles. The rest is the start of a
-  tile, when all eight lanes fill their landing buffers at once on the shared
-  bus. Letting a block start before its last group lands, or a wider read
-  item, would remove most of it. Keeping the DMA's last four read slots for
-  clients with less than half of their landing buffer reserved gained under
-  1%, and was taken back because the DMA unit testbench's long raw range then
-  stopped short in the large build.
+  takes 0.930 to 1.805 coefficients a counted cycle on the large build and 1.734
+  to 1.800 on the small build, against 1.8, and 1.229 to 1.329 in TCQ mode on
+  the small build. The testbench option ``+stall_detail`` sorts every counted
+  cycle without a coefficient by its cause and prints the counts at each tile
+  end. The largest cause is the wait for the block's QP, because ``scp_rc``
+  waits for the bound ``W`` of block ``k - 1`` to leave ``scp_sdh``: 729 to
+  753 counted cycles a tile on the small build, 3,924 to 6,730 in TCQ mode and
+  up to 17,410 on the large build. The next is the start of a tile, about 155
+  cycles of read latency and then the landing of the first block (about 260
+  cycles for a 32x32 block on the small build). A block cannot start before
+  it has landed, because the first group in coding order is the last to arrive
+  in raster order. The input pool now takes its words group by group, which
+  removes the whole-block reservation. On the large build it cut the counted
+  wait for a landing block from up to 1,030 cycles a tile to at most 290, and
+  with the QP wait left out of the count the lanes would take 1.83 to 1.93.
+  The small build's figures are unchanged, since its remaining wait is at the
+  tile start. With ``scp_rc``
+  changed locally to decide from the retirement of block ``k - 4`` alone (not
+  part of the design), the earlier whole-block pool gave 1.69 to 1.83 on the
+  large build. Its remaining wait is the 11 cycles of each QP decision after a
+  retirement and the first blocks' landing at the shared bus rate of 4 bytes a
+  cycle a lane. Keeping the DMA's last four read slots for clients with less
+  than half of their landing buffer reserved gained under 1%, and was taken
+  back because the DMA unit testbench's long raw range then stopped short in
+  the large build.
 - The trellis misses its second rate-distortion target (``make rd``): 81.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. This is after the second attempt, which flattened the
@@ -146,6 +151,15 @@ Timing and sign-off
   finished after 65 minutes on a loaded machine, so the unit must be
   synthesized again. The new traceback chains two steps' state selects in one
   cycle, with every candidate level formed ahead from the survivor words.
+- ``scp_tcq`` has not been synthesized since its input pool took words from a
+  free list with a group map (``make synth-unit UNIT=scp_tcq``). The one run
+  was stopped by the host running out of memory. The read item's ready no
+  longer depends on the item, so the port path above is gone, but the free
+  list and map add about 2,700 flops a lane with their read multiplexers, and
+  the map lookup for the quantizer's next group and the walk's new map stage
+  are untimed. The run's early gate count put about a fifth of the gates in the
+  free list, so a bit map of free words with a priority encoder may be the
+  smaller choice.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
