@@ -75,6 +75,10 @@ module scp_tcq_trellis_acs
                                                       input logic [1:0] rice_abs,
                                                       input logic pass3, input logic cls);
     logic [RATE_W-1:0] rate;
+    logic [2:0] fg_index;
+
+    // Clamp the class to the table, which the template sums never leave
+    fg_index = (fg > 3'd4) ? 3'd4 : fg;
     if (pass3) begin
       if (zero) begin
         rate = RATE_W'({3'(rice_abs) + 3'd2 + 3'(cls), 5'd0});
@@ -84,9 +88,9 @@ module scp_tcq_trellis_acs
     end else if (zero) begin
       rate = RATE_W'(costs.sig[band][fs][0]);
     end else begin
-      rate = RATE_W'(costs.sig[band][fs][1]) + RATE_W'(costs.gt1[fg][cand.gt1]) + RATE_W'(32);
+      rate = RATE_W'(costs.sig[band][fs][1]) + RATE_W'(costs.gt1[fg_index][cand.gt1]) + RATE_W'(32);
       if (cand.gt1) begin
-        rate += RATE_W'(costs.par[fg][cand.par]) + RATE_W'(costs.gt3[fg][cand.gt3]);
+        rate += RATE_W'(costs.par[fg_index][cand.par]) + RATE_W'(costs.gt3[fg_index][cand.gt3]);
       end
       if (cand.gt3) begin
         rate += RATE_W'({cand.rice1[rice_rem], 5'd0});

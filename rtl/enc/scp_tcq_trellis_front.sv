@@ -388,6 +388,13 @@ module scp_tcq_trellis_front
     return bin_cost(entries[index], bin);
   endfunction
 
+  // Clamp a last-position context index to the shadow, which every legal block stays inside
+  function automatic logic [PQ_W-1:0] last_entry(input shadow_t entries, input logic [7:0] index);
+    logic [7:0] bounded;
+    bounded = (index > 8'(SHADOW_ENTRIES - 1)) ? 8'(SHADOW_ENTRIES - 1) : index;
+    return entries[bounded];
+  endfunction
+
   // Rates of the exit candidates and of the position after an exit
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RATE_W-1:0] exit_level_rate(input cand_t cand,
@@ -478,11 +485,11 @@ module scp_tcq_trellis_front
     rate = '0;
     for (int i = 0; i < 9; i++) begin
       if (4'(i) < prefix) begin
-        rate += RATE_W'(bin_cost(entries[base + 8'(offset) + (8'(i) >> shift)], 1'b1));
+        rate += RATE_W'(bin_cost(last_entry(entries, base + 8'(offset) + (8'(i) >> shift)), 1'b1));
       end
     end
     if (prefix < cmax) begin
-      rate += RATE_W'(bin_cost(entries[base + 8'(offset) + 8'(prefix >> shift)], 1'b0));
+      rate += RATE_W'(bin_cost(last_entry(entries, base + 8'(offset) + 8'(prefix >> shift)), 1'b0));
     end
     if (prefix > 4'd3) begin
       rate += RATE_W'({(prefix >> 1) - 4'd1, 5'd0});
