@@ -15,31 +15,22 @@ The tests that run in ``make test`` but do not fail it are listed in
 - ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
   input starvation counted (coding specification, Synthetic test frames). With
   one 64-block dense tile on every lane and AXI latency 150, the quantizer
-  takes 0.930 to 1.805 coefficients a counted cycle on the large build and 1.734
-  to 1.800 on the small build, against 1.8, and 1.229 to 1.329 in TCQ mode on
-  the small build. The testbench option ``+stall_detail`` sorts every counted
-  cycle without a coefficient by its cause and prints the counts at each tile
-  end. The largest cause is the wait for the block's QP, because ``scp_rc``
-  waits for the bound ``W`` of block ``k - 1`` to leave ``scp_sdh``: 729 to
-  753 counted cycles a tile on the small build, 3,924 to 6,730 in TCQ mode and
-  up to 17,410 on the large build. The next is the start of a tile, about 155
-  cycles of read latency and then the landing of the first block (about 260
-  cycles for a 32x32 block on the small build). A block cannot start before
-  it has landed, because the first group in coding order is the last to arrive
-  in raster order. The input pool now takes its words group by group, which
-  removes the whole-block reservation. On the large build it cut the counted
-  wait for a landing block from up to 1,030 cycles a tile to at most 290, and
-  with the QP wait left out of the count the lanes would take 1.83 to 1.93.
-  The small build's figures are unchanged, since its remaining wait is at the
-  tile start. With ``scp_rc``
-  changed locally to decide from the retirement of block ``k - 4`` alone (not
-  part of the design), the earlier whole-block pool gave 1.69 to 1.83 on the
-  large build. Its remaining wait is the 11 cycles of each QP decision after a
-  retirement and the first blocks' landing at the shared bus rate of 4 bytes a
-  cycle a lane. Keeping the DMA's last four read slots for clients with less
-  than half of their landing buffer reserved gained under 1%, and was taken
-  back because the DMA unit testbench's long raw range then stopped short in
-  the large build.
+  takes 1.747 to 1.866 coefficients a counted cycle on the large build and
+  1.776 to 1.831 on the small build (seed 1), against 1.8, and 1.744 to 1.853
+  and 1.772 to 1.824 with TCQ. Four lanes of eight and one of two miss. These
+  are the figures after the second attempt, in which the input pool took its
+  words group by group and the rate decision came to depend on the retirement
+  of block ``k - 4`` alone (before it, 0.93 to 1.80, and 1.23 to 1.33 with
+  TCQ). The testbench option ``+stall_detail`` sorts every counted cycle
+  without a coefficient by its cause. On lane 0 of the small build, out of
+  12,846 counted cycles, 529 wait for the QP, because the decision takes about
+  8 cycles after each retirement that releases a block, 453 wait for a block
+  to land, and 155 are the read latency at the tile start. A block cannot
+  start before it has landed, because the first group in coding order is the
+  last to arrive in raster order. Forming ``T D`` and the other products before
+  block ``k - 4`` retires (every input but ``P(k-4)`` is known once the block
+  leaves ``scp_sdh``), so that only the compares follow the retirement, would
+  remove most of the QP wait. A wider read item would shorten the landing.
 - The trellis misses its second rate-distortion target (``make rd``): 81.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. This is after the second attempt, which flattened the
@@ -92,17 +83,11 @@ The tests that run in ``make test`` but do not fail it are listed in
   encode, three same-cycle races in ``scp_regs``, a decoded byte count that
   differs from the index, a residual level out of range, and the directory
   range check code.
-- ``reset_sweep`` passes on the small build and has not run on the large
-  one. ``dec_axi_errors`` fails on the small build. Its read error on decode
-  tile data gives frame status bits 5 and 8 as expected, but its write error
-  on the tile data gives bits 5 and 14 (status 0x4020) without bit 4, which
-  the test expects. The interface specification says that a write error is
-  recorded in the frame status and in the tile that owns the write, and that
-  bit 4 alone marks one without a tile, so it does not settle whether bit 4 is
-  also set here. On encode, ``axi_errors`` sees the opposite, bit 4 set and no
-  tile's write-error bit, although the slot writes belong to tiles. The
-  specification must say which is meant, and then the test or the design
-  changes.
+- ``dec_axi_errors`` and ``tile_write_error`` found that a write error on a
+  decoder tile's output set the tile's write-error bit but not frame status
+  bit 4. The design now sets bit 4 for a write error in either direction, as
+  the interface specification says, and both tests pass. The coverage figures
+  above were taken before that change.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
@@ -113,12 +98,6 @@ The tests that run in ``make test`` but do not fail it are listed in
   ``scp_dma`` and ``scp_tcq`` unit testbenches reached the regression's
   1,800 s time-out while compiling, so that run failed for want of CPU and
   gave no figure.
-- ``tile_write_error`` fails its decode frame. A write response error on
-  the output of decoder tile 1 sets that tile's write-error bit (tile status
-  0x40, frame bits 5 and 14), but frame status bit 4 stays clear, so
-  ``LAST_STATUS`` and the record read 0x4020 where the interface
-  specification and the model give 0x4030. The same error on an encoder
-  tile's substream gives 0x4030 in the same test.
 
 Timing and sign-off
 -------------------
