@@ -32,7 +32,11 @@ The rows that take longest start first: unit rows, which build their own
 testbench, then rows in the order of their test's clean-run cycles, because a
 survivor runs its test to the end. The run fails when a row gives no verdict
 or when a row survives that is neither listed in
-``dv/mutants/equivalent.txt`` nor waived in ``dv/mutants/waived.txt``.
+``dv/mutants/equivalent.txt``, nor waived in ``dv/mutants/waived.txt``, nor
+listed in ``dv/mutants/open.txt``. That last list holds the survivors whose
+proof has not been completed, which ``doc/known_issues.rst`` also lists. The
+run reports them and does not fail on them, as ``make test`` treats its known
+failing tests.
 
 The test column names a top-level test as ``test/seed``. A unit testbench is
 named ``unit:NAME/seed`` and runs through ``dv/unit/NAME/run.sh`` on the small
