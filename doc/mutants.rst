@@ -102,7 +102,7 @@ machine at a load average of about 75. Both rows are equivalent by
 inspection. In row 36 the cleared field never reaches a port, because the
 block-end output takes its end choice from the comparison of the end metrics,
 and in row 38 a half level equal to the cap gives the cap either way. Until
-they are proved, ``make mutants`` fails on them.
+they are proved, they stay in ``dv/mutants/open.txt``.
 
 Waived and retargeted rows
 --------------------------
