@@ -184,6 +184,9 @@ module scp_bacd
   logic group_origin;
 
   assign chroma = (comp_q != COMP_Y);
+
+  logic copy_open_q;
+
   // Register the quantizer mode, which holds for the whole frame, to keep the frame
   // configuration off the context read path
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -510,7 +513,7 @@ module scp_bacd
       .init_done_i     (init_done_i),
       .deq_tile_done_i (deq_tile_done_i),
       .bw_idle_i       (bw_idle_i),
-      .rpt_ready_i     (rpt_ready_i),
+      .rpt_ready_i     (rpt_ready_i && !copy_open_q),
       .state_i         (state_q),
       .range_i         (range_q),
       .offset_i        (offset_q),
@@ -703,9 +706,22 @@ module scp_bacd
     end
   end
 
-  // Job and report handshakes
+  // Track a table copy still streaming after its tile ended early
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_open_q <= 1'b0;
+    end else if (init_start_o) begin
+      copy_open_q <= 1'b1;
+    end else if (init_done_i) begin
+      copy_open_q <= 1'b0;
+    end
+  end
+
+  // Job and report handshakes. A tile cut short by a read error can end while its
+  // table copy is still running, so its report waits for that copy to finish and
+  // the lane takes no new tile before then.
   assign job_ready_o = (state_q == StIdle);
-  assign rpt_valid_o = (state_q == StReport);
+  assign rpt_valid_o = (state_q == StReport) && !copy_open_q;
 
   // Parser registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -785,6 +801,8 @@ module scp_bacd
 
   `SCP_ASSERT(eligible_counted, perf_eligible_q |-> perf_counted_q)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
+  `SCP_ASSERT(job_after_copy, job_valid_i && job_ready_o |-> !copy_open_q)
+  `SCP_COVER(report_held_for_copy, (state_q == StReport) && copy_open_q)
   `SCP_ASSERT(range_normalized, (state_q inside {[StTail : StRaw]}) |-> range_q[RANGE_W-1])
   `SCP_ASSERT(
       offset_below_range,

@@ -92,7 +92,7 @@ module scp_rc
   logic signed [LoadW-1:0] load_q;
   logic signed [LoadW-1:0] plan_q;
   logic signed [ScaledW-1:0] plan_seven_q;
-  logic signed [NineW-1:0] plan_nine_q;
+  logic signed [NineW:0] water_margin;
   verdict_t [RETIRE_LAG-1:0] verdict_q;
   logic [RETIRE_LAG-1:0] verdict_valid_q;
 
@@ -180,7 +180,7 @@ module scp_rc
       .product_o(plan_seven_product)
   );
 
-  // Keep the products and form 9 T D as 8 T D + T D
+  // Keep the products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_slot_q <= '0;
@@ -191,7 +191,6 @@ module scp_rc
       load_q <= '0;
       plan_q <= '0;
       plan_seven_q <= '0;
-      plan_nine_q <= '0;
     end else if (tile_start_i) begin
       compare_valid_q <= 1'b0;
     end else begin
@@ -207,10 +206,14 @@ module scp_rc
         load_q <= load_product;
         plan_q <= plan_product;
         plan_seven_q <= plan_seven_product;
-        plan_nine_q <= (NineW'(plan_product) <<< 3) + NineW'(plan_product);
       end
     end
   end
+
+  // Test 8 P Ctile > 9 T D as one three-operand sum, so that no adder follows the
+  // multiplier's output in the cycle that keeps the products
+  assign water_margin = ((NineW + 1)'(load_q) <<< 3) - ((NineW + 1)'(plan_q) <<< 3) -
+                        (NineW + 1)'(plan_q);
 
   // Compare with the trajectory, seven eighths and nine eighths of it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,7 +231,7 @@ module scp_rc
         verdict_q[compare_slot_q].above_plan <= (load_q > plan_q);
         verdict_q[compare_slot_q].below_plan <= ((ScaledW'(load_q) <<< 3) < plan_seven_q);
         verdict_q[compare_slot_q].above_water <= over_target_q ||
-            ((NineW'(load_q) <<< 3) > plan_nine_q);
+            (!water_margin[NineW] && (water_margin != '0));
       end
     end
   end
