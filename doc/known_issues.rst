@@ -187,19 +187,16 @@ Review weaknesses
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
-- The ``CutReadError`` case of the ``scp_bacd`` unit testbench places its read
-  error on a word inside the tile, never the last one. In the unit variant
-  (``scp_bacd`` with ``scp_ctx``, without the lane) seeds 1 and 3 draw an
-  error on the first words, and the tile reports 20 to 32 cycles after its
-  job, while its 128-beat context copy is still streaming. The next tile
-  starts a new copy and the ``copy_beat_order`` assertion of ``scp_ctx``
-  fires. The lane variant passes on seeds 1 to 3, but its shortest
-  read-error tile took 175 cycles, so it does not reach the case. At the top
-  level ``tile_start_read_error`` puts read errors on the first bytes of
-  decoder and encoder tiles with more tiles after them on the same lanes, and
-  passes, but the testbench cannot see whether those tiles ended before their
-  copies were done. Whether a lane may end a tile before its copy is done is
-  not specified, so ``unit/bacd`` is listed as failing.
+- A decoder tile cut short by a read error on its first words could report,
+  and the lane take its next tile, while the tile's 128-beat context copy was
+  still streaming. The new copy then restarted under the old one and the
+  ``copy_beat_order`` assertion of ``scp_ctx`` fired. ``tile_start_read_error``
+  reached it at the top level and the ``CutReadError`` case of the decoder unit
+  testbench in its unit variant. The decoder now holds such a tile's report
+  until its copy ends, and both pass (``unit/bacd`` seed 1, which
+  ``make test`` runs). The encoder lane has no such guard. ``tile_start_read_error``
+  passes with read errors on the first bytes of encoder tiles, but no
+  assertion states that an encoder tile ends only after its copy.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.
