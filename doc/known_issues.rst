@@ -102,41 +102,38 @@ The tests that run in ``make test`` but do not fail it are listed in
 Timing and sign-off
 -------------------
 
-- The whole design has not been synthesized since the trellis and the
-  decoder's bin-loop pipeline were added. Before both, ``make synth`` missed
-  2.78 ns by 316 ps (large build, 2,472,765 cells) and 328 ps (small build),
-  every failing path in the decoder's residual walk. After the decoder's
-  change the small build missed by 88 ps, on the decoder's template window
-  through the Rice parameter and the four-bin bypass decode into the walk's
-  registers. The Rice parameter has since been formed a cycle ahead. With that
-  change ``make synth-unit UNIT=scp_dec_lane`` meets 2.78 ns with 129 ps to
-  spare by the layout estimate, against 49 ps before it, and its worst path
-  with ideal wires moved from -230 ps (template window to the bit window) to
-  -71 ps (the bin decoder's range to the bit window). The whole small build
-  has not been synthesized again. The large build needed 12.5 GB and 31
-  minutes with one thread without the trellis, which adds about 200,000 cells
-  a lane, so a full run of the large build with the trellis may not fit a 24
-  GB machine.
+- The small build synthesized whole (``make synth-small``, one of the two
+  builds of ``make synth``) meets 2.78 ns with 29 ps to spare by the layout
+  estimate, with 1,009,253 cells. The first run of this session missed by 78
+  ps on the rate controller's ``9 T D`` add after the product, which is now
+  folded into the high-water compare as one three-operand sum. The second
+  worst endpoints in that run were in the decoder's template window, so the
+  decoder keeps a thin margin. The figure was taken just before the decoder's
+  report was made to wait for its table copy (one register and two gates).
+  The large build has not been synthesized with the trellis. Without it, it
+  needed 12.5 GB and 31 minutes, and the trellis adds about 200,000 cells a
+  lane, so it was not run on a 24 GB machine that was shared with the
+  regression. Running it on a larger machine, or lane by lane at reduced size,
+  is the next step.
 - Units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns by the
   layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
   ps with ideal wires, on the port path from ``rd_item_i`` to
   ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
-  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 0 ps (on the ``9 T D`` add, with
+  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 18 ps (in a digit-serial multiplier, with
   about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
   traceback went to two steps a cycle and its output to one item a cycle.
   A run of ``make synth-unit UNIT=scp_tcq`` after that change had not
-  finished after 65 minutes on a loaded machine, so the unit must be
-  synthesized again. The new traceback chains two steps' state selects in one
-  cycle, with every candidate level formed ahead from the survivor words.
-- ``scp_tcq`` has not been synthesized since its input pool took words from a
-  free list with a group map (``make synth-unit UNIT=scp_tcq``). The one run
-  was stopped by the host running out of memory. The read item's ready no
+  finished after 65 minutes on a loaded machine. Both instances of the
+  changed ``scp_tcq`` are inside the small build's whole-design figure above,
+  which meets 2.78 ns, but the unit's own figure has not been taken again.
+- ``scp_tcq`` has not been synthesized alone since its input pool took words
+  from a free list with a group map (``make synth-unit UNIT=scp_tcq``). The one
+  run was stopped by the host running out of memory. The read item's ready no
   longer depends on the item, so the port path above is gone, but the free
-  list and map add about 2,700 flops a lane with their read multiplexers, and
-  the map lookup for the quantizer's next group and the walk's new map stage
-  are untimed. The run's early gate count put about a fifth of the gates in the
+  list and map add about 2,700 flops a lane with their read multiplexers. They
+  are timed only inside the small build's whole-design run. The run's early gate count put about a fifth of the gates in the
   free list, so a bit map of free words with a priority encoder may be the
   smaller choice.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
