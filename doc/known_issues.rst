@@ -52,11 +52,15 @@ The tests that run in ``make test`` but do not fail it are listed in
   23 of the 129 blocks that both quantizers leave all zero count against the
   trellis, because the coder's integer bit position splits a fractional bit
   differently in the two runs.
-- The full-size example frame (``make example``) has been encoded by the
-  design with sign hiding, byte-exact against the model. With TCQ, which the
-  example descriptor names, it has been run on the model alone (README,
-  Example frame). The design run with TCQ takes about half an hour and has
-  not completed.
+- The full-size example frame (``make example``) was encoded by the design
+  with sign hiding, byte-exact against the model, under the earlier rate rule.
+  Under the present rule it has been run on the model alone, with both
+  quantizers (README, Example frame). A design run with TCQ was started and
+  had not finished after 45 minutes on a loaded machine when these figures
+  were recorded, so neither quantizer has a design run under the present rule.
+  With sign hiding 7 of the 64 tiles still end at QP 63. These tiles run
+  ahead of their trajectory, and with the mark one eighth above it their QP
+  climbs at every block.
 - Coverage (``make coverage``) has been measured on the small build only
   (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
   loaded machine both passed the runner's 30-minute limit with the
