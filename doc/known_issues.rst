@@ -58,9 +58,8 @@ The tests that run in ``make test`` but do not fail it are listed in
   quantizers (README, Example frame). A design run with TCQ was started and
   had not finished after 45 minutes on a loaded machine when these figures
   were recorded, so neither quantizer has a design run under the present rule.
-  With sign hiding 7 of the 64 tiles still end at QP 63. These tiles run
-  ahead of their trajectory, and with the mark one eighth above it their QP
-  climbs at every block.
+  With sign hiding 7 of the 64 tiles still end at QP 63 (31 under the earlier
+  rule), and why those tiles climb has not been examined.
 - Coverage (``make coverage``) has been measured on the small build only
   (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
   loaded machine both passed the runner's 30-minute limit with the
