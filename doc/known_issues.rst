@@ -93,14 +93,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   above were taken before that change.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
-- ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine, against the
-  aim of ten, before the mutant runs were given the regression's small
-  testbench and the unit testbenches were compiled without optimization
-  (README, CI time). The new layout has not been timed on a machine of its
-  own. On the shared development machine, at a load average of 60 to 87, the
-  ``scp_dma`` and ``scp_tcq`` unit testbenches reached the regression's
-  1,800 s time-out while compiling, so that run failed for want of CPU and
-  gave no figure.
+- ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
+  was collected in its regression, against the aim of ten. The present layout
+  was still running after 32 minutes on a shared machine, with no failure
+  so far (README, CI time), so CI is over its half-hour aim. The instrumented
+  large testbench is the longest step. Collecting coverage in a separate run
+  outside the per-landing regression would bring the regression back.
 
 Timing and sign-off
 -------------------
