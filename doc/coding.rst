@@ -461,20 +461,24 @@ tile, ``Wmax`` the largest ``W`` so far in the tile and
 
 - when ``P(k-4) * Ctile > T * D``, the QP rises by one;
 - when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
-- when ``P(k-4) * Ctile * 8 > T * D * 9`` or ``P(k-4) > T`` (the high-water
-  mark), the QP rises by one at every block from block 4 on, not only at row
-  starts.
+- when ``P(k-4) > T``, or when ``P(k-4) * Ctile * 8 > T * (D * 9 + Ctile)`` and
+  the QP rose at none of blocks ``k - 3`` to ``k - 1`` (the high-water mark),
+  the QP rises by one at every block from block 4 on, not only at row starts.
 
 ``Wmax`` covers blocks 0 to ``k - 4``, so every input of the decision is known
 when block ``k - 4`` retires. A block's QP moves one step at most, and a rise
 takes precedence over a fall. ``Ctile`` is the directory's coefficient count of
-the tile.
+the tile. A rise of any cause, at a row start or at the high-water mark, counts
+as a rise of its block.
 
-The high-water mark lies one eighth above the trajectory, and at the target
-itself once the tile has used it up. A tile that follows its trajectory
-therefore never meets the mark, and a tile that runs ahead of it is steered
-back at every block rather than at row starts only. The products are exact
-integers (``T * D * 9`` is ``(T * D << 3) + T * D``).
+The high-water mark lies one eighth above the trajectory plus one eighth of
+the target, and at the target itself once the tile has used it up. A tile that
+follows its trajectory never meets the mark. The eighth of the target keeps the
+first blocks of a tile, which cost more than the average because their contexts
+start from the table, from meeting it. Below the target the mark raises the QP
+at most once in four blocks, because a rise shows in ``P`` only when its block
+retires four blocks later. A tile past its target rises at every block. The
+products are exact integers.
 
 The QP stays within 0 to 63.
 
