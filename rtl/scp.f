@@ -30,7 +30,6 @@ rtl/enc/scp_bin_prep.sv
 rtl/enc/scp_bin_report.sv
 rtl/enc/scp_ctx.sv
 rtl/enc/scp_rc.sv
-rtl/enc/scp_rc_mul.sv
 rtl/enc/scp_sdh.sv
 rtl/enc/scp_tcq_cost_pkg.sv
 rtl/enc/scp_tcq_trellis_pkg.sv

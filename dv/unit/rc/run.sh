@@ -11,7 +11,6 @@ echo "building scp_rc testbench in $build"
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
   -I"$root/rtl/common" \
   "$root/rtl/pkg/scp_pkg.sv" \
-  "$root/rtl/enc/scp_rc_mul.sv" \
   "$root/rtl/enc/scp_rc.sv" \
   "$root/dv/unit/rc/tb_scp_rc.sv" \
   --top-module tb_scp_rc --Mdir "$build" -o tb_scp_rc > "$build/build.log" 2>&1 || {
