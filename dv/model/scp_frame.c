@@ -121,6 +121,36 @@ static uint8_t raw_header(const scp_block *blk) {
   return (uint8_t)((5 * (blk->lw - 2) + (blk->lh - 2)) | (blk->comp << 5) | (blk->row_start << 7));
 }
 
+/* QP of block k from the QP of block k - 1 and the state at the retirement of block k - 4 */
+int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
+                  int64_t coef_count) {
+  int up = 0;
+  int down = 0;
+
+  /*
+   * Keep the products exact. P * Ctile * 8 reaches 67 bits and T * (9 D + Ctile) 72 bits with
+   * its sign, because T is negative once 4 Wmax passes the capacity.
+   */
+  scp_wide spent = (scp_wide)bits * coef_count;
+  scp_wide planned = (scp_wide)target * done;
+  scp_wide mark = (scp_wide)target * ((scp_wide)done * 9 + coef_count);
+
+  /* Step at row starts along the trajectory */
+  if (row_start) {
+    if (spent > planned) {
+      up = 1;
+    } else if (spent * 8 < planned * 7) {
+      down = 1;
+    }
+  }
+
+  /* Rise past the target, and above the high-water mark unless one of the last three blocks rose */
+  if (bits > target || (!recent && spent * 8 > mark)) up = 1;
+  if (up && qp < 63) return qp + 1;
+  if (!up && down && qp > 0) return qp - 1;
+  return qp;
+}
+
 static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   scp_tile *tile = &frame->tile[t];
   uint64_t entry = frame->coef_base + 16 * (uint64_t)t;
@@ -205,32 +235,18 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     if (scp_opt_rate_control && k >= 4) {
       int64_t done = 0;
       int64_t wmax = 0;
-      int64_t target;
-      scp_wide spent;
-      scp_wide planned;
-      int up = 0;
-      int down = 0;
+      int recent = 0;
       for (j = 0; j <= k - 4; j++) {
         done += tile->blocks_data[j].stored;
         if ((int64_t)tile->blocks_data[j].wbound > wmax) wmax = tile->blocks_data[j].wbound;
       }
-      target = capacity - ESCAPE_BITS - 4 * wmax;
 
-      /* Form P * Ctile and T * D exactly, since their multiples reach 72 bits and T can be negative */
-      spent = (scp_wide)before * (scp_wide)coef_count;
-      planned = (scp_wide)target * (scp_wide)done;
-      if (blk->row_start) {
-        if (spent > planned) {
-          up = 1;
-        } else if (spent * 8 < planned * 7) {
-          down = 1;
-        }
+      /* A rise is a QP above the block before, whatever its cause, so a decision held at 63 is none */
+      for (j = k - 3; j < k; j++) {
+        if (tile->blocks_data[j].qp > tile->blocks_data[j - 1].qp) recent = 1;
       }
-
-      /* Rise at every block above the high-water mark */
-      if (spent * 8 > planned * 9 || before > target) up = 1;
-      if (up && qp < 63) qp++;
-      if (!up && down && qp > 0) qp--;
+      qp = scp_rate_step(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - 4 * wmax, done,
+                         (int64_t)coef_count);
     }
     /* Random QP walk for decoder tests, which the encoder never makes */
     if (frame->qp_seed) qp = (int)(scp_rng_next(&qp_rng) % 64);

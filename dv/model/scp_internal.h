@@ -324,6 +324,8 @@ void scp_image_store(const scp_image *image);
 void scp_frame_free(scp_frame *frame);
 void scp_frame_from_desc(scp_frame *frame, const int desc[16], int ring_index);
 int scp_encode_frame(scp_frame *frame, scp_image *image);
+int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
+                  int64_t coef_count);
 int scp_decode_frame(scp_frame *frame, scp_image *image);
 
 /* Model state */

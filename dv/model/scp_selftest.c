@@ -752,6 +752,52 @@ static void test_frames(void) {
   }
 }
 
+/* Rate rule worked by hand, one decision at a time */
+static void test_rate_rule(void) {
+  const int64_t big_tile = 4294967096;     /* 2^32 - 200 */
+  const int64_t big_target = 8 * big_tile; /* a cap of 2^32 - 60 bytes and W of 264 */
+  const int64_t most = 4294967295;
+  printf("rate rule cases worked by hand\n");
+
+  /*
+   * Tile of 10,000 coefficients, T = 100,000 and block 0 of 100 coefficients. The mark is at
+   * P = 13,625, where 8 P Ctile = T (9 D + Ctile) = 1,090,000,000. Under the mark without the
+   * target's eighth, 9 T D / (8 Ctile) = 1,125 bits, block 0 at 1,200 would have met it.
+   */
+  EXPECT(scp_rate_step(24, 0, 0, 1200, 100000, 100, 10000) == 24, "costly block 0 meets the mark");
+  EXPECT(scp_rate_step(24, 0, 0, 13625, 100000, 100, 10000) == 24, "rise on the mark itself");
+  EXPECT(scp_rate_step(24, 0, 0, 13626, 100000, 100, 10000) == 25, "no rise one bit above the mark");
+
+  /* A rise in the last three blocks holds the mark, but not the target or a row start */
+  EXPECT(scp_rate_step(24, 0, 1, 13626, 100000, 100, 10000) == 24, "mark rises after a recent rise");
+  EXPECT(scp_rate_step(24, 0, 1, 100000, 100000, 100, 10000) == 24, "rise on the target itself");
+  EXPECT(scp_rate_step(24, 0, 1, 100001, 100000, 100, 10000) == 25, "no rise past the target");
+  EXPECT(scp_rate_step(24, 1, 1, 1001, 100000, 100, 10000) == 25, "no row-start rise after a recent rise");
+  EXPECT(scp_rate_step(24, 1, 0, 1000, 100000, 100, 10000) == 24, "row-start rise on the trajectory");
+
+  /* Fall below seven eighths of the trajectory at row starts only */
+  EXPECT(scp_rate_step(24, 1, 0, 874, 100000, 100, 10000) == 23, "no fall at 874 bits");
+  EXPECT(scp_rate_step(24, 1, 0, 875, 100000, 100, 10000) == 24, "fall at seven eighths");
+  EXPECT(scp_rate_step(24, 0, 0, 0, 100000, 100, 10000) == 24, "fall without a row start");
+
+  /* Limits of the QP, and a target below zero */
+  EXPECT(scp_rate_step(63, 0, 0, 100001, 100000, 100, 10000) == 63, "rise past 63");
+  EXPECT(scp_rate_step(0, 1, 0, 0, 100000, 100, 10000) == 0, "fall past 0");
+  EXPECT(scp_rate_step(40, 1, 1, 0, -5, 0, 10000) == 41, "no rise with T below zero");
+
+  /*
+   * Products at their widths. With P = 9 D + Ctile and T = 8 Ctile both sides of the mark are
+   * 8 P Ctile, about 2^67. Then P = Ctile = 2^32 - 1 against T near 2^35 and D = 2^32 - 1 puts
+   * T D near 2^67 too.
+   */
+  EXPECT(scp_rate_step(30, 0, 0, 9 * 10 + big_tile, big_target, 10, big_tile) == 30,
+         "rise on the mark at 67 bits");
+  EXPECT(scp_rate_step(30, 0, 0, 9 * 10 + big_tile + 1, big_target, 10, big_tile) == 31,
+         "no rise one bit above the mark at 67 bits");
+  EXPECT(scp_rate_step(30, 1, 0, most, big_target, most, most) == 29, "no fall with T D near 2^67");
+  EXPECT(scp_rate_step(30, 1, 0, most, most, most, most) == 30, "step on the trajectory at 64 bits");
+}
+
 /* Directed cases of the test plan */
 static void test_cases(void) {
   int p[32];
@@ -1331,6 +1377,7 @@ int main(int argc, char **argv) {
   test_coder();
   test_blocks();
   test_frames();
+  test_rate_rule();
   test_cases();
   test_corruption();
   test_unit_calls();
