@@ -50,6 +50,7 @@ module tb_scp_rc;
   int rises;
   int falls;
   int water_rises;
+  int water_held;
   int at_max;
   int at_min;
   int latency_max;
@@ -95,14 +96,17 @@ module tb_scp_rc;
     return value % limit;
   endfunction
 
-  // Reference QP of block k from the rate-control rule
+  // Reference QP of block k from the rate-control rule, with the QPs of blocks 0 to k - 1 in
+  // expect_qp. A rise is a QP above the block before, whatever its cause.
   function automatic int reference_qp(int k, int previous);
     wide_t done;
     wide_t wmax;
     wide_t target;
     wide_t load;
     wide_t plan;
+    wide_t mark;
     wide_t bits;
+    bit recent;
     bit up;
     bit down;
     if (k < 4) return start_qp;
@@ -116,15 +120,26 @@ module tb_scp_rc;
     bits = wide_t'(position[k-4]);
     load = bits * wide_t'(coef_count);
     plan = target * done;
+    mark = target * (done * 9 + wide_t'(coef_count));
+    recent = 1'b0;
+    for (int j = k - 3; j < k; j++) begin
+      if (expect_qp[j] > expect_qp[j-1]) recent = 1'b1;
+    end
+
+    // Row start against the trajectory
     up = 1'b0;
     down = 1'b0;
     if (row_start[k]) begin
       if (load > plan) up = 1'b1;
       else if (load * 8 < plan * 7) down = 1'b1;
     end
-    if (load * 8 > plan * 9 || bits > target) begin
+
+    // Past the target, or above the high-water mark with no rise in the last three blocks
+    if (bits > target || (!recent && load * 8 > mark)) begin
       if (!up) water_rises++;
       up = 1'b1;
+    end else if (recent && load * 8 > mark && !up) begin
+      water_held++;
     end
     if (up && previous < 63) return previous + 1;
     if (!up && down && previous > 0) return previous - 1;
@@ -166,8 +181,8 @@ module tb_scp_rc;
     end
   endtask
 
-  // Run one tile through the controller with lane-like timing
-  task automatic run_tile(int mode);
+  // Run one tile through the controller with lane-like timing, drawn unless directed
+  task automatic run_tile(int mode, bit directed = 1'b0);
     int taken;
     int offered;
     int bounds_sent;
@@ -179,7 +194,7 @@ module tb_scp_rc;
     bit abort;
     int abort_after;
 
-    draw_tile(mode);
+    if (!directed) draw_tile(mode);
     qp_seen = '{default: 1'b0};
     abort = (mode == 1) && (below(4) == 0);
     abort_after = int'(between(1, block_count));
@@ -292,6 +307,133 @@ module tb_scp_rc;
     repeat (between(0, 3)) @(posedge clk);
   endtask
 
+  // Directed tiles
+
+  int hand_qp[MaxBlocks];
+  longint target_bits;
+
+  // Tile of equal blocks with W = 264 everywhere and the cap that gives the target T
+  task automatic flat_tile(int blocks, int unsigned each, longint bits_target, longint unsigned ctile,
+                           int qp);
+    block_count = blocks;
+    target_bits = bits_target;
+    cap_bytes = longint'((bits_target + 32 + 4 * 264) / 8 + 4);
+    coef_count = ctile;
+    start_qp = qp;
+    for (int k = 0; k < blocks; k++) begin
+      stored[k] = each;
+      row_start[k] = (k == 0);
+      bound[k] = 264;
+      position[k] = 0;
+      hand_qp[k] = qp;
+    end
+  endtask
+
+  // Bits of the trajectory and of the high-water mark at block k, rounded down
+  function automatic longint unsigned stored_before(int k);
+    longint unsigned done;
+    done = 0;
+    for (int j = 0; j <= k - 4; j++) done += stored[j];
+    return done;
+  endfunction
+
+  function automatic longint unsigned trajectory_bits(int k);
+    return longint'(wide_t'(target_bits) * wide_t'(stored_before(k)) / wide_t'(coef_count));
+  endfunction
+
+  function automatic longint unsigned mark_bits(int k);
+    wide_t sum;
+    sum = wide_t'(stored_before(k)) * 9 + wide_t'(coef_count);
+    return longint'(wide_t'(target_bits) * sum / (wide_t'(coef_count) * 8));
+  endfunction
+
+  // Bits of block j, 50 above the mark at block j + 4 and at most the target
+  function automatic longint unsigned above_mark(int j);
+    longint unsigned bits;
+    bits = mark_bits(j + 4) + 50;
+    return (bits > longint'(target_bits)) ? longint'(target_bits) : bits;
+  endfunction
+
+  // Rise by hand at block `from`, which lifts every later block
+  task automatic hand_rise(int from);
+    for (int k = from; k < block_count; k++) hand_qp[k] = (hand_qp[k] < 63) ? hand_qp[k] + 1 : 63;
+  endtask
+
+  // Run the directed tile and compare the controller and the reference with the QPs by hand
+  task automatic run_directed(string name);
+    int hand_errors;
+    errors = 0;
+    hand_errors = 0;
+    run_tile(0, 1'b1);
+    for (int k = 0; k < block_count; k++) begin
+      if (expect_qp[k] != hand_qp[k]) begin
+        hand_errors++;
+        if (hand_errors < 4) begin
+          $display("[tb] %s block %0d: reference QP %0d, %0d by hand", name, k, expect_qp[k],
+                   hand_qp[k]);
+        end
+      end
+    end
+    $display("[tb] %s: QP %0d to %0d over %0d blocks", name, start_qp, expect_qp[block_count-1],
+             block_count);
+    report(name, errors == 0 && hand_errors == 0);
+  endtask
+
+  task automatic directed_cases();
+
+    // Block 0 runs 233 bits over the trajectory, which is above 9/8 of it but under the mark
+    flat_tile(12, 64, 8000, 768, 24);
+    for (int j = 0; j < 12; j++) position[j] = trajectory_bits(j + 4) + 233;
+    run_directed("costly block 0 below the mark");
+
+    // Bits above the mark and under the target until block 27: a rise every fourth block
+    flat_tile(32, 64, 16000, 2048, 24);
+    for (int j = 0; j < 32; j++) position[j] = above_mark(j);
+    for (int k = 4; k < 32; k += 4) begin
+      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+    end
+    run_directed("above the mark, once in four blocks");
+
+    // Past the target from block 0: a rise at every block, held at 63 in the second tile
+    for (int t = 0; t < 2; t++) begin
+      flat_tile(20, 64, 16000, 1280, (t == 0) ? 30 : 60);
+      for (int j = 0; j < 20; j++) position[j] = target_bits + 50 * (j + 1);
+      for (int k = 4; k < 20; k++) hand_rise(k);
+      run_directed((t == 0) ? "past the target, every block" : "past the target, held at 63");
+    end
+
+    // Row-start rise at block 4 on the trajectory's side of the mark holds blocks 5 to 7
+    flat_tile(16, 64, 16000, 1024, 24);
+    row_start[4] = 1'b1;
+    position[0] = trajectory_bits(4) + 100;
+    for (int j = 1; j < 16; j++) position[j] = above_mark(j);
+    hand_rise(4);
+    hand_rise(8);
+    hand_rise(12);
+    run_directed("row-start rise holds the mark");
+
+    // Row-start rise at block 6 counts although block 4 rose at the mark
+    flat_tile(16, 64, 16000, 1024, 24);
+    row_start[6] = 1'b1;
+    for (int j = 0; j < 16; j++) position[j] = above_mark(j);
+    hand_rise(4);
+    hand_rise(6);
+    hand_rise(10);
+    hand_rise(14);
+    run_directed("row-start rise after a mark rise");
+
+    // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark
+    flat_tile(8, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
+    for (int j = 0; j < 8; j++) position[j] = 64'hFFFF_FFFF;
+    run_directed("on the mark at 67 bits");
+
+    // One bit above it, with Ctile one less
+    flat_tile(8, 16, 8 * 64'd4294967150, 64'd4294967150, 40);
+    for (int j = 0; j < 8; j++) position[j] = 64'hFFFF_FFFF;
+    hand_rise(4);
+    run_directed("above the mark at 67 bits");
+  endtask
+
   task automatic report(string name, bit ok);
     if (ok) begin
       passed++;
@@ -319,13 +461,22 @@ module tb_scp_rc;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
+    // Directed tiles of the rate rule
+    directed_cases();
+
     // Random timing, retirements back to back at times
     errors = 0;
+    rises = 0;
+    falls = 0;
+    water_rises = 0;
+    water_held = 0;
+    at_max = 0;
+    at_min = 0;
     for (int t = 0; t < 600; t++) run_tile(0);
-    $display("[tb] random timing: %0d rises (%0d high-water), %0d falls, %0d blocks at 63, %0d at 0",
-             rises, water_rises, falls, at_max, at_min);
-    report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && at_max > 0 &&
-           at_min > 0);
+    $display("[tb] random timing: %0d rises (%0d high-water, %0d held by a recent rise), %0d falls, %0d blocks at 63, %0d at 0",
+             rises, water_rises, water_held, falls, at_max, at_min);
+    report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
+           at_max > 0 && at_min > 0);
 
     // Tiles cut short by the next tile's start
     errors = 0;
