@@ -96,11 +96,15 @@ module scp_rc
   logic [SlotW-1:0] product_slot_q;
   logic signed [TargetW-1:0] product_target_q;
   logic signed [ProductW-1:0] plan_product;
+  logic signed [ProductW-1:0] cost_product;
   logic signed [ProductW-1:0] plan_product_q;
+  logic signed [ProductW-1:0] cost_product_q;
   logic signed [WideW-1:0] plan_wide;
+  logic signed [WideW-1:0] cost_wide;
   threshold_t threshold_new;
 
   assign plan_product = prep_target_q * $signed({1'b0, prep_done_q});
+  assign cost_product = prep_target_q * $signed({1'b0, tile_coefs_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,6 +116,7 @@ module scp_rc
       product_slot_q <= '0;
       product_target_q <= '0;
       plan_product_q <= '0;
+      cost_product_q <= '0;
     end else if (tile_start_i) begin
       prep_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
@@ -124,21 +129,23 @@ module scp_rc
         prep_done_q   <= done_next;
       end
 
-      // Form T D
+      // Form T D and T Ctile
       product_valid_q <= prep_valid_q;
       if (prep_valid_q) begin
         product_slot_q   <= prep_slot_q;
         product_target_q <= prep_target_q;
         plan_product_q   <= plan_product;
+        cost_product_q   <= cost_product;
       end
     end
   end
 
-  // Scale to the three thresholds: T D, 7 T D and 9 T D
+  // Scale to the three thresholds: T D, 7 T D and 9 T D + T Ctile
   assign plan_wide = WideW'(plan_product_q);
+  assign cost_wide = WideW'(cost_product_q);
   assign threshold_new.plan = plan_wide;
   assign threshold_new.low = (plan_wide <<< 3) - plan_wide;
-  assign threshold_new.water = (plan_wide <<< 3) + plan_wide;
+  assign threshold_new.water = (plan_wide <<< 3) + plan_wide + cost_wide;
   assign threshold_new.target = product_target_q;
 
   // Decision for block j + 4, in the cycle block j retires when its
@@ -173,6 +180,8 @@ module scp_rc
   // the live verdict when it comes in the same cycle
   logic result_valid_q;
   logic [QP_W-1:0] result_qp_q;
+  logic result_rose_q;
+  logic [RETIRE_LAG-2:0] rose_q;
   logic live;
   logic result_load;
   verdict_t verdict;
@@ -185,7 +194,9 @@ module scp_rc
   assign result_load = past_lag && block_valid_i && !result_valid_q && !block_take_i &&
       (live || verdict_valid_q[block_slot]);
 
-  assign rise = verdict.over_target || verdict.above_water ||
+  // The high-water mark counts only when the QP rose at none of the last three
+  // blocks, because a rise shows in P only when its block retires
+  assign rise = verdict.over_target || (verdict.above_water && (rose_q == '0)) ||
       (block_hdr_i.row_start && verdict.above_plan);
   assign fall = block_hdr_i.row_start && verdict.below_plan;
   assign qp_top = (qp_q == QP_W'(QP_MAX));
@@ -194,11 +205,13 @@ module scp_rc
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
       result_qp_q <= '0;
+      result_rose_q <= 1'b0;
     end else if (tile_start_i || block_take_i) begin
       result_valid_q <= 1'b0;
     end else if (result_load) begin
       result_valid_q <= 1'b1;
       result_qp_q <= qp_q;
+      result_rose_q <= rise && !qp_top;
       if (rise) begin
         if (!qp_top) begin
           result_qp_q <= qp_q + 1'b1;
@@ -226,6 +239,7 @@ module scp_rc
       decided_q <= '0;
       lag_q <= '0;
       qp_q <= '0;
+      rose_q <= '0;
       wmax_q <= '0;
       done_q <= '0;
       stored_q <= '0;
@@ -240,6 +254,7 @@ module scp_rc
       decided_q <= '0;
       lag_q <= '0;
       qp_q <= tile_job_i.qp;
+      rose_q <= '0;
       wmax_q <= '0;
       done_q <= '0;
       stored_q <= '0;
@@ -248,6 +263,7 @@ module scp_rc
       if (block_take_i) begin
         block_q <= block_q + 1'b1;
         qp_q <= qp_o;
+        rose_q <= {rose_q[RETIRE_LAG-3:0], past_lag && result_rose_q};
         stored_q[block_slot] <= block_hdr_i.stored;
       end
       if (wbound_valid_i) begin
@@ -308,7 +324,11 @@ module scp_rc
   `SCP_ASSERT(retirement_wait,
               block_take_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= block_q))
   `SCP_ASSERT(verdict_at_take, block_take_i && past_lag |-> verdict_valid_q[block_slot])
-  // Past the target the QP rises at every block
+  // Past the target the QP rises at every block, and below it the high-water
+  // mark raises it only after three blocks without a rise
+  `SCP_ASSERT(
+      water_rise_spaced,
+      block_take_i && past_lag && !block_hdr_i.row_start && (qp_o != qp_q) && !verdict_q[block_slot].over_target |-> (rose_q == '0))
   `SCP_ASSERT(
       over_target_rises,
       block_take_i && past_lag && verdict_q[block_slot].over_target && (qp_q != QP_W'(QP_MAX)) |-> (qp_o != qp_q))
@@ -336,8 +356,13 @@ module scp_rc
   `SCP_ASSERT_KNOWN(qp_valid_known, qp_valid_o)
   `SCP_COVER(qp_rises, block_take_i && (qp_o == qp_q + 1'b1))
   `SCP_COVER(qp_falls, block_take_i && (qp_o == qp_q - 1'b1))
-  `SCP_COVER(high_water_rise,
-             result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start)
+  `SCP_COVER(
+      high_water_rise,
+      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q == '0))
+  `SCP_COVER(
+      high_water_held,
+      result_load && verdict.above_water && !verdict.over_target && !verdict.above_plan && (rose_q != '0))
+  `SCP_COVER(over_target_after_rise, result_load && verdict.over_target && (rose_q != '0))
   `SCP_COVER(qp_at_retire, result_load && live)
   `SCP_COVER(thresholds_late, retire_valid_i && (lag_q == '0) && !threshold_valid_q[retire_slot])
   `SCP_COVER(decision_queued, lag_q > LagW'(1))
