@@ -434,6 +434,9 @@ module scp_ctx
     `SCP_ASSERT_HANDSHAKE(cpkt_hs, cpkt_valid_o, cpkt_ready_i, cpkt_o)
     `SCP_ASSERT_HANDSHAKE(pkt_hs, pkt_valid_i, pkt_ready_o, pkt_i)
     `SCP_ASSERT(init_when_empty, init_start_i |-> !s1_valid_q && !out_valid_q)
+    // A tile's table copy must end before the next tile starts its own, or the
+    // second copy restarts its rows under the first
+    `SCP_ASSERT(copy_not_restarted, init_start_i |-> !copy_q)
     `SCP_ASSERT_KNOWN(cpkt_known, cpkt_valid_o ? cpkt_o : '0)
   end
 
