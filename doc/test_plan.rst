@@ -50,7 +50,8 @@ level clamp)
 Dequantizer clip and decoder shapes  ``dec_cases``
 1 to 64 tiles, lanes kept busy       ``enc_sweep``, ``enc_frames``, ``throughput``
 Rate control, high-water rise, QP    ``enc_rate``, ``rate_high_water``, ``rate_qp_max``,
-at 63 and at 0                       ``rate_qp_min``, ``rate_random``, ``rate_example``
+at 63 and at 0                       ``rate_qp_min``, ``rate_random``, ``rate_example``,
+                                     ``rate_on_track``
 Cap check and tail escape            ``rate_escape_first``, ``rate_escape_mid``,
                                      ``rate_cap_edge``
 Descriptor ring and its errors       ``ring``, ``desc_errors``

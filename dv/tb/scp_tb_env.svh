@@ -749,6 +749,7 @@ class scp_tb_env;
     params[P_CASE] = CASE_ESCAPE;
     $display("[tb] tight budget that forces the tail escape");
     make_frame(params, 1'b0, desc);
+    check_rate_rule(desc);
     run_frame(desc, 1'b0);
   endtask
 

@@ -164,11 +164,20 @@
     end
   endfunction
 
+  // Decisions of the last rule check, for the log
+  int rule_row_rises;
+  int rule_mark_rises;
+  int rule_target_rises;
+  int rule_water_held;
+  int rule_falls;
+
   // QP of every coded block of the frame the model ran last, worked again from the rule of the
-  // coding specification with the model's bit positions, bounds and stored counts
+  // coding specification with the model's bit positions, bounds and stored counts. A rise is a QP
+  // above the block before, whatever its cause.
   function int rate_rule_faults(desc_t desc);
     int info[8];
     int stored[$];
+    int qps[$];
     longint unsigned bitpos[$];
     longint wbound[$];
     longint unsigned ctile;
@@ -178,12 +187,21 @@
     longint wmax;
     logic signed [95:0] spent;
     logic signed [95:0] planned;
+    logic signed [95:0] mark;
+    bit recent;
+    bit row_up;
+    bit water;
     bit up;
     bit down;
     int count;
     int qp;
     int faults;
     faults = 0;
+    rule_row_rises = 0;
+    rule_mark_rises = 0;
+    rule_target_rises = 0;
+    rule_water_held = 0;
+    rule_falls = 0;
     capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
     for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
       ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
@@ -191,6 +209,7 @@
       done = 0;
       wmax = 0;
       stored.delete();
+      qps.delete();
       bitpos.delete();
       wbound.delete();
       for (int b = 0; ; b++) begin
@@ -200,18 +219,30 @@
         bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
         wbound.push_back(longint'(info[B_WBOUND]));
 
-        // Step from the state at block b - 4
+        // Step from the state at block b - 4 and the rises of blocks b - 3 to b - 1
         if (b >= 4) begin
           done += longint'(stored[b-4]);
           if (wbound[b-4] > wmax) wmax = wbound[b-4];
           target  = capacity - 32 - 4 * wmax;
           spent   = $signed(96'(bitpos[b-4])) * $signed(96'(ctile));
           planned = $signed(96'(target)) * $signed(96'(done));
-          up = (info[B_ROW_START] != 0 && spent > planned) || spent * 8 > planned * 9 ||
-              longint'(bitpos[b-4]) > target;
+          mark    = $signed(96'(target)) * ($signed(96'(done)) * 9 + $signed(96'(ctile)));
+          recent  = 1'b0;
+          for (int j = b - 3; j < b; j++) if (qps[j] > qps[j-1]) recent = 1'b1;
+          row_up = info[B_ROW_START] != 0 && spent > planned;
+          water = longint'(bitpos[b-4]) > target || (!recent && spent * 8 > mark);
+          up = row_up || water;
           down = info[B_ROW_START] != 0 && spent * 8 < planned * 7;
-          if (up && qp < 63) qp++;
-          else if (!up && down && qp > 0) qp--;
+          if (up && qp < 63) begin
+            qp++;
+            if (row_up) rule_row_rises++;
+            else if (longint'(bitpos[b-4]) > target) rule_target_rises++;
+            else rule_mark_rises++;
+          end else if (!up && down && qp > 0) begin
+            qp--;
+            rule_falls++;
+          end
+          if (recent && !up && spent * 8 > mark) rule_water_held++;
         end
         if (info[B_QP] != qp) begin
           if (faults < MAX_BLOCK_REPORTS) begin
@@ -220,6 +251,7 @@
           faults++;
           qp = info[B_QP];
         end
+        qps.push_back(qp);
       end
       if (scp_model_tile_result(t, T_FINAL_QP) != longint'(qp)) begin
         $display("[tb] tile %0d: model final QP %0d, the rule gives %0d", t,
@@ -235,8 +267,71 @@
     int faults;
     void'(scp_model_expect(desc, 0));
     faults = rate_rule_faults(desc);
+    $display("[tb] rule: %0d row-start rises, %0d rises at the mark, %0d past the target, %0d held by a recent rise, %0d falls",
+             rule_row_rises, rule_mark_rises, rule_target_rises, rule_water_held, rule_falls);
     if (faults != 0) fail($sformatf("%0d block QPs of the model differ from the rate rule", faults));
     else $display("[tb] model QPs follow the rate rule in every tile");
+  endfunction
+
+  // Per-block log of every tile that ends at QP 63, or of every tile: each QP step with its
+  // cause, and the bits against the trajectory and the mark at every row start
+  function void print_rate_log(desc_t desc, bit every_tile);
+    int info[8];
+    longint unsigned bitpos[$];
+    longint wbound[$];
+    int stored[$];
+    int qps[$];
+    longint unsigned ctile;
+    longint unsigned done;
+    longint capacity;
+    longint target;
+    longint wmax;
+    longint trajectory;
+    longint mark;
+    string cause;
+    capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      if (!every_tile && scp_model_tile_result(t, T_FINAL_QP) != 63) continue;
+      ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
+      $display("[tb] log tile %0d: %0d coefficients, capacity %0d bits, %0d bytes written", t, ctile, capacity,
+               scp_model_tile_result(t, T_BYTES));
+      bitpos.delete();
+      wbound.delete();
+      stored.delete();
+      qps.delete();
+      done = 0;
+      wmax = 0;
+      for (int b = 0; ; b++) begin
+        int count;
+        count = scp_model_block_info(t, b, info);
+        if (count < 0 || info[B_ESCAPED] != 0) break;
+        stored.push_back(count);
+        bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
+        wbound.push_back(longint'(info[B_WBOUND]));
+        qps.push_back(info[B_QP]);
+        if (b < 4) continue;
+        done += longint'(stored[b-4]);
+        if (wbound[b-4] > wmax) wmax = wbound[b-4];
+        target = capacity - 32 - 4 * wmax;
+        trajectory = longint'(real'(target) * real'(done) / real'(ctile));
+        mark = longint'(real'(target) * real'(9 * done + ctile) / real'(8 * ctile));
+        cause = "";
+        if (qps[b] > qps[b-1]) begin
+          if (info[B_ROW_START] != 0 && longint'(bitpos[b-4]) > trajectory) cause = "row start";
+          else if (longint'(bitpos[b-4]) > target) cause = "past the target";
+          else cause = "mark";
+        end else if (qps[b] < qps[b-1]) begin
+          cause = "fall";
+        end
+        if (cause != "" || info[B_ROW_START] != 0) begin
+          $display("[tb] log tile %0d block %0d: QP %0d %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, Wmax %0d, W %0d",
+                   t, b, qps[b], (cause == "") ? "row start, held" : cause, bitpos[b-4], trajectory, mark,
+                   target, wmax, wbound[b]);
+        end
+      end
+      $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d, largest W %0d", t, bitpos.size(),
+               bitpos[bitpos.size()-1], wmax);
+    end
   endfunction
 
   function void print_rate_model(desc_t desc);
@@ -255,6 +350,14 @@
              desc[D_BUDGET], scp_model_result(R_CAP), scp_model_result(R_BYTES),
              scp_model_result(R_ESCAPED), low, high);
     $display("[tb] model: %0d of %0d tiles end at QP 63", top, scp_model_result(R_TILES));
+  endfunction
+
+  // Bytes the model wrote as a share of the budget
+  function void print_budget_share(desc_t desc);
+    longint unsigned budget_bytes;
+    budget_bytes = longint'(unsigned'(desc[D_BUDGET])) / 8;
+    $display("[tb] %0d of %0d budget bytes written (%0.1f%%)", scp_model_result(R_BYTES), budget_bytes,
+             100.0 * real'(scp_model_result(R_BYTES)) / real'(budget_bytes));
   endfunction
 
   // Firmware view of the limits, read back from the stream header, index and record
@@ -529,7 +632,9 @@
     rate_frame(desc, 1'b1);
   endtask
 
-  // QP rises between row starts once a tile passes its high-water mark
+  // QP rises between row starts once a tile passes its high-water mark. The search asks for rises
+  // at the mark below the target and for a mark held by a recent rise, so that both arms of the
+  // rule are taken.
   task test_rate_high_water();
     params_t params;
     desc_t desc;
@@ -545,7 +650,8 @@
         for (int unsigned cap = smallest_cap(desc); longint'(cap) <= need_bytes(desc) && !found; cap += 32) begin
           desc_set_budget(desc, budget_for_cap(desc, cap));
           void'(scp_model_expect(desc, 0));
-          if (high_water_rises(0) >= 4 && first_escape(0) < 0) begin
+          if (high_water_rises(0) >= 4 && first_escape(0) < 0 && rate_rule_faults(desc) == 0 &&
+              rule_mark_rises >= 2 && rule_water_held >= 1) begin
             found = 1'b1;
             $display("[tb] cap %0d bytes: %0d high-water rises in tile 0 with a row start every %0d blocks",
                      cap, high_water_rises(0), params[P_ROW_EVERY]);
@@ -584,9 +690,8 @@
   endfunction
 
   // Tiles whose need at the initial QP is at most 16/17 of their target, so that they end below
-  // their trajectory. The QP must not climb at the end of such a tile. The early blocks of a tile
-  // cost more than its average, because the contexts start cold, so the mark can be met in the
-  // first half, but not in the second.
+  // their trajectory. Such a tile must never meet the high-water mark, not even in its first
+  // blocks, which cost more than its average because the contexts start from the table.
   task test_rate_on_track();
     params_t params;
     desc_t desc;
@@ -631,13 +736,16 @@
                  t, scp_model_tile_result(t, T_FINAL_QP), highest_qp(t), high_water_rises(t),
                  high_water_rises(t, params[P_BLOCKS] / 2), scp_model_tile_result(t, T_ESCAPED));
         $display("[tb] model tile %0d: high-water rises at blocks%s", t, rise_list(t));
-        if (high_water_rises(t, params[P_BLOCKS] / 2) != 0) begin
-          fail($sformatf("tile %0d below its trajectory meets the high-water mark in its second half", t));
+        if (high_water_rises(t) != 0) begin
+          fail($sformatf("tile %0d below its trajectory meets the high-water mark", t));
         end
         if (highest_qp(t) >= 63) fail($sformatf("tile %0d below its trajectory climbs to QP 63", t));
         if (scp_model_tile_result(t, T_ESCAPED) != 0) fail($sformatf("tile %0d below its trajectory escapes", t));
       end
-      if ($test$plusargs("model_only")) continue;
+      if ($test$plusargs("model_only")) begin
+        check_rate_rule(desc);
+        continue;
+      end
       rate_frame(desc, 1'b1);
     end
   endtask
@@ -817,11 +925,13 @@
     example_frame(2, 1, EXAMPLE_SCALED_BLOCKS, quant, amplitude, desc);
     $display("[tb] need at QP %0d: %0d bytes", EXAMPLE_QP, need_bytes(desc));
     if ($test$plusargs("model_only")) begin
-      void'(scp_model_expect(desc, 0));
+      check_rate_rule(desc);
       print_rate_model(desc);
     end else begin
       rate_frame(desc, 1'b0);
     end
+    print_budget_share(desc);
+    if ($test$plusargs("rate_log")) print_rate_log(desc, 1'b1);
     $display("[tb] escaped blocks: %0d", scp_model_result(R_ESCAPED));
     if (scp_model_result(R_ESCAPED) != 0) fail("the scaled example frame escapes");
 
@@ -859,9 +969,11 @@
              EXAMPLE_WIDTH, EXAMPLE_HEIGHT, EXAMPLE_QP, EXAMPLE_BUDGET, EXAMPLE_TILE_GRID,
              EXAMPLE_TILE_GRID, tile_blocks, quant, amplitude);
     example_frame(EXAMPLE_TILE_GRID, EXAMPLE_TILE_GRID, tile_blocks, quant, amplitude, desc);
-    void'(scp_model_expect(desc, 0));
+    check_rate_rule(desc);
     $display("[tb] %0d samples", model_area());
     print_rate_model(desc);
+    print_budget_share(desc);
+    if ($test$plusargs("rate_log")) print_rate_log(desc, $test$plusargs("rate_log_all"));
     if ((scp_model_result(R_FRAME_STATUS) & 64'hFF) != 0) fail("the model refuses the example frame");
     if ($test$plusargs("model_only")) return;
 

@@ -188,12 +188,14 @@
       params[P_BLOCKS] = 10;
       $display("[tb] TCQ rate control frame %0d with a row start every 2 blocks", f);
       make_frame(params, 1'b0, desc);
+      check_rate_rule(desc);
       run_frame(desc, 1'b0);
     end
     tcq_params(params);
     params[P_CASE] = CASE_ESCAPE;
     $display("[tb] TCQ frame with a budget that forces the tail escape");
     make_frame(params, 1'b0, desc);
+    check_rate_rule(desc);
     run_frame(desc, 1'b0);
   endtask
 
