@@ -271,10 +271,11 @@
              rule_row_rises, rule_mark_rises, rule_target_rises, rule_water_held, rule_falls);
     if (faults != 0) fail($sformatf("%0d block QPs of the model differ from the rate rule", faults));
     else $display("[tb] model QPs follow the rate rule in every tile");
+    if ($test$plusargs("rate_log")) print_rate_log(desc, $test$plusargs("rate_log_all"));
   endfunction
 
-  // Per-block log of every tile that ends at QP 63, or of every tile: each QP step with its
-  // cause, and the bits against the trajectory and the mark at every row start
+  // Per-block log of every tile that ends at QP 63 (+rate_log) or of every tile (+rate_log_all):
+  // each QP step with its cause, and the bits against the trajectory and the mark at row starts
   function void print_rate_log(desc_t desc, bit every_tile);
     int info[8];
     longint unsigned bitpos[$];
@@ -317,20 +318,20 @@
         mark = longint'(real'(target) * real'(9 * done + ctile) / real'(8 * ctile));
         cause = "";
         if (qps[b] > qps[b-1]) begin
-          if (info[B_ROW_START] != 0 && longint'(bitpos[b-4]) > trajectory) cause = "row start";
-          else if (longint'(bitpos[b-4]) > target) cause = "past the target";
-          else cause = "mark";
+          if (info[B_ROW_START] != 0 && longint'(bitpos[b-4]) > trajectory) cause = "rise at the row start";
+          else if (longint'(bitpos[b-4]) > target) cause = "rise past the target";
+          else cause = "rise at the mark";
         end else if (qps[b] < qps[b-1]) begin
           cause = "fall";
         end
         if (cause != "" || info[B_ROW_START] != 0) begin
-          $display("[tb] log tile %0d block %0d: QP %0d %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, Wmax %0d, W %0d",
-                   t, b, qps[b], (cause == "") ? "row start, held" : cause, bitpos[b-4], trajectory, mark,
+          $display("[tb] log tile %0d block %0d: QP %0d, %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, Wmax %0d, W %0d",
+                   t, b, qps[b], (cause == "") ? "held at the row start" : cause, bitpos[b-4], trajectory, mark,
                    target, wmax, wbound[b]);
         end
       end
-      $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d, largest W %0d", t, bitpos.size(),
-               bitpos[bitpos.size()-1], wmax);
+      $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d", t, bitpos.size(),
+               (bitpos.size() == 0) ? 0 : bitpos[bitpos.size()-1]);
     end
   endfunction
 
@@ -931,7 +932,6 @@
       rate_frame(desc, 1'b0);
     end
     print_budget_share(desc);
-    if ($test$plusargs("rate_log")) print_rate_log(desc, 1'b1);
     $display("[tb] escaped blocks: %0d", scp_model_result(R_ESCAPED));
     if (scp_model_result(R_ESCAPED) != 0) fail("the scaled example frame escapes");
 
@@ -973,7 +973,6 @@
     $display("[tb] %0d samples", model_area());
     print_rate_model(desc);
     print_budget_share(desc);
-    if ($test$plusargs("rate_log")) print_rate_log(desc, $test$plusargs("rate_log_all"));
     if ((scp_model_result(R_FRAME_STATUS) & 64'hFF) != 0) fail("the model refuses the example frame");
     if ($test$plusargs("model_only")) return;
 
