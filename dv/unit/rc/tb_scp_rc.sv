@@ -422,6 +422,21 @@ module tb_scp_rc;
     hand_rise(14);
     run_directed("row-start rise after a mark rise");
 
+    // A decision to rise at 63 is no rise: block 4 holds 63, block 5 falls at a row start, and
+    // block 6 above the mark rises again since none of blocks 3 to 5 rose
+    flat_tile(8, 224, 16000, 1600, 63);
+    stored[0] = 16;
+    stored[1] = 464;
+    stored[2] = 0;
+    row_start[5] = 1'b1;
+    position[0] = 2240;
+    position[1] = 3200;
+    position[2] = 8000;
+    position[3] = 10500;
+    for (int j = 4; j < 8; j++) position[j] = 11000 + 100 * j;
+    for (int k = 5; k < 8; k++) hand_qp[k] = (k == 5) ? 62 : 63;
+    run_directed("rise held at 63 is no rise");
+
     // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark
     flat_tile(8, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
     for (int j = 0; j < 8; j++) position[j] = 64'hFFFF_FFFF;
