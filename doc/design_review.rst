@@ -143,8 +143,11 @@ Second review
        trajectory aims at the full cap.
      - Rate control steers to the cap less the escape cost and four times the
        largest bound up to block ``k - 4``. The high-water mark lies one eighth
-       above the trajectory, or at that target once it is passed, so a tile on
-       its trajectory keeps its QP (coding specification, Rate control).
+       above the trajectory plus one eighth of that target, or at the target
+       once it is passed. Below the target the mark raises the QP only when it
+       rose at none of the three blocks before, so a tile on its trajectory
+       keeps its QP and a costly first block does not lift a whole tile
+       (coding specification, Rate control).
      - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample, and no tile climbs to QP 63), ``rate_on_track`` (no high-water rise in the second half of a tile below its trajectory), ``rate_high_water``, ``enc_rate``, ``dv/unit/rc`` (every QP against the rule under random lane timing), ``make example`` (the full-size example frame, outside CI)
    * - 2
      - After a bad block header the encoder cannot code the tail escape

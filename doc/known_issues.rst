@@ -120,8 +120,9 @@ Timing and sign-off
   layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
   ps with ideal wires, on the port path from ``rd_item_i`` to
   ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
-  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 18 ps (in a digit-serial multiplier, with
-  about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
+  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 39 ps (from the retire port through
+  the product and compares of the retirement cycle, with about 0.6 ns to spare
+  in a build for speed), ``scp_ctx`` by 30 ps and
   ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
   small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
   traceback went to two steps a cycle and its output to one item a cycle.
@@ -192,9 +193,11 @@ Review weaknesses
   reached it at the top level and the ``CutReadError`` case of the decoder unit
   testbench in its unit variant. The decoder now holds such a tile's report
   until its copy ends, and both pass (``unit/bacd`` seed 1, which
-  ``make test`` runs). The encoder lane has no such guard. ``tile_start_read_error``
-  passes with read errors on the first bytes of encoder tiles, but no
-  assertion states that an encoder tile ends only after its copy.
+  ``make test`` runs). The encoder lane has no such guard. The
+  ``copy_not_restarted`` assertion of ``scp_ctx`` now fails if an encoder
+  tile's copy starts while the one before is still streaming. It has not fired
+  in ``tile_start_read_error``, which puts read errors on the first bytes of
+  encoder tiles, nor in the encoder tests run with it.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.

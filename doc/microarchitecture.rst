@@ -171,41 +171,53 @@ Rate controller
 ``scp_rc`` gives ``scp_tcq`` the QP of the next block (``qp_valid``/``qp``),
 taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once.
 
-Every input of block ``k``'s decision except its row start is known when
-block ``k - 4`` retires, so the retirement of block ``j`` starts the decision
-for block ``j + 4`` without waiting for the quantizer. The controller latches
-``P(j)``, the coefficients of blocks 0 to ``j`` and ``Wmax`` over blocks 0 to
-``j``, forms ``T`` and then ``P Ctile``, ``T D`` and ``7 T D`` in three
-digit-serial multipliers (``scp_rc_mul``, up to 39 by 32 bits). A multiplier
-takes eight bits of its second operand a cycle, low digit first, registers
-the partial product ahead of the accumulator, and drops a finished byte from
-the accumulator every step, so no adder is wider than 49 bits. ``9 T D`` is
-formed as ``(T D << 3) + T D`` in the cycle that keeps the products, and the
-three comparisons with ``P Ctile`` (and ``P > T``) take one more cycle. Their
-verdict is kept in a slot of a four-entry ring until block ``j + 4`` is
-taken.
+Every input of block ``k``'s decision except ``P(k-4)`` and the row start of
+block ``k`` is known when the bound of block ``k - 4`` arrives from
+``scp_sdh``, which is always before that block retires. The controller
+therefore prepares the decision at the bound and finishes it at the
+retirement. When the bound of block ``j`` arrives, it forms ``T`` from
+``Wmax`` over blocks 0 to ``j`` and ``D`` from the stored coefficient counts
+of the same blocks. The next cycle forms ``T D`` and ``T Ctile`` in two
+parallel multipliers (36 by 33 bits), and the cycle after that writes the
+three thresholds ``T D``, ``7 T D`` and ``9 T D + T Ctile``, with ``T``
+itself, into a four-entry ring indexed by the block number modulo 4.
 
-When block ``k`` is on offer and its verdict is in, the next cycle steps the
-previous block's QP by the verdict and the block's ``row_start``. With an
-idle controller and block ``k`` already waiting, the QP is valid 11 cycles
-after the retire pulse of block ``k - 4``. A new decision can start every six
-cycles, when the multipliers are free, and retirements that come faster wait
-in order.
+In the cycle in which block ``j`` retires, the controller multiplies the bit
+position on the retire port by ``Ctile`` (32 by 32 bits) and compares the
+product with the three thresholds, and the bit position with ``T``. The
+verdict is kept in a second ring until block ``j + 4`` is taken. When block
+``j + 4`` is already on offer, the same cycle steps the previous QP by the
+verdict and the block's ``row_start``, so its QP is valid in the cycle after
+the retire pulse. A block offered later gets its QP in the cycle after it is
+offered. Decisions are made in block order, one a cycle, and a retirement
+that comes before its thresholds keeps its bit position in a ring until
+they are in.
 
-``Wmax`` over blocks 0 to ``j`` is recorded in a four-entry ring as each bound
-arrives from ``scp_sdh``, which is always before block ``j`` retires. The bit
-positions and stored coefficient counts of the last four blocks are held in
-the same way.
+=============================================== ==============================
+Event                                           Cycle
+=============================================== ==============================
+bound of block ``j`` arrives                    ``b``
+thresholds of block ``j`` in the ring           ``b + 3``
+block ``j`` retires                             ``r``, at least ``b + 1``
+verdict of block ``j``                          the later of ``r`` and ``b + 3``
+QP of block ``j + 4`` valid, the block waiting  one cycle after the verdict
+=============================================== ==============================
+
+The high-water mark raises the QP only if it rose at none of the three blocks
+before. A three-bit record, shifted at each take, holds whether the QP of each
+of those blocks was above that of the block before it. A rise of any cause
+sets its bit, and a block held at QP 63 does not.
 
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
-32 bits, and the products are compared in 68 bits (71 for the lower bound and
-72 for the high-water mark).
+32 bits, ``P Ctile`` is below ``2^64`` and the thresholds are kept as signed
+73-bit numbers. The product and compares of the retirement cycle are the
+controller's longest path.
 
 ``dv/unit/rc`` tests the controller on its own against a reference written
 from the coding specification, with exact wide products, under random lane
-timing and with tiles cut short, and measures the QP latency with spaced
-retirements.
+timing, with tiles cut short and with directed tiles of the high-water rule,
+and measures the QP latency with spaced retirements.
 
 Trellis quantizer
 ~~~~~~~~~~~~~~~~~
