@@ -12,25 +12,6 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- ``throughput`` and ``throughput_tcq`` fail their quantizer figure with
-  input starvation counted (coding specification, Synthetic test frames). With
-  one 64-block dense tile on every lane and AXI latency 150, the quantizer
-  takes 1.747 to 1.866 coefficients a counted cycle on the large build and
-  1.776 to 1.831 on the small build (seed 1), against 1.8, and 1.744 to 1.853
-  and 1.772 to 1.824 with TCQ. Four lanes of eight and one of two miss. These
-  are the figures after the second attempt, in which the input pool took its
-  words group by group and the rate decision came to depend on the retirement
-  of block ``k - 4`` alone (before it, 0.93 to 1.80, and 1.23 to 1.33 with
-  TCQ). The testbench option ``+stall_detail`` sorts every counted cycle
-  without a coefficient by its cause. On lane 0 of the small build, out of
-  12,846 counted cycles, 529 wait for the QP, because the decision takes about
-  8 cycles after each retirement that releases a block, 453 wait for a block
-  to land, and 155 are the read latency at the tile start. A block cannot
-  start before it has landed, because the first group in coding order is the
-  last to arrive in raster order. Forming ``T D`` and the other products before
-  block ``k - 4`` retires (every input but ``P(k-4)`` is known once the block
-  leaves ``scp_sdh``), so that only the compares follow the retirement, would
-  remove most of the QP wait. A wider read item would shorten the landing.
 - The trellis misses its second rate-distortion target (``make rd``): 81.0% of
   the measured blocks have a cost at or below sign hiding at the same QP,
   against at least 90%. This is after the second attempt, which flattened the
@@ -91,8 +72,9 @@ The tests that run in ``make test`` but do not fail it are listed in
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass. The coverage figures
   above were taken before that change.
-- Tests that fail with ``$fatal`` write no coverage data, so the known-failing
-  ``throughput`` and ``throughput_tcq`` add nothing to the figures.
+- Tests that fail with ``$fatal`` write no coverage data. The coverage figures
+  were taken while ``throughput`` and ``throughput_tcq`` still failed, so those
+  two tests add nothing to them.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
   was collected in its regression, against the aim of ten. The present layout
   was still running after 32 minutes on a shared machine, with no failure
@@ -170,19 +152,13 @@ proved row needs ``make mutants-equiv`` again.
 Review weaknesses
 -----------------
 
-- The rate controller's high-water mark is met in the first blocks of a
-  tile. At block 4 the decision sees only block 0, which costs more bits per
-  coefficient than the tile's average because its contexts start from the
-  table, so the mark one eighth above the trajectory is passed. The decision
-  lags four blocks, so the mark is met again at every block until blocks of
-  the higher QP retire, and only row starts bring the QP down again. On the
-  scaled example frame (``rate_example`` seed 1) both tiles rise from QP 24
-  to 33 at blocks 4 to 12, fall one step at each row start (every 72
-  blocks), end at QP 25 and write 37,460 of the 66,585 budget bytes (56%).
-  No tile climbs to QP 63 any more. In ``rate_on_track`` seed 1, whose tiles
-  need 16/17 of their target at the start QP, the QP rises up to 5 steps in
-  blocks 4 to 10 and, without row starts, stays there to the end of the
-  tile.
+- In ``rate_example`` (seed 1) the QP climbs at row starts, from 24 to 31 in
+  both tiles with seven rises each and no fall, and the frame writes 44,014
+  of its 66,585 budget bytes (66.1%). Every one of those rises finds the tile
+  above its trajectory, which aims at the cap less the escape cost and four
+  times the largest bound. Whether the trajectory holds back too much for
+  such frames has not been examined. The high-water mark raises the QP in
+  neither this test nor ``rate_on_track`` (seed 1).
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
