@@ -53,13 +53,11 @@ The tests that run in ``make test`` but do not fail it are listed in
   trellis, because the coder's integer bit position splits a fractional bit
   differently in the two runs.
 - The full-size example frame (``make example``) was encoded by the design
-  with sign hiding, byte-exact against the model, under the earlier rate rule.
-  Under the present rule it has been run on the model alone, with both
-  quantizers (README, Example frame). A design run with TCQ was started and
-  had not finished after 45 minutes on a loaded machine when these figures
-  were recorded, so neither quantizer has a design run under the present rule.
-  With sign hiding 7 of the 64 tiles still end at QP 63 (31 under the earlier
-  rule), and why those tiles climb has not been examined.
+  with sign hiding, byte-exact against the model, under the rate rule before
+  the present one. Under the present rule it has been run on the model alone,
+  with both quantizers (README, Example frame), so neither quantizer has a
+  design run of the full frame under the present rule. The scaled example
+  (``rate_example``) and the other rate tests run on the design.
 - Coverage (``make coverage``) has been measured on the small build only
   (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
   loaded machine both passed the runner's 30-minute limit with the
@@ -169,19 +167,31 @@ proved row needs ``make mutants-equiv`` again.
 Review weaknesses
 -----------------
 
-- The rate controller's high-water mark is met in the first blocks of a
-  tile. At block 4 the decision sees only block 0, which costs more bits per
-  coefficient than the tile's average because its contexts start from the
-  table, so the mark one eighth above the trajectory is passed. The decision
-  lags four blocks, so the mark is met again at every block until blocks of
-  the higher QP retire, and only row starts bring the QP down again. On the
-  scaled example frame (``rate_example`` seed 1) both tiles rise from QP 24
-  to 33 at blocks 4 to 12, fall one step at each row start (every 72
-  blocks), end at QP 25 and write 37,460 of the 66,585 budget bytes (56%).
-  No tile climbs to QP 63 any more. In ``rate_on_track`` seed 1, whose tiles
-  need 16/17 of their target at the start QP, the QP rises up to 5 steps in
-  blocks 4 to 10 and, without row starts, stays there to the end of the
-  tile.
+- A rate-controlled tile writes at most about ``T / C`` of its cap, because
+  the target ``T = C - 32 - 4 Wmax`` keeps four times the largest block bound
+  aside for the cap check. With 64x64 blocks in a dense tile ``Wmax`` is about
+  19,900 bits. On the scaled example frame (``rate_example`` seed 1) ``T`` is
+  177,336 of 256,992 bits (69%), and both tiles rise from QP 24 to 31 at row
+  starts and write 44,014 of the 66,585 budget bytes (66.1%, against 56% under
+  the rule before the present one). Neither tile meets the high-water mark.
+  The full-size example writes 80.0% of its budget with sign hiding and 82.2%
+  with TCQ, and no tile ends at QP 63 (7 of 64 with sign hiding under the rule
+  before). Those 7 tiles were not examined, because their rule is gone. Under
+  the present rule every QP step of both full-size runs is at a row start (123
+  rises and 18 falls with sign hiding, 103 and 1 with TCQ), by the rule
+  check's counts. ``+rate_log`` prints the model's per-block decisions of the
+  tiles that end at QP 63 in any rate test, and ``+rate_log_all`` those of
+  every tile.
+- A tile that needs 16/17 of its target at the initial QP does not always
+  follow its trajectory. In ``rate_on_track`` seed 3 (model alone, not in the
+  regression) tile 0 of the first frame falls below seven eighths of its
+  trajectory in its first half, falls from QP 35 to 29 at row starts, then
+  runs ahead of it. At block 159 the bits of block 155 pass the target by 30
+  bits and the QP rises there, which the test counts as a high-water rise, so
+  it fails. The cause lies in the test's premise rather than in the mark. Once
+  the QP has fallen, row starts every 8 blocks bring it back one step at a
+  time, too slowly to keep the tile under its target. The regression's seed
+  (1) passes with no rise at the mark or past the target.
 - The trellis's rates are estimates by design: template positions in other
   groups and in the two latest steps count 0, and the budget is taken two
   steps late. The coded bits always follow the syntax.
