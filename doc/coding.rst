@@ -469,7 +469,8 @@ tile, ``Wmax`` the largest ``W`` so far in the tile and
 when block ``k - 4`` retires. A block's QP moves one step at most, and a rise
 takes precedence over a fall. ``Ctile`` is the directory's coefficient count of
 the tile. A rise of any cause, at a row start or at the high-water mark, counts
-as a rise of its block.
+as a rise of its block. A block rose when its QP is above the QP of the block
+before, so a decision to rise at QP 63 is no rise.
 
 The high-water mark lies one eighth above the trajectory plus one eighth of
 the target, and at the target itself once the tile has used it up. A tile that
