@@ -13,7 +13,7 @@ shift 3
 
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
-budget=${EQUIV_BUDGET:-900}
+budget=${EQUIV_BUDGET:-1800}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 libs=()
 for group in SIMPLE INVBUF AO OA SEQ; do
@@ -52,10 +52,17 @@ if grep -q "^module $top(" "$out/in/design_ref.v" && cmp -s "$out/in/design_ref.
   exit 0
 fi
 
-# Synthesize the design
+# Synthesize the design, its registers named as in the source so that the checker can pair them
 echo "equiv: netlist"
-"$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --threads 2 --stages "$out/in/stages" \
-  -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" > "$out/synth.log" 2>&1
+"$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --registers keep --provable --threads 2 \
+  --stages "$out/in/stages" -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" \
+  > "$out/synth.log" 2>&1
+
+# Compare from the end of a one-cycle reset where the unit has one, as the design is used
+reset_lines=()
+if grep -q "^ *input .*\brst_ni;" "$out/in/design_ref.v"; then
+  reset_lines=("reset: {rst_ni: 0}" "reset_cycles: 1")
+fi
 
 # Write one job a golden
 for golden in design mutant; do
@@ -70,6 +77,9 @@ for golden in design mutant; do
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['clk_i']"
+    for line in "${reset_lines[@]}"; do
+      echo "$line"
+    done
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $budget"
     echo "report_json: $golden.json"

@@ -10,7 +10,8 @@ PNR_UNIT ?= scp_ctx
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr/$(PNR_UNIT)
 PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/6_finish.rpt
 
-.PHONY: synth synth-unit pnr $(addprefix synth-,$(BUILDS))
+.PHONY: synth synth-unit synth-large-parts synth-large-crossing pnr $(addprefix synth-,$(BUILDS)) \
+	$(addprefix synth-large-,$(LARGE_PARTS))
 
 # Whole design at the slow corner, with the RAM macros as Liberty cells
 synth: $(addprefix synth-,$(BUILDS))
@@ -22,6 +23,53 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 		> $(BUILD_DIR)/synth/$*/synth.log 2>&1 || (tail -20 $(BUILD_DIR)/synth/$*/synth.log; exit 1)
 	@grep -h "FLOW-04[0-6]" $(BUILD_DIR)/synth/$*/synth.log
 	@grep -v "^#" $(BUILD_DIR)/synth/$*/results.txt
+
+# The large build in parts: the top with its lanes as black boxes, then one lane of each kind
+# alone, because the whole large build needs more memory than the machine has
+LARGE_PARTS := top scp_enc_lane scp_dec_lane
+LARGE_LANES := scp_enc_lane scp_dec_lane
+LARGE_PARTS_DIR = $(BUILD_DIR)/synth/large-parts
+
+synth-large-parts: $(addprefix synth-large-,$(LARGE_PARTS))
+
+# The lanes are timed at their pins by a model that takes the port budgets of the constraints
+LANE_BOX_LIB = $(LARGE_PARTS_DIR)/top/lanes.lib
+
+synth-large-top:
+	@echo "== synth large build: top, lanes as black boxes"
+	@mkdir -p $(LARGE_PARTS_DIR)/top
+	$(GATESYN) ports $(addprefix --top ,$(LARGE_LANES)) $(RTL_INCLUDES) -f $(RTL_LIST) \
+		-o $(LARGE_PARTS_DIR)/top/lane_ports.json
+	python3 scripts/box_liberty.py --ports $(LARGE_PARTS_DIR)/top/lane_ports.json \
+		--sdc syn/constraints.sdc --out $(LANE_BOX_LIB) $(LARGE_LANES)
+	SYNTH_BLACKBOXES="$(LARGE_LANES)" SYNTH_BOX_LIBS=$(LANE_BOX_LIB) $(GATESYN) tools/synth_full.tcl $(LARGE_PARTS_DIR)/top $(JOBS) \
+		scp_top $(subst -G,,$(large_PARAMS)) \
+		> $(LARGE_PARTS_DIR)/top/synth.log 2>&1 || (tail -20 $(LARGE_PARTS_DIR)/top/synth.log; exit 1)
+	@grep -h "FLOW-04[0-6]" $(LARGE_PARTS_DIR)/top/synth.log
+	@grep -v "^#" $(LARGE_PARTS_DIR)/top/results.txt
+
+# The top again, with the lanes timed by models of their own netlists (make lane-models), so that
+# the paths across the lane boundary are timed whole
+synth-large-crossing:
+	@echo "== synth large build: top, lanes as models of their netlists"
+	@mkdir -p $(LARGE_PARTS_DIR)/crossing
+	SYNTH_BLACKBOXES="$(LARGE_LANES)" \
+		SYNTH_BOX_LIBS="$(foreach lane,$(LARGE_LANES),$(LARGE_PARTS_DIR)/$(lane)/$(lane)_model.lib)" \
+		$(GATESYN) tools/synth_full.tcl $(LARGE_PARTS_DIR)/crossing $(JOBS) scp_top $(subst -G,,$(large_PARAMS)) \
+		> $(LARGE_PARTS_DIR)/crossing/synth.log 2>&1 || (tail -20 $(LARGE_PARTS_DIR)/crossing/synth.log; exit 1)
+	@grep -h "FLOW-04[0-6]" $(LARGE_PARTS_DIR)/crossing/synth.log
+	@grep -v "^#" $(LARGE_PARTS_DIR)/crossing/results.txt
+
+$(addprefix synth-large-,$(LARGE_LANES)): synth-large-%:
+	@echo "== synth large build: $* alone"
+	@mkdir -p $(LARGE_PARTS_DIR)/$*
+	$(GATESYN) tools/synth_full.tcl $(LARGE_PARTS_DIR)/$* $(JOBS) $* $(filter AXI_DATA_W=%,$(subst -G,,$(large_PARAMS))) \
+		> $(LARGE_PARTS_DIR)/$*/synth.log 2>&1 || (tail -20 $(LARGE_PARTS_DIR)/$*/synth.log; exit 1)
+	@grep -h "FLOW-04[0-6]" $(LARGE_PARTS_DIR)/$*/synth.log
+	@grep -v "^#" $(LARGE_PARTS_DIR)/$*/results.txt
+	@echo "== worst port paths of $* (ideal clock)"
+	@grep -m 1 "^Endpoint" $(LARGE_PARTS_DIR)/$*/inputs.txt
+	@grep -m 1 "^Endpoint" $(LARGE_PARTS_DIR)/$*/outputs.txt
 
 # One unit alone at the slow corner with its default parameters (make synth-unit UNIT=scp_deq)
 UNIT ?=

@@ -21,6 +21,12 @@ foreach macro {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_2
                fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
+# Timing models of black boxes, if any
+if {[info exists ::env(SYNTH_BOX_LIBS)]} {
+  foreach box_lib $::env(SYNTH_BOX_LIBS) {
+    read_liberty $box_lib
+  }
+}
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Collect the sources from the file list
@@ -39,6 +45,14 @@ set rtl_options [list -top $top -include rtl/common]
 foreach param $params {
   lappend rtl_options -parameter $param
 }
+
+# Keep the modules named in SYNTH_BLACKBOXES as instances, timed at their pins
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach box $::env(SYNTH_BLACKBOXES) {
+    puts "synth: $box stays a black box"
+    lappend rtl_options -blackbox $box
+  }
+}
 read_rtl {*}$rtl_options {*}$sources
 
 # Keep register polarity for equivalence checking
@@ -56,6 +70,9 @@ report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 40 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+report_checks -from $data_inputs -path_count 40 -format end > $out_dir/inputs.txt
+report_checks -to [all_outputs] -path_count 40 -format end > $out_dir/outputs.txt
 report_cell_usage -flat > $out_dir/cells.txt
 write_netlist $out_dir/$top.v
 puts "synth: results in $out_dir"
