@@ -106,6 +106,19 @@ $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MOD
 
 include tools/tools.mk
 
+# Timing models of the large build's lanes, from the netlists of make synth-large-<lane>
+.PHONY: lane-models
+lane-models:
+	@for lane in $(LARGE_LANES); do \
+		echo "== lane model $$lane"; \
+		test -f $(LARGE_PARTS_DIR)/$$lane/$$lane.v || { echo "lane-models: no netlist of $$lane"; exit 1; }; \
+		LANE=$$lane LANE_NETLIST=$(LARGE_PARTS_DIR)/$$lane/$$lane.v \
+			LANE_MODEL=$(LARGE_PARTS_DIR)/$$lane/$${lane}_model.lib \
+			sta -no_init -exit syn/lane_model.tcl > $(LARGE_PARTS_DIR)/$$lane/lane_model.log 2>&1 \
+			|| { tail -5 $(LARGE_PARTS_DIR)/$$lane/lane_model.log; exit 1; }; \
+		grep -v "^Warning" $(LARGE_PARTS_DIR)/$$lane/lane_model.log | grep -E "^(lane_model|Endpoint|u_|[a-z_]+_[io])" ; \
+	done
+
 # The unit testbenches, which build their own simulators, start while the two top-level
 # testbenches build, and each build's tests start as soon as it is done
 test: $(MODEL_LIB)
