@@ -59,13 +59,15 @@ its line, and the unit's parameters in one build), applies the fault to a copy
 of ``rtl/`` and writes an equivalence reference of the unit from the design
 and from the faulty copy. When the two references are the same, byte for
 byte, the fault elaborates to the same logic and the row is proved. Otherwise
-the unit is synthesized from the design, and its netlist is checked against
-the faulty reference, with every undefined value of the reference (such as a
-read past the end of an array) left free, so the proof holds whatever value a
-simulator or a synthesis gives it. The same check is run beside it against
+the unit is synthesized from the design, with its registers under their
+source names, and its netlist is checked against the faulty reference, with
+every undefined value of the reference (such as a read past the end of an
+array) left free, so the proof holds whatever value a simulator or a synthesis
+gives it. Where the unit has a reset input, both designs are compared from the
+end of a one-cycle reset, as the design is used. The same check is run beside it against
 the design's own reference, so that a proof cannot pass on a job that
 compares nothing. Any result other than a proof fails the target, and each
-check has a wall budget of 900 seconds unless ``EQUIV_BUDGET`` gives another.
+check has a wall budget of 1,800 seconds unless ``EQUIV_BUDGET`` gives another.
 ``tools/README.rst`` names the tools that run these steps.
 
 A proof at the ports of the unit that holds the line covers the whole design,
@@ -85,24 +87,25 @@ Row   Unit                      Fault                                    Proved 
 23    ``scp_ctx``               forwarding compare runs to a third read  same reference as the design, as
                                                                          encoder and as decoder context
                                                                          memory
+38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
+                                lowest candidate level
 39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
 ===== ========================= ======================================== ================================
 
-In each of them the extra iteration only writes past the end of an array,
-which the language drops, or tests a bit past the end, which reads as x and
-so takes the ``else`` branch. The proofs hold for the units as they are now, so a
+In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of an
+array, which the language drops, or tests a bit past the end, which reads as x
+and so takes the ``else`` branch. In row 38 a half level equal to the cap
+gives the cap under either compare. The proofs hold for the units as they are now, so a
 change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
 
-Rows 36 and 38 are listed in ``dv/mutants/equivalent.txt`` but commented
-out, because their checks gave no answer. On ``scp_tcq_trellis_acs`` and
-``scp_tcq_trellis_front`` (about 50,000 cells each) the check of the design's
-own reference and that of the faulty one both ran out of a 3,600 s budget on a
-machine at a load average of about 75. Both rows are equivalent by
-inspection. In row 36 the cleared field never reaches a port, because the
-block-end output takes its end choice from the comparison of the end metrics,
-and in row 38 a half level equal to the cap gives the cap either way. Until
-they are proved, they stay in ``dv/mutants/open.txt``.
+Row 36 (``scp_tcq_trellis_acs``, end choice cleared to 1 instead of 0) is
+listed in ``dv/mutants/equivalent.txt`` but commented out, because its check
+has given no answer. It is equivalent by inspection: the cleared field never
+reaches a port, because the block-end output takes its end choice from the
+comparison of the end metrics. Until it is proved, it stays in
+``dv/mutants/open.txt``. ``doc/known_issues.rst`` gives the runs that were
+tried.
 
 Waived and retargeted rows
 --------------------------
