@@ -111,32 +111,45 @@ Timing and sign-off
   worst endpoints in that run were in the decoder's template window, so the
   decoder keeps a thin margin. The figure was taken just before the decoder's
   report was made to wait for its table copy (one register and two gates).
-  The large build has not been synthesized with the trellis. Without it, it
-  needed 12.5 GB and 31 minutes, and the trellis adds about 200,000 cells a
-  lane, so it was not run on a 24 GB machine that was shared with the
-  regression. Running it on a larger machine, or lane by lane at reduced size,
-  is the next step.
-- Units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns by the
-  layout estimate with thin margins: ``scp_tcq`` by 7 ps (199,590 cells, -260
-  ps with ideal wires, on the port path from ``rd_item_i`` to
-  ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
-  ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 18 ps (in a digit-serial multiplier, with
-  about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
-  ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
-  small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
-  traceback went to two steps a cycle and its output to one item a cycle.
-  A run of ``make synth-unit UNIT=scp_tcq`` after that change had not
-  finished after 65 minutes on a loaded machine. Both instances of the
-  changed ``scp_tcq`` are inside the small build's whole-design figure above,
-  which meets 2.78 ns, but the unit's own figure has not been taken again.
-- ``scp_tcq`` has not been synthesized alone since its input pool took words
-  from a free list with a group map (``make synth-unit UNIT=scp_tcq``). The one
-  run was stopped by the host running out of memory. The read item's ready no
-  longer depends on the item, so the port path above is gone, but the free
-  list and map add about 2,700 flops a lane with their read multiplexers. They
-  are timed only inside the small build's whole-design run. The run's early gate count put about a fifth of the gates in the
-  free list, so a bit map of free words with a priority encoder may be the
-  smaller choice.
+- The large build misses 2.78 ns by 23 ps by the layout estimate, in its top
+  part. It was synthesized in parts from commit ``dc65f8f``
+  (``make synth-large-parts``, README, Timing), because the whole large build
+  would need about 20 GB. The top with the sixteen lanes as black boxes
+  (``make synth-large-top``, 332,713 cells) misses by 23 ps, one encoder lane
+  alone (``make synth-large-scp_enc_lane``, 355,403 cells) meets with 25 ps to
+  spare, and one decoder lane alone (``make synth-large-scp_dec_lane``, 88,751
+  cells) with 80 ps. In the top, every lane output counts as ready at 40% of
+  the cycle and every lane input as due at 60%, the port budgets of
+  ``syn/constraints.sdc``. The worst path runs from the ``rd_req_o`` pin of an
+  encoder lane into the DMA's read issue (``u_dma.u_rd_issue.last_q``), and the
+  next from one lane's ``rpt_valid_o`` through the scheduler to another lane's
+  ``rpt_ready_i`` (-3 ps), for which these budgets leave the top only a fifth
+  of the cycle. Both are misses under the budgets rather than in the lanes as
+  built. The top has not yet been run with models of the lanes as built
+  (``make synth-large-crossing``).
+- The lane boundary is not registered at every port. By OpenSTA on the lanes'
+  netlists without wires (``make lane-models``), the encoder lane's ``sub_o``
+  is ready 971 ps after the clock and ``perf_q_eligible_o`` 1,006 ps, its
+  ``perf_c_counted_o`` follows ``sub_ready_i`` through 74 ps of logic, and its
+  ``cfg_i`` bits need up to 1,345 ps inside the lane (to the trellis's
+  ``token_q``). The decoder lane's outputs are ready by 689 ps
+  (``rpt_valid_o``) and its ``cfg_i`` bits need up to 1,224 ps. The reset
+  input is left out of these models, because its tree is built after
+  placement.
+- Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
+  by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_rc``
+  by 18 ps (in a digit-serial multiplier, with about 1.1 ns to spare in a
+  build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 136 ps. Figures
+  moved by about 50 ps between runs after small RTL changes.
+- ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``dc65f8f``)
+  meets 2.78 ns with 88 ps to spare by the layout estimate, with 215,375 cells
+  and 31,009 registers, after the traceback went to two steps a cycle and the
+  input pool took a free list with a group map. The worst path runs in the
+  trellis's add-compare-select stage, from ``u_trellis.u_acs.a_valid_q`` to
+  ``u_trellis.u_acs.a_second_q``, and the next in the trellis front, from
+  ``s6_token_q`` to ``step_o``. By ideal clocks and wires counted by fan-out
+  (``results.txt``) the worst slack is -203 ps. The run took 2.5 minutes and
+  1.8 GB on a lightly loaded machine.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
