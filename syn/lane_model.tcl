@@ -19,6 +19,9 @@ read_verilog $::env(LANE_NETLIST)
 link_design $lane
 read_sdc $script_dir/constraints.sdc
 
+# Leave the reset out: its tree is built after placement, so its unbuffered fan-out says nothing yet
+set_false_path -from [get_ports rst_ni]
+
 # Report the worst paths across the lane's ports
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 puts "lane_model: worst paths from the inputs"
