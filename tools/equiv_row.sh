@@ -58,6 +58,12 @@ echo "equiv: netlist"
   --stages "$out/in/stages" -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" \
   > "$out/synth.log" 2>&1
 
+# Synthesize the faulty copy too, only for its stages, which lead the checker from the faulty
+# reference to the same netlist
+(cd "$out/mutant" && "$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --registers keep \
+  --provable --threads 2 --stages "$out/in/mutant_stages" -I rtl/common "${parameters[@]}" \
+  -o "$out/in/mutant.v" "${sources[@]}") > "$out/synth_mutant.log" 2>&1
+
 # Compare from the end of a one-cycle reset where the unit has one, as the design is used
 reset_lines=()
 if grep -q "^ *input .*\brst_ni;" "$out/in/design_ref.v"; then
@@ -80,7 +86,11 @@ for golden in design mutant; do
     for line in "${reset_lines[@]}"; do
       echo "$line"
     done
-    echo "hints: ['in/stages']"
+    if [ "$golden" = mutant ]; then
+      echo "hints: ['in/mutant_stages', 'in/stages']"
+    else
+      echo "hints: ['in/stages']"
+    fi
     echo "budget_wall_s: $budget"
     echo "report_json: $golden.json"
     echo "log_file: $golden.log"
