@@ -161,18 +161,21 @@ Timing and sign-off
 Surviving mutants
 -----------------
 
-Rows 9, 10, 18, 23 and 39 of ``dv/mutants/table.csv`` survive and are
-proved equivalent to the design by ``make mutants-equiv``. Rows 36
-(``scp_tcq_trellis_acs``, end choice cleared to 1) and 38
-(``scp_tcq_trellis_front``, ``>=`` for ``>`` in a clamp) survive and are
-equivalent by inspection, but their checks ran out of a 3,600 s budget on a
-loaded machine, for the design's own reference as well, so they have no proof
-yet. They are listed in ``dv/mutants/open.txt``, so ``make mutants`` reports them and does not fail (``doc/mutants.rst``). For
-``scp_tcq_trellis_acs`` the checker found no relation between the registers
-and asked for the reset (``rst_ni``) to be named, which the job does not do
-yet. Naming it, or raising ``EQUIV_BUDGET`` on an idle machine, is the next
-step. Rows 20 and 34
-survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
+Rows 9, 10, 18, 23, 36, 38 and 39 of ``dv/mutants/table.csv`` survive and
+are proved equivalent to the design by ``make mutants-equiv``, so
+``dv/mutants/open.txt`` is empty. Rows 36 (``scp_tcq_trellis_acs``, end choice
+loaded with all ones) and 38 (``scp_tcq_trellis_front``, ``>=`` for ``>`` in a clamp)
+had earlier run out of a 3,600 s budget on a loaded machine, and row 36's
+check had asked for the reset to be named. The job now names the reset
+(``rst_ni`` low for one cycle), the unit's netlist keeps its registers under
+their source names, and the job against the faulty reference also takes the
+faulty copy's own synthesis stages as hints. With these, on a machine at a
+load average of about 30, row 38's checks took 800 s (faulty reference) and
+735 s (design's reference), and row 36's took 271 s and 266 s. Without the
+faulty copy's stages, row 36's check against the faulty reference had still
+not finished after 1,800 s, and a job that paired the registers one to one
+gave no answer on row 38, because some registers of the reference have no
+partner in the netlist. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
 Row 44 survives its original test, ``enc_frames``, and is run against the
 context memory's unit testbench instead (``doc/mutants.rst``). After a change
 to the RTL, rows whose line moved are followed with

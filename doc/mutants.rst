@@ -79,14 +79,16 @@ proved at the smallest unit that holds its line, which keeps ``scp_tcq``
 ===== ========================= ======================================== ================================
 Row   Unit                      Fault                                    Proved by ``make mutants-equiv``
 ===== ========================= ======================================== ================================
-9     ``scp_dma_rd_issue``      burst split generated once past the last equivalent in both builds
-                                client
-10    ``scp_dma_rd_slots``      free-slot search starts two slots past   equivalent in both builds
-                                the last
+9     ``scp_dma_rd_issue``      burst split generated once past the last same reference as the design, in
+                                client                                   both builds
+10    ``scp_dma_rd_slots``      free-slot search starts two slots past   same reference as the design, in
+                                the last                                 both builds
 18    ``scp_sdh``               candidate pricing runs to position 16    equivalent
 23    ``scp_ctx``               forwarding compare runs to a third read  same reference as the design, as
                                                                          encoder and as decoder context
                                                                          memory
+36    ``scp_tcq_trellis_acs``   end choice of the block-end record       equivalent
+                                loaded with all ones
 38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
                                 lowest candidate level
 39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
@@ -94,18 +96,12 @@ Row   Unit                      Fault                                    Proved 
 
 In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of an
 array, which the language drops, or tests a bit past the end, which reads as x
-and so takes the ``else`` branch. In row 38 a half level equal to the cap
-gives the cap under either compare. The proofs hold for the units as they are now, so a
+and so takes the ``else`` branch. In row 36 the loaded field never reaches a
+port, because the block-end output takes its end choice from the comparison
+of the end metrics, and in row 38 a half level equal to the cap gives the cap
+under either compare. The proofs hold for the units as they are now, so a
 change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
-
-Row 36 (``scp_tcq_trellis_acs``, end choice cleared to 1 instead of 0) is
-listed in ``dv/mutants/equivalent.txt`` but commented out, because its check
-has given no answer. It is equivalent by inspection: the cleared field never
-reaches a port, because the block-end output takes its end choice from the
-comparison of the end metrics. Until it is proved, it stays in
-``dv/mutants/open.txt``. ``doc/known_issues.rst`` gives the runs that were
-tried.
 
 Waived and retargeted rows
 --------------------------
