@@ -124,18 +124,29 @@ Timing and sign-off
   encoder lane into the DMA's read issue (``u_dma.u_rd_issue.last_q``), and the
   next from one lane's ``rpt_valid_o`` through the scheduler to another lane's
   ``rpt_ready_i`` (-3 ps), for which these budgets leave the top only a fifth
-  of the cycle. Both are misses under the budgets rather than in the lanes as
-  built. The top has not yet been run with models of the lanes as built
-  (``make synth-large-crossing``).
+  of the cycle. With the lanes timed by models of their own netlists
+  instead (``make synth-large-crossing``), the top meets 2.78 ns with 20 ps to
+  spare, its worst paths lie in the packer (``u_pack.u_ctl.dir_off_q``) and the
+  DMA's read issue, and no path across a lane boundary is among them. In the
+  models, the encoder lane's ``rd_req_o`` and ``rpt_valid_o`` are ready within
+  about 660 ps, as from a register, so the miss above is in the budgets rather than
+  in the design as built. The large
+  build's figure is still that of its worst part, -23 ps, because the lane
+  models are made without wires and so are slightly optimistic at the lane
+  ports. Registering the lane request in the DMA ahead of the adder of
+  ``last_q`` could meet the budgets too, at the cost of a cycle on each
+  request.
 - The lane boundary is not registered at every port. By OpenSTA on the lanes'
   netlists without wires (``make lane-models``), the encoder lane's ``sub_o``
   is ready 971 ps after the clock and ``perf_q_eligible_o`` 1,006 ps, its
   ``perf_c_counted_o`` follows ``sub_ready_i`` through 74 ps of logic, and its
   ``cfg_i`` bits need up to 1,345 ps inside the lane (to the trellis's
   ``token_q``). The decoder lane's outputs are ready by 689 ps
-  (``rpt_valid_o``) and its ``cfg_i`` bits need up to 1,224 ps. The reset
-  input is left out of these models, because its tree is built after
-  placement.
+  (``rpt_valid_o``) and its ``cfg_i`` bits need up to 1,224 ps. The other
+  outputs of both lanes are ready within about 670 ps, as from a register. These paths are timed
+  whole only by ``make synth-large-crossing``. The reset input is left out of
+  the models, because its tree is built after placement, so the reset into
+  the lanes is not timed across the boundary.
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
   by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_rc``
   by 18 ps (in a digit-serial multiplier, with about 1.1 ns to spare in a
