@@ -180,9 +180,10 @@ had earlier run out of a 3,600 s budget on a loaded machine, and row 36's
 check had asked for the reset to be named. The job now names the reset
 (``rst_ni`` low for one cycle), the unit's netlist keeps its registers under
 their source names, and the job against the faulty reference also takes the
-faulty copy's own synthesis stages as hints. With these, on a machine at a
-load average of about 30, row 38's checks took 800 s (faulty reference) and
-735 s (design's reference), and row 36's took 271 s and 266 s. Without the
+faulty copy's own synthesis stages as hints. With these, the last run of
+``make mutants-equiv`` proved every row in 12 minutes on a machine at a load
+average of about 30. Row 38's checks took 401 s (faulty reference) and 385 s
+(design's reference), and row 36's 202 s each. Without the
 faulty copy's stages, row 36's check against the faulty reference had still
 not finished after 1,800 s, and a job that paired the registers one to one
 gave no answer on row 38, because some registers of the reference have no
