@@ -1261,6 +1261,7 @@ class scp_tb_env;
   `include "scp_tb_tests_faults.svh"
 `include "scp_tb_tests_tcq.svh"
   `include "scp_tb_tests_reset.svh"
+  `include "scp_tb_tests_cover.svh"
 
   task run_test(string name);
     case (name)
@@ -1307,6 +1308,10 @@ class scp_tb_env;
       "enc_tcq_dec": test_enc_tcq_dec();
       "enc_tcq_rate": test_enc_tcq_rate();
       "throughput_tcq": test_throughput_tcq();
+      "dec_stream_errors": test_dec_stream_errors();
+      "reg_races": test_reg_races();
+      "reg_w1c_race": test_reg_w1c_race();
+      "enc_fast_blocks": test_enc_fast_blocks();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
