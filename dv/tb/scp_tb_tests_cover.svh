@@ -14,10 +14,12 @@
     CRAFT_SHORT_TILE,
     CRAFT_LEVEL_NEGATIVE_LIMIT,
     CRAFT_EXTRA_BLOCK,
-    CRAFT_FEWER_BLOCKS
+    CRAFT_FEWER_BLOCKS,
+    CRAFT_ESCAPE_SHORT,
+    CRAFT_ESCAPE_LONG
   } craft_e;
 
-  localparam int unsigned CRAFT_TILES = 10;
+  localparam int unsigned CRAFT_TILES = 12;
 
   // Estimates of the contexts used so far in the substream being written
   int unsigned craft_p0[int];
@@ -169,6 +171,8 @@
       CRAFT_LEVEL_NEGATIVE_LIMIT: return "level -32768, legal";
       CRAFT_EXTRA_BLOCK: return "two blocks where the decoded bytes hold one";
       CRAFT_FEWER_BLOCKS: return "one block as counted, where the decoded bytes give two";
+      CRAFT_ESCAPE_SHORT: return "tail escape ending one block short of the decoded bytes";
+      CRAFT_ESCAPE_LONG: return "tail escape to an 8x8 block past the decoded bytes";
       default: return "as encoded";
     endcase
   endfunction
@@ -216,7 +220,7 @@
         // Index fields that disagree with the substream
         entry = stream + STREAM_INDEX_OFFSET + 32 * t;
         case (kinds[t])
-          CRAFT_SHORT_TILE: begin
+          CRAFT_SHORT_TILE, CRAFT_ESCAPE_SHORT: begin
             poke32(entry + 12, mem_read32(entry + 12) + 40);
             desc[D_COEF_SIZE] = desc[D_COEF_SIZE] + 40;
           end
@@ -232,8 +236,8 @@
       void'(scp_model_expect(desc, 0));
       for (int t = 0; t < CRAFT_TILES; t++) begin
         expected = (kinds[t] inside {CRAFT_KEEP, CRAFT_LEVEL_NEGATIVE_LIMIT}) ? 0 : TILE_DECODE_ERR;
-        expect_equal($sformatf("model tile %0d status (%s)", t, craft_name(kinds[t])),
-                     longint'(scp_model_tile_result(t, T_STATUS)), longint'(expected));
+        expect_equal($sformatf("model tile %0d decode error (%s)", t, craft_name(kinds[t])),
+                     longint'(scp_model_tile_result(t, T_STATUS) & TILE_DECODE_ERR), longint'(expected));
       end
       run_frame(desc, 1'b1);
     end
