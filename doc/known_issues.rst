@@ -60,39 +60,50 @@ The tests that run in ``make test`` but do not fail it are listed in
   were recorded, so neither quantizer has a design run under the present rule.
   With sign hiding 7 of the 64 tiles still end at QP 63 (31 under the earlier
   rule), and why those tiles climb has not been examined.
-- Coverage (``make coverage``) has been measured on the small build only
-  (36 runs), without ``enc_tcq_frames`` and ``enc_tcq_sweep``. On a heavily
-  loaded machine both passed the runner's 30-minute limit with the
-  instrumented testbench, and the large build's instrumented testbench had not
-  finished compiling after 100 minutes, so the large build and the macro suite
-  have no figures yet. On the runs measured, lines are at 98.31% and branches
-  at 97.45%, and every unit is above 90% in both. Four runs of the large build
-  (``smoke``, ``enc_frames``, ``dec_frames`` and ``enc_sweep``) added to that
-  data leave both figures unchanged and hit the 12 DMA lane bins below.
-  The uncovered points are mostly decoder checks for truncated bits and level
-  ranges in ``scp_bacd_hdr`` and ``scp_bacd_walk``, the default arms of
-  state-machine cases in ``scp_deq``, ``scp_pack_ctl``, ``scp_sched`` and
-  ``scp_regs`` (not excluded, because their cases were not checked to be
-  full), and the arms taken when a ready is low while its valid is high, which
-  the tests never arrange for those handshakes.
-- 325 of the 376 cover points were hit on that data. Of the rest, 12 are the
-  DMA lanes 2 to 7 that only the large build has, 24 are TCQ crosses that
-  ``enc_tcq_sweep`` should reach, 4 are the decoder's read and write errors
-  that ``dec_axi_errors`` aims at, and one (reset during an APB wait) was
-  taken out of the plan because the specification does not say what an
-  access cut by reset returns. The remaining 10 are listed with their reasons
-  in ``dv/coverage/known_misses.txt``: a cap overflow, which the cap check
-  prevents, an input error after a tail escape, a tile-owned write error on
-  encode, three same-cycle races in ``scp_regs``, a decoded byte count that
-  differs from the index, a residual level out of range, and the directory
-  range check code.
+- ``reg_w1c_race`` fails (small build, seeds 1 and 2). With memory of a fixed
+  20-cycle latency, an encode frame refused by its budget ends 184 edges after
+  its doorbell, and a W1C of ``IRQ_STATUS[0]`` is swept from 4 edges before the
+  frame's set of the bit to 4 edges after it. ``irq_o`` (with only
+  ``IRQ_ENABLE[0]``) rises after edge 5824, and a W1C that completes at edge
+  5825, one edge later, leaves the bit set, so ``irq_o`` stays high and
+  ``IRQ_STATUS`` reads 1. Clears two or more edges after the rise do clear the
+  bit, and a clear at the edge of the rise leaves it set, as the interface
+  specification says. Either ``irq_o`` rises one edge before ``IRQ_STATUS``
+  holds the bit, which contradicts ``irq_o`` being the OR of ``IRQ_STATUS &
+  IRQ_ENABLE``, or the frame's end sets the bit on two edges.
+- Coverage was last measured over 93 runs: the small build's regression, run
+  with an instrumented testbench (48 runs that pass, ``reset_sweep`` and the
+  four tests of ``dv/tb/scp_tb_tests_cover.svh`` among them), its two runs from
+  a random start state, and the large build's regression (38 runs) and macro
+  suite (4 runs) from the last CI run, which came before the new tests. Lines
+  are at 98.71% (1,378 of 1,396) and branches at 97.89% (1,764 of 1,802), and
+  every unit is above 90% in both, the lowest being ``scp_bacd`` in branches
+  (94.94%) and ``scp_bin`` in lines (95.28%). The report is that of
+  ``make coverage-report`` on these data files. Most uncovered points are in
+  ``scp_bacd_hdr`` (12), ``scp_bin`` (7) and ``scp_bacd_walk`` (6).
+- 374 of the 382 cover points were hit on that data. The eight others are
+  listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
+  reached under the specification: the cap overflow, at ``scp_pack`` and in
+  the tile status, because the cap check keeps every tile inside its slot, the
+  directory range check code, which the specification does not define, and an
+  encoder tile's write error in the lane's report, because ``scp_pack`` sets
+  it after the report (``tile_write_error`` checks the bit in the record and
+  the index). The W1C race of ``scp_regs`` is reached only by the failing
+  ``reg_w1c_race``. Three are reachable but not reached: a decoded byte count
+  that differs from the index (the five such tiles of ``dec_stream_errors``
+  all stop through the decoder's header checks, which the model agrees with),
+  two retirements waiting for one rate decision in ``scp_rc``, and a trellis
+  traceback that is ready while the levels of the block before leave.
 - ``dec_axi_errors`` and ``tile_write_error`` found that a write error on a
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
-  the interface specification says, and both tests pass. The coverage figures
-  above were taken before that change.
+  the interface specification says, and both tests pass.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
-  ``throughput`` and ``throughput_tcq`` add nothing to the figures.
+  ``throughput``, ``throughput_tcq`` and ``reg_w1c_race`` add nothing to the
+  figures.
+- The four tests of ``dv/tb/scp_tb_tests_cover.svh`` (``dec_stream_errors``,
+  ``reg_races``, ``reg_w1c_race`` and ``enc_fast_blocks``) have been run on the
+  small build only. The regression lists them for both builds.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
   was collected in its regression, against the aim of ten. The present layout
   was still running after 32 minutes on a shared machine, with no failure

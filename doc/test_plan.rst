@@ -55,11 +55,16 @@ Cap check and tail escape            ``rate_escape_first``, ``rate_escape_mid``,
                                      ``rate_cap_edge``
 Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
-Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``
+Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
+                                     ``dec_stream_errors``
 Context table banks                  ``busy_bank``
 AXI error responses                  ``axi_errors``, ``dec_axi_errors``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
+Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``
+(doorbell and take, W1C and set,
+table read and table copy)
+Small blocks back to back            ``enc_fast_blocks``
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================
 
@@ -154,5 +159,21 @@ file pattern, the source text that marks the excluded lines (or a region from
 one text to the next, or ``*`` for the whole file), and the reason. The report
 prints how many points each entry removes.
 
-The figures of the last measurement are given in ``README.rst``, and the
-cover points and units that miss their targets in ``doc/known_issues.rst``.
+The last measurement merged 93 runs: the small build's regression (``small``
+suite, 48 runs that pass, the tests of ``dv/tb/scp_tb_tests_cover.svh``
+included) and its ``small-random`` suite (2 runs), run with an instrumented
+testbench, and the ``large`` (38 runs) and ``large-macro`` (4 runs) suites of
+the last CI run, whose regression list did not yet hold those four tests. The
+known-failing ``throughput``, ``throughput_tcq`` and ``reg_w1c_race`` left no
+data. The report is that of ``make coverage-report`` on those data files.
+
+================ ======== ==========================
+Figure           Target   Measured
+================ ======== ==========================
+lines            90%      98.71% (1,378 of 1,396)
+branches         90%      97.89% (1,764 of 1,802)
+cover points     all      374 of 382
+================ ======== ==========================
+
+The eight cover points not hit, and their reasons, are in
+``dv/coverage/known_misses.txt`` and ``doc/known_issues.rst``.

@@ -1,4 +1,4 @@
-// Directed tests for decode errors and register races
+// Directed tests for decode errors, register races and small blocks
 
   localparam int unsigned TILE_DECODE_ERR = 32'h08;
   localparam int unsigned STREAM_CAP_OFFSET = 28;
