@@ -60,7 +60,7 @@ The tests that run in ``make test`` but do not fail it are listed in
   were recorded, so neither quantizer has a design run under the present rule.
   With sign hiding 7 of the 64 tiles still end at QP 63 (31 under the earlier
   rule), and why those tiles climb has not been examined.
-- ``reg_w1c_race`` fails (small build, seeds 1 and 2). With memory of a fixed
+- ``reg_w1c_race`` fails (small build, seeds 1 and 2, and large build, seed 1). With memory of a fixed
   20-cycle latency, an encode frame refused by its budget ends 184 edges after
   its doorbell, and a W1C of ``IRQ_STATUS[0]`` is swept from 4 edges before the
   frame's set of the bit to 4 edges after it. ``irq_o`` (with only
@@ -102,8 +102,10 @@ The tests that run in ``make test`` but do not fail it are listed in
   ``throughput``, ``throughput_tcq`` and ``reg_w1c_race`` add nothing to the
   figures.
 - The four tests of ``dv/tb/scp_tb_tests_cover.svh`` (``dec_stream_errors``,
-  ``reg_races``, ``reg_w1c_race`` and ``enc_fast_blocks``) have been run on the
-  small build only. The regression lists them for both builds.
+  ``reg_races``, ``reg_w1c_race`` and ``enc_fast_blocks``) have run on the large
+  build only without instrumentation, so the large build's share of the figures
+  above comes from the runs before them. ``reg_w1c_race`` fails there in the
+  same way, one edge after ``irq_o`` rose (the frame ends after 180 edges).
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
   was collected in its regression, against the aim of ten. The present layout
   was still running after 32 minutes on a shared machine, with no failure

@@ -463,6 +463,7 @@
     longint unsigned second;
     longint unsigned third;
     logic [31:0] unused;
+    logic [31:0] status;
     bit slverr;
     fixed_timing_ring(desc);
     for (int k = -3; k <= 6; k++) begin
@@ -477,6 +478,8 @@
       wait_complete_count(fw_complete + 3);
       apb_read_check(REG_RING_PROD, fw_prod);
       apb_read_check(REG_RING_CONS, fw_prod);
+      apb_read(REG_LAST_STATUS, status);
+      expect_frame_status(desc, int'((fw_prod + 7) % 8), status);
     end
     $display("[tb] third doorbell swept from 3 edges before the first frame's end to 6 after");
     apb_write(REG_IRQ_STATUS, 32'h7);
