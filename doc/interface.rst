@@ -106,7 +106,9 @@ Register map
 
 All registers are 32 bits wide and are accessed with 32-bit transfers. Partial
 strobes on a register write are applied bytewise. Accesses take one wait state,
-except table reads, which take one to three. An access to an unmapped address
+except table reads, which take one to three. A write takes effect at the clock
+edge that ends the first cycle of its access phase, one edge before the edge at
+which ``PREADY`` completes it. An access to an unmapped address
 completes with ``PSLVERR`` and no effect. A write to a read-only register has no
 effect and no error.
 
@@ -195,8 +197,7 @@ A decode descriptor uses only ``CTRL[1:0]``, the four addresses except
 from the frame header.
 
 Validation of an encode descriptor fails, with a descriptor error, when the
-bit depth is outside 8 to 16, the quantizer field is 3 (or 2, TCQ, which this
-release does not encode), the initial QP exceeds
+bit depth is outside 8 to 16, the quantizer field is 3, the initial QP exceeds
 63, width or height is zero, the tile count (columns times rows) is 0 or above
 64, or an address is not a multiple of 32. Validation of a decode descriptor
 fails when an address is not a multiple of 32 or the stream size is below the

@@ -403,6 +403,7 @@
     longint unsigned cleared;
     longint unsigned rise;
     longint unsigned set_edge;
+    longint unsigned applied;
     logic [31:0] unused;
     logic [31:0] status;
     bit slverr;
@@ -426,19 +427,22 @@
       if (rise == 0) begin
         fail($sformatf("frame-done interrupt lost with a W1C at edge %0d", cleared));
       end else begin
+        // A write takes effect one edge before the edge that completes it, at the end of
+        // the access phase's first cycle, because every register access has one wait state
         set_edge = rise - irq_delay;
-        expected = (cleared <= set_edge);
-        if (cleared == set_edge) same_edge++;
-        $display("[tb] W1C at edge %0d, set at edge %0d: IRQ_STATUS[0] expected %0d", cleared,
-                 set_edge, expected);
+        applied = cleared - 1;
+        expected = (applied <= set_edge);
+        if (applied == set_edge) same_edge++;
+        $display("[tb] W1C completed at edge %0d, applied at %0d, set at edge %0d: IRQ_STATUS[0] expected %0d",
+                 cleared, applied, set_edge, expected);
         apb_read(REG_IRQ_STATUS, status);
         if (status[0] != expected) begin
           for (longint unsigned e = set_edge - 2; e <= cleared + 3; e++) begin
             $display("[tb]   edge %0d: irq_o %0d%s", e, irq_after[e], (e == cleared) ? ", W1C" : "");
           end
         end
-        expect_equal($sformatf("IRQ_STATUS[0] after a W1C %0d edges from its set",
-                               int'(cleared) - int'(set_edge)), status[0], expected);
+        expect_equal($sformatf("IRQ_STATUS[0] after a W1C applied %0d edges from its set",
+                               int'(applied) - int'(set_edge)), status[0], expected);
       end
       apb_read(REG_LAST_STATUS, status);
       expect_frame_status(desc, 0, status);
