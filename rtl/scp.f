@@ -44,6 +44,8 @@ rtl/enc/scp_tcq_ingest.sv
 rtl/enc/scp_tcq_pool.sv
 rtl/enc/scp_tcq_prep.sv
 rtl/enc/scp_tcq_quant.sv
+rtl/enc/scp_tcq_lanes.sv
+rtl/enc/scp_tcq_assemble.sv
 rtl/enc/scp_tcq_recip_rom.sv
 rtl/enc/scp_tcq_scaler.sv
 rtl/enc/scp_tcq_scan_step.sv
@@ -57,6 +59,8 @@ rtl/dec/scp_bacd_field.sv
 rtl/dec/scp_bacd_plan.sv
 rtl/dec/scp_bacd_tmpl.sv
 rtl/dec/scp_deq.sv
+rtl/dec/scp_deq_scale.sv
+rtl/dec/scp_deq_out.sv
 rtl/dec/scp_dec_lane.sv
 rtl/enc/scp_enc_lane.sv
 rtl/pack/scp_pack_burst.sv

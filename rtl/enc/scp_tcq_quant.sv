@@ -55,84 +55,6 @@ module scp_tcq_quant
   localparam int unsigned CreditW = $clog2(OUT_DEPTH + 3);
   localparam int unsigned MetaDepth = 2 * OUT_DEPTH;
 
-  // Raster index inside a group of each scan position
-  localparam logic [3:0] RasterOfScan[16] = '{
-      4'd0,
-      4'd4,
-      4'd1,
-      4'd8,
-      4'd5,
-      4'd2,
-      4'd12,
-      4'd9,
-      4'd6,
-      4'd3,
-      4'd13,
-      4'd10,
-      4'd7,
-      4'd14,
-      4'd11,
-      4'd15
-  };
-
-  typedef enum logic [1:0] {
-    TOKEN_PAIR = 2'd0,
-    TOKEN_ZERO = 2'd1,
-    TOKEN_SOLO = 2'd2
-  } token_kind_e;
-
-  typedef struct packed {
-    token_kind_e            kind;
-    logic                   group_end;
-    logic                   block_end;
-    logic                   last_group;
-    logic                   walk_flag;
-    logic                   final_item;
-    logic [GROUP_IDX_W-1:0] group;
-    logic [2:0]             x;
-    logic [2:0]             y;
-  } mark_t;
-
-  typedef struct packed {
-    mark_t       mark;
-    logic [2:0]  pair;
-    logic [2:0]  log2w;
-    logic [2:0]  log2h;
-    logic [1:0]  comp;
-    logic [14:0] qs;
-    logic [5:0]  shift9;
-  } token_t;
-
-  typedef struct packed {
-    logic       neg;
-    logic [3:0] raster;
-    logic [3:0] scan;
-  } lane_tag_t;
-
-  typedef struct packed {
-    mark_t       mark;
-    logic [14:0] qs;
-    logic [5:0]  shift9;
-  } stage_t;
-
-  typedef struct packed {
-    mark_t     mark;
-    lane_tag_t lane;
-  } side_t;
-
-  // Block facts that the trellis needs with each step
-  typedef struct packed {
-    logic [QP_W-1:0]        qp;
-    logic [GROUP_IDX_W-1:0] start_group;
-    logic [2:0]             log2w;
-    logic [2:0]             log2h;
-    logic [1:0]             comp;
-    logic [10:0]            stored;
-  } blk_info_t;
-
-  localparam int unsigned SideW = $bits(side_t);
-  localparam int unsigned LaneTagW = $bits(lane_tag_t);
-
   // Active block
   logic                    active_q;
   logic  [            2:0] blk_log2w_q;
@@ -172,8 +94,6 @@ module scp_tcq_quant
   logic  [            1:0] rec_width_log;
   logic  [            1:0] rec_height_log;
   logic                    out_pop;
-  logic                    out_push;
-  logic                    out_ready;
 
   function automatic logic [1:0] groups_log(input logic [2:0] log2_size);
     return (log2_size > 3'd5) ? 2'd3 : 2'(log2_size - 3'd2);
@@ -289,7 +209,7 @@ module scp_tcq_quant
 
   // Free each group's word once it is done
   assign free_valid_o = group_done;
-  assign free_word_o  = word_q;
+  assign free_word_o = word_q;
 
   // Output reservations
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,7 +231,6 @@ module scp_tcq_quant
   logic                                  meta_head_valid;
   logic                                  meta_pop;
   logic        [$clog2(MetaDepth+1)-1:0] unused_meta_count;
-  logic        [$clog2(OUT_DEPTH+1)-1:0] unused_out_count;
 
   always_comb begin
     meta_push           = '0;
@@ -375,9 +294,9 @@ module scp_tcq_quant
   );
 
   // Token and pool data
-  logic   t1_valid_q;
-  token_t t1_token_q;
-  token_t token;
+  logic      t1_valid_q;
+  tq_token_t t1_token_q;
+  tq_token_t token;
 
   always_comb begin
     token                 = '0;
@@ -416,10 +335,7 @@ module scp_tcq_quant
     t1_token_q <= token;
   end
 
-  blk_info_t t1_info_q;
-  blk_info_t t2_info_q;
-  blk_info_t t3_info_q;
-  blk_info_t t4_info_q;
+  tq_blk_info_t t1_info_q;
 
   always_ff @(posedge clk_i) begin
     t1_info_q.qp          <= blk_qp_q;
@@ -428,364 +344,57 @@ module scp_tcq_quant
     t1_info_q.log2h       <= blk_log2h_q;
     t1_info_q.comp        <= blk_comp_q;
     t1_info_q.stored      <= blk_stored_q;
-    t2_info_q             <= t1_info_q;
-    t3_info_q             <= t2_info_q;
-    t4_info_q             <= t3_info_q;
   end
 
-  // Pick two coefficients and their weights
-  logic                  t2_valid_q;
-  stage_t                t2_token_q;
-  lane_tag_t [1:0]       t2_tag_q;
-  logic      [1:0][15:0] t2_abs_q;
-  logic      [1:0][ 7:0] t2_weight_q;
-  logic                  t3_valid_q;
-  stage_t                t3_token_q;
-  lane_tag_t [1:0]       t3_tag_q;
-  logic      [1:0][15:0] t3_abs_q;
-  logic      [1:0][16:0] t3_recip_q;
-  logic      [1:0][ 7:0] t3_weight_q;
-  logic      [1:0][15:0] t4_abs_q;
-  logic      [1:0][ 7:0] t4_weight_q;
-  logic                  t4_valid_q;
-  stage_t                t4_token_q;
-  lane_tag_t [1:0]       t4_tag_q;
-  logic      [1:0][31:0] t4_scaled_q;
+  // Pick, weigh and scale two coefficients a cycle
+  logic       scaled_valid;
+  tq_scaled_t scaled;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane
-    logic [3:0] scan;
-    logic [3:0] raster;
-    logic [15:0] coef;
-    logic [4:0] pos_x;
-    logic [4:0] pos_y;
-    logic [2:0] row;
-    logic [2:0] column;
-    logic [16:0] recip;
-
-    logic [7:0][8*WEIGHT_W-1:0] matrix;
-
-    always_comb begin
-      unique case (t1_token_q.comp)
-        2'd1:    matrix = weights_i[1];
-        2'd2:    matrix = weights_i[2];
-        default: matrix = weights_i[0];
-      endcase
-    end
-
-    assign scan = 4'(4'd15 - {t1_token_q.pair, 1'b0} - 4'(lane));
-    assign raster = RasterOfScan[scan];
-    assign coef = group_data_i[raster[3:2]*ROW_WORD_W+raster[1:0]*COEF_W+:COEF_W];
-    assign pos_x = {t1_token_q.mark.x, raster[1:0]};
-    assign pos_y = {t1_token_q.mark.y, raster[3:2]};
-    assign row = 3'({pos_y, 3'b000} >> t1_token_q.log2h);
-    assign column = 3'({pos_x, 3'b000} >> t1_token_q.log2w);
-
-    always_ff @(posedge clk_i) begin
-      t2_tag_q[lane].neg    <= coef[15];
-      t2_tag_q[lane].raster <= raster;
-      t2_tag_q[lane].scan   <= scan;
-      t2_abs_q[lane]        <= coef[15] ? 16'(-coef) : coef;
-      t2_weight_q[lane]     <= matrix[row][column*8+:8];
-    end
-
-    scp_tcq_recip_rom u_recip_rom (
-        .weight_i(t2_weight_q[lane]),
-        .recip_o (recip)
-    );
-
-    always_ff @(posedge clk_i) begin
-      t3_tag_q[lane] <= t2_tag_q[lane];
-      t3_abs_q[lane] <= t2_abs_q[lane];
-      t3_recip_q[lane] <= recip;
-      t3_weight_q[lane] <= t2_weight_q[lane];
-      t4_abs_q[lane] <= t3_abs_q[lane];
-      t4_weight_q[lane] <= t3_weight_q[lane];
-      t4_tag_q[lane] <= t3_tag_q[lane];
-      t4_scaled_q[lane] <= 32'(t3_abs_q[lane] * t3_recip_q[lane]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    t2_token_q.mark   <= t1_token_q.mark;
-    t2_token_q.qs     <= t1_token_q.qs;
-    t2_token_q.shift9 <= t1_token_q.shift9;
-    t3_token_q        <= t2_token_q;
-    t4_token_q        <= t3_token_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      t2_valid_q <= 1'b0;
-      t3_valid_q <= 1'b0;
-      t4_valid_q <= 1'b0;
-    end else begin
-      t2_valid_q <= t1_valid_q;
-      t3_valid_q <= t2_valid_q;
-      t4_valid_q <= t3_valid_q;
-    end
-  end
-
-  // Hand every token to the trellis, which runs on the TCQ quantizer only
-  assign tap_valid_o = t4_valid_q;
-
-  always_comb begin
-    tap_o             = '0;
-    tap_o.pair        = (t4_token_q.mark.kind == TOKEN_PAIR);
-    tap_o.solo        = (t4_token_q.mark.kind == TOKEN_SOLO) && !t4_token_q.mark.final_item;
-    tap_o.final_item  = t4_token_q.mark.final_item;
-    tap_o.block_end   = t4_token_q.mark.block_end;
-    tap_o.group       = t4_token_q.mark.group;
-    tap_o.group_x     = t4_token_q.mark.x;
-    tap_o.group_y     = t4_token_q.mark.y;
-    tap_o.walk_flag   = t4_token_q.mark.walk_flag;
-    tap_o.log2w       = t4_info_q.log2w;
-    tap_o.log2h       = t4_info_q.log2h;
-    tap_o.comp        = t4_info_q.comp;
-    tap_o.qp          = t4_info_q.qp;
-    tap_o.start_group = t4_info_q.start_group;
-    tap_o.stored      = t4_info_q.stored;
-    for (int lane = 0; lane < 2; lane++) begin
-      tap_o.raster[lane] = t4_tag_q[lane].raster;
-      tap_o.scan[lane]   = t4_tag_q[lane].scan;
-      tap_o.neg[lane]    = t4_tag_q[lane].neg;
-      tap_o.abs[lane]    = t4_abs_q[lane];
-      tap_o.weight[lane] = t4_weight_q[lane];
-      tap_o.scaled[lane] = t4_scaled_q[lane];
-    end
-  end
-
-  // Scale and round both lanes
-  logic                  sc_valid;
-  side_t                 sc_side;
-  lane_tag_t             sc_tag1;
-  logic      [1:0][15:0] sc_abs;
-  logic      [1:0][ 9:0] sc_residual;
-  logic      [1:0]       unused_nonzero;
-  logic                  unused_valid1;
-
-  scp_tcq_scaler #(
-      .SIDE_W(SideW)
-  ) u_scaler0 (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (t4_valid_q),
-      .scaled_i   (t4_scaled_q[0]),
-      .qs_i       (t4_token_q.qs),
-      .shift9_i   (t4_token_q.shift9),
-      .neg_i      (t4_tag_q[0].neg),
-      .side_i     ({t4_token_q.mark, t4_tag_q[0]}),
-      .valid_o    (sc_valid),
-      .level_abs_o(sc_abs[0]),
-      .residual_o (sc_residual[0]),
-      .nonzero_o  (unused_nonzero[0]),
-      .side_o     (sc_side)
-  );
-
-  scp_tcq_scaler #(
-      .SIDE_W(LaneTagW)
-  ) u_scaler1 (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (t4_valid_q),
-      .scaled_i   (t4_scaled_q[1]),
-      .qs_i       (t4_token_q.qs),
-      .shift9_i   (t4_token_q.shift9),
-      .neg_i      (t4_tag_q[1].neg),
-      .side_i     (t4_tag_q[1]),
-      .valid_o    (unused_valid1),
-      .level_abs_o(sc_abs[1]),
-      .residual_o (sc_residual[1]),
-      .nonzero_o  (unused_nonzero[1]),
-      .side_o     (sc_tag1)
+  scp_tcq_lanes u_lanes (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .weights_i     (weights_i),
+      .group_data_i  (group_data_i),
+      .valid_i       (t1_valid_q),
+      .token_i       (t1_token_q),
+      .info_i        (t1_info_q),
+      .tap_valid_o   (tap_valid_o),
+      .tap_o         (tap_o),
+      .scaled_valid_o(scaled_valid),
+      .scaled_o      (scaled)
   );
 
   // Assemble groups and block items
-  logic        [     15:0][LEVEL_W-1:0] acc_level_q;
-  logic        [     15:0][        9:0] acc_residual_q;
-  logic        [     15:0]              acc_neg_q;
-  logic                                 found_q;
-  logic        [      3:0]              last_n_q;
-  logic        [POS_W-1:0]              last_x_q;
-  logic        [POS_W-1:0]              last_y_q;
-  logic                                 block_pending_q;
-
-  logic        [     15:0][LEVEL_W-1:0] merged_level;
-  logic        [     15:0][        9:0] merged_residual;
-  logic        [     15:0]              merged_neg;
-  lane_tag_t   [      1:0]              sc_tag;
-  mark_t                                sc_token;
-  logic                                 found;
-  logic        [      3:0]              last_n;
-  logic        [POS_W-1:0]              last_x;
-  logic        [POS_W-1:0]              last_y;
-  block_meta_t                          meta_out;
-  tq_item_t                             item_push;
-  logic                                 push_group;
-  logic                                 push_block;
-
-  assign sc_token  = sc_side.mark;
-  assign sc_tag[0] = sc_side.lane;
-  assign sc_tag[1] = sc_tag1;
-
-  always_comb begin
-    merged_level    = acc_level_q;
-    merged_residual = acc_residual_q;
-    merged_neg      = acc_neg_q;
-    found           = found_q && !block_pending_q;
-    last_n          = last_n_q;
-    last_x          = last_x_q;
-    last_y          = last_y_q;
-    for (int lane = 0; lane < 2; lane++) begin
-      merged_level[sc_tag[lane].raster] = sc_tag[lane].neg ? 16'(-sc_abs[lane]) : sc_abs[lane];
-      merged_residual[sc_tag[lane].raster] = sc_residual[lane];
-      merged_neg[sc_tag[lane].raster] = sc_tag[lane].neg;
-      if (sc_valid && sc_token.kind == TOKEN_PAIR && sc_token.last_group && !found
-          && sc_abs[lane] != '0) begin
-        found  = 1'b1;
-        last_n = sc_tag[lane].scan;
-        last_x = {sc_token.x, sc_tag[lane].raster[1:0]};
-        last_y = {sc_token.y, sc_tag[lane].raster[3:2]};
-      end
-    end
-  end
-
-  // The block item follows its group 0, while the next block may already be
-  // searching for its last position, so it takes the registered position
-  always_comb begin
-    meta_out = meta_head;
-    // Patch in the final flags, because an early take pushed the meta with the
-    // flags known at that time
-    if (meta_head.cbf && !meta_head.no_block && block_pending_q) begin
-      meta_out.cg_flags = flags_head;
-    end
-    if (meta_head.cbf && block_pending_q) begin
-      meta_out.last_n = last_n_q;
-      meta_out.last_x = last_x_q;
-      meta_out.last_y = last_y_q;
-    end else if (meta_head.cbf) begin
-      meta_out.last_n = last_n;
-      meta_out.last_x = last_x;
-      meta_out.last_y = last_y;
-    end
-  end
-
-  assign push_group = sc_valid && sc_token.group_end
-      && (sc_token.kind == TOKEN_PAIR || sc_token.kind == TOKEN_ZERO);
-  assign push_block = block_pending_q || (sc_valid && sc_token.kind == TOKEN_SOLO);
-
-  always_comb begin
-    item_push = '0;
-    item_push.meta = meta_out;
-    if (push_block) begin
-      item_push.kind = TQ_ITEM_BLOCK;
-    end else begin
-      item_push.kind  = TQ_ITEM_GROUP;
-      item_push.group = sc_token.group;
-      if (sc_token.kind == TOKEN_PAIR) begin
-        item_push.levels    = merged_level;
-        item_push.residuals = merged_residual;
-        item_push.coef_neg  = merged_neg;
-      end
-    end
-  end
-
-  assign out_push  = push_group || push_block;
-  assign meta_pop  = push_block;
-  assign flags_pop = push_block && meta_head.cbf && !meta_head.no_block;
-
-  always_ff @(posedge clk_i) begin
-    if (sc_valid && sc_token.kind == TOKEN_PAIR) begin
-      acc_level_q    <= merged_level;
-      acc_residual_q <= merged_residual;
-      acc_neg_q      <= merged_neg;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      found_q         <= 1'b0;
-      last_n_q        <= '0;
-      last_x_q        <= '0;
-      last_y_q        <= '0;
-      block_pending_q <= 1'b0;
-    end else if (tile_start_i) begin
-      found_q         <= 1'b0;
-      block_pending_q <= 1'b0;
-    end else begin
-      found_q         <= found;
-      last_n_q        <= last_n;
-      last_x_q        <= last_x;
-      last_y_q        <= last_y;
-      block_pending_q <= sc_valid && sc_token.block_end;
-    end
-  end
-
-  // Keep the block metadata and the group data in two FIFOs in lockstep, so
-  // that each stays within the 4,096-bit limit that synthesis puts on a flop
-  // array
-  localparam int unsigned MetaW = $bits(block_meta_t);
-  localparam int unsigned DataW = $bits(tq_item_t) - MetaW;
-
-  logic meta_in_ready;
-  logic meta_out_valid;
-  logic [$clog2(OUT_DEPTH+1)-1:0] meta_count;
-
-  scp_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(DataW)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_ready),
-      .in_data_i  (item_push[$bits(tq_item_t)-1:MetaW]),
-      .out_valid_o(item_valid_o),
-      .out_ready_i(item_ready_i),
-      .out_data_o (item_o[$bits(tq_item_t)-1:MetaW]),
-      .count_o    (unused_out_count)
+  scp_tcq_assemble #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_assemble (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_start_i     (tile_start_i),
+      .scaled_valid_i   (scaled_valid),
+      .scaled_i         (scaled),
+      .meta_head_valid_i(meta_head_valid),
+      .meta_head_i      (meta_head),
+      .meta_pop_o       (meta_pop),
+      .flags_head_i     (flags_head),
+      .flags_pop_o      (flags_pop),
+      .item_valid_o     (item_valid_o),
+      .item_ready_i     (item_ready_i),
+      .item_o           (item_o)
   );
-
-  scp_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(MetaW)
-  ) u_out_meta_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (meta_in_ready),
-      .in_data_i  (item_push[MetaW-1:0]),
-      .out_valid_o(meta_out_valid),
-      .out_ready_i(item_ready_i),
-      .out_data_o (item_o[MetaW-1:0]),
-      .count_o    (meta_count)
-  );
-
-  `SCP_ASSERT(
-      out_fifos_in_step,
-      (meta_count == unused_out_count) && (meta_in_ready == out_ready) && (meta_out_valid == item_valid_o))
 
   assign out_pop = item_valid_o && item_ready_i;
-
-  logic unused_marks;
-  assign unused_marks = ^{sc_token.walk_flag, sc_token.final_item};
 
   // Performance counts
   assign perf_coefs_o = issue_pair ? 2'd2 : 2'd0;
   assign perf_eligible_o = (active_q || rec_valid_i || block_held_i)
       && ((active_q && pair_q != '0) || (room_solo && (!active_q || room)));
 
-  `SCP_ASSERT(out_room, out_push |-> out_ready)
   `SCP_ASSERT(meta_room, meta_push_valid |-> meta_push_ready)
   `SCP_ASSERT(flags_room, flags_push |-> flags_push_ready)
   `SCP_ASSERT(flags_present, flags_pop |-> flags_head_valid)
   `SCP_ASSERT(flags_live_active, flags_live_i |-> active_q)
   `SCP_ASSERT(single_flags_push, !(take_coded && rec_done_i && flags_final_i))
-  `SCP_ASSERT(meta_present, out_push |-> meta_head_valid)
-  `SCP_ASSERT(single_push,
-              !(block_pending_q && sc_valid && (sc_token.group_end || sc_token.kind == TOKEN_SOLO)))
-  `SCP_ASSERT(last_found, push_group && sc_token.last_group |-> found)
   `SCP_ASSERT(reserved_bound, 32'(reserved_q) <= OUT_DEPTH)
   `SCP_ASSERT(coded_last_group, take_coded |-> rec_flags_i[rec_group_i])
   `SCP_ASSERT(shift_in_range, issue_pair |-> (blk_shift9_q >= 6'd10 && blk_shift9_q <= 6'd32))

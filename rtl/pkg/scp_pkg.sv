@@ -395,6 +395,60 @@ package scp_pkg;
     block_meta_t              meta;
   } tq_item_t;
 
+  // Quantizer issue token, from the issue stage through the scaling lanes to
+  // group assembly
+  typedef enum logic [1:0] {
+    TOKEN_PAIR = 2'd0,
+    TOKEN_ZERO = 2'd1,
+    TOKEN_SOLO = 2'd2
+  } tq_token_kind_e;
+
+  typedef struct packed {
+    tq_token_kind_e          kind;
+    logic                    group_end;
+    logic                    block_end;
+    logic                    last_group;
+    logic                    walk_flag;
+    logic                    final_item;
+    logic [GROUP_IDX_W-1:0]  group;
+    logic [2:0]              x;
+    logic [2:0]              y;
+  } tq_mark_t;
+
+  typedef struct packed {
+    tq_mark_t     mark;
+    logic [2:0]   pair;
+    logic [2:0]   log2w;
+    logic [2:0]   log2h;
+    logic [1:0]   comp;
+    logic [14:0]  qs;
+    logic [5:0]   shift9;
+  } tq_token_t;
+
+  // Block facts that the trellis needs with each step
+  typedef struct packed {
+    logic [QP_W-1:0]         qp;
+    logic [GROUP_IDX_W-1:0]  start_group;
+    logic [2:0]              log2w;
+    logic [2:0]              log2h;
+    logic [1:0]              comp;
+    logic [10:0]             stored;
+  } tq_blk_info_t;
+
+  typedef struct packed {
+    logic        neg;
+    logic [3:0]  raster;
+    logic [3:0]  scan;
+  } tq_lane_tag_t;
+
+  // Two scaled and rounded coefficients with their token
+  typedef struct packed {
+    tq_mark_t                mark;
+    tq_lane_tag_t [1:0]      tag;
+    logic [1:0][15:0]        level_abs;
+    logic [1:0][9:0]         residual;
+  } tq_scaled_t;
+
   // Level pool write: one group of 16 levels in raster order inside the group
   typedef struct packed {
     logic [POOL_ADDR_W-1:0]  addr;
@@ -415,6 +469,22 @@ package scp_pkg;
     logic [QP_W-1:0]  qp;
     logic             zero;
   } dec_block_t;
+
+  // Dequantizer lanes, group slots and block events, carried along its stages
+  typedef struct packed {
+    logic [2:0]  gx;
+    logic [2:0]  gy;
+    logic [3:0]  pos;
+  } deq_slot_t;
+
+  typedef struct packed {
+    logic [1:0]       en;
+    deq_slot_t [1:0]  slot;
+    logic             commit;
+    logic             drop;
+    logic             tile_end;
+    logic             half;
+  } deq_tag_t;
 
   // Retire event from scp_bace
   typedef struct packed {
