@@ -22,6 +22,7 @@ rtl/dma/scp_dma_wr.sv
 rtl/dma/scp_rr_arb.sv
 rtl/enc/scp_bace.sv
 rtl/enc/scp_bin.sv
+rtl/enc/scp_bin_block.sv
 rtl/enc/scp_bin_cap.sv
 rtl/enc/scp_bin_emit.sv
 rtl/enc/scp_bin_header.sv

@@ -38,7 +38,6 @@ module scp_bin
   `include "scp_assert.svh"
 
   localparam int unsigned BudgetW = 11;
-  localparam int unsigned MetaDepth = 4;
   localparam logic [BudgetW-1:0] PassOneMin = BudgetW'(4);
 
   typedef enum logic [4:0] {
@@ -63,10 +62,6 @@ module scp_bin
     StRawMeta
   } state_e;
 
-  function automatic logic [2:0] min_stored(input logic [2:0] log2_dim);
-    return (log2_dim > 3'd5) ? 3'd5 : log2_dim;
-  endfunction
-
   // Raw item towards the binarizer
   logic item_free;
   logic emit;
@@ -82,33 +77,17 @@ module scp_bin
   logic [4:0] item_length_d;
   logic [1:0] item_rice_m_d;
 
-  // Block metadata queue
+  // Head of the block queue and the block being coded
+  state_e state_q;
+  state_e state_d;
   block_meta_t meta;
   logic meta_valid;
   logic meta_pop;
-  logic [$clog2(MetaDepth+1)-1:0] unused_meta_count;
-
-  scp_fifo #(
-      .DEPTH(MetaDepth),
-      .WIDTH($bits(block_meta_t))
-  ) u_meta_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (meta_valid_i),
-      .in_ready_o (meta_ready_o),
-      .in_data_i  (meta_i),
-      .out_valid_o(meta_valid),
-      .out_ready_i(meta_pop),
-      .out_data_o (meta),
-      .count_o    (unused_meta_count)
-  );
-
-  // Tile and block registers
-  state_e state_q;
-  state_e state_d;
-  block_meta_t block_q;
-  logic [QP_W-1:0] prev_qp_q;
+  logic cap_pop;
+  logic cap_check_valid;
+  logic cap_fits;
+  logic block_start;
+  block_meta_t block;
   logic prep_start_q;
 
   logic [2:0] width_log2;
@@ -117,34 +96,6 @@ module scp_bin
   logic [2:0] stored_h_log2;
   logic chroma;
   logic [BudgetW-1:0] budget;
-
-  assign width_log2 = block_q.hdr.log2w;
-  assign height_log2 = block_q.hdr.log2h;
-  assign stored_w_log2 = min_stored(width_log2);
-  assign stored_h_log2 = min_stored(height_log2);
-  assign chroma = (block_q.hdr.comp != COMP_Y);
-  assign budget = BudgetW'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
-
-  // Cap check of the block at the head of the queue
-  logic cap_pop;
-  logic cap_check_valid;
-  logic cap_fits;
-
-  scp_bin_cap u_cap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_start_i  (tile_start_i),
-      .tile_job_i    (tile_job_i),
-      .head_valid_i  (meta_valid && !meta.no_block),
-      .head_wbound_i (meta.wbound),
-      .pop_i         (cap_pop),
-      .escape_start_i(state_q == StEscape && emit),
-      .escaped_o     (escape_o),
-      .retire_valid_i(retire_valid_i),
-      .retire_i      (retire_i),
-      .check_valid_o (cap_check_valid),
-      .fits_o        (cap_fits)
-  );
 
   // Group records
   logic record_valid;
@@ -172,14 +123,14 @@ module scp_bin
       .pool_release_valid_o(pool_release_valid_o),
       .pool_release_words_o(pool_release_words_o),
       .start_i             (prep_start_q),
-      .base_i              (block_q.base),
-      .last_group_i        (block_q.last_group),
-      .last_n_i            (block_q.last_n),
-      .last_x_i            (block_q.last_x),
-      .last_y_i            (block_q.last_y),
+      .base_i              (block.base),
+      .last_group_i        (block.last_group),
+      .last_n_i            (block.last_n),
+      .last_x_i            (block.last_x),
+      .last_y_i            (block.last_y),
       .groups_w_log2_i     (2'(stored_w_log2 - 3'd2)),
       .groups_h_log2_i     (2'(stored_h_log2 - 3'd2)),
-      .cg_flags_i          (block_q.cg_flags),
+      .cg_flags_i          (block.cg_flags),
       .chroma_i            (chroma),
       .hide_signs_i        (cfg_i.quant == QUANT_SDH),
       .record_valid_o      (record_valid),
@@ -271,30 +222,53 @@ module scp_bin
   logic [15:0] suffix_code;
   logic [4:0] suffix_len;
 
-  scp_bin_header u_header (
-      .qp_i         (block_q.qp),
-      .prev_qp_i    (prev_qp_q),
-      .log2w_i      (width_log2),
-      .log2h_i      (height_log2),
-      .chroma_i     (chroma),
-      .last_x_i     (block_q.last_x),
-      .last_y_i     (block_q.last_y),
-      .prefix_bin_i (prefix_bin_q),
-      .qp_change_o  (qp_change),
-      .qp_code_o    (qp_code),
-      .qp_code_len_o(qp_code_len),
-      .prefix_x_o   (prefix_x),
-      .prefix_y_o   (prefix_y),
-      .bins_x_o     (bins_x),
-      .bins_y_o     (bins_y),
-      .ctx_x_o      (last_ctx_x),
-      .ctx_y_o      (last_ctx_y),
-      .suffix_code_o(suffix_code),
-      .suffix_len_o (suffix_len)
+  // Block queue, cap check, block registers and header fields
+  scp_bin_block #(
+      .BUDGET_W(BudgetW)
+  ) u_block (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_start_i     (tile_start_i),
+      .tile_job_i       (tile_job_i),
+      .meta_valid_i     (meta_valid_i),
+      .meta_ready_o     (meta_ready_o),
+      .meta_i           (meta_i),
+      .head_valid_o     (meta_valid),
+      .head_o           (meta),
+      .head_pop_i       (meta_pop),
+      .cap_pop_i        (cap_pop),
+      .cap_check_valid_o(cap_check_valid),
+      .cap_fits_o       (cap_fits),
+      .escape_start_i   (state_q == StEscape && emit),
+      .escaped_o        (escape_o),
+      .retire_valid_i   (retire_valid_i),
+      .retire_i         (retire_i),
+      .tile_open_i      (state_q == StIdle && tile_start_i),
+      .block_start_i    (block_start),
+      .qp_sent_i        (state_q == StQp && emit),
+      .block_o          (block),
+      .width_log2_o     (width_log2),
+      .height_log2_o    (height_log2),
+      .stored_w_log2_o  (stored_w_log2),
+      .stored_h_log2_o  (stored_h_log2),
+      .chroma_o         (chroma),
+      .budget_o         (budget),
+      .prefix_bin_i     (prefix_bin_q),
+      .qp_change_o      (qp_change),
+      .qp_code_o        (qp_code),
+      .qp_code_len_o    (qp_code_len),
+      .prefix_x_o       (prefix_x),
+      .prefix_y_o       (prefix_y),
+      .bins_x_o         (bins_x),
+      .bins_y_o         (bins_y),
+      .last_ctx_x_o     (last_ctx_x),
+      .last_ctx_y_o     (last_ctx_y),
+      .suffix_code_o    (suffix_code),
+      .suffix_len_o     (suffix_len),
+      .raw_byte_o       (raw_byte_o)
   );
 
   // Sequencer
-  logic block_start;
   logic block_escaped;
   logic raw_valid;
   logic raw_last;
@@ -367,8 +341,8 @@ module scp_bin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
         item_ctx_idx_d = CTX_IDX_W'(CTX_ROW_START);
-        item_ctx_bin_d = block_q.hdr.row_start;
-        item_value_d = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block_q.hdr.comp});
+        item_ctx_bin_d = block.hdr.row_start;
+        item_value_d = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block.hdr.comp});
         item_length_d = 5'd8;
         if (emit) begin
           state_d = StQp;
@@ -393,10 +367,10 @@ module scp_bin
         emit = item_free;
         item_ctx_valid_d = 1'b1;
         item_ctx_idx_d = CTX_IDX_W'(CTX_CBF) + CTX_IDX_W'(chroma);
-        item_ctx_bin_d = block_q.cbf;
+        item_ctx_bin_d = block.cbf;
         prefix_bin_d = '0;
         if (emit) begin
-          state_d = block_q.cbf ? StLastX : StBlockEnd;
+          state_d = block.cbf ? StLastX : StBlockEnd;
         end
       end
 
@@ -553,7 +527,7 @@ module scp_bin
         emit = item_free;
         item_end_block_d = 1'b1;
         if (emit) begin
-          state_d = block_q.tile_last ? StTileEnd : StMeta;
+          state_d = block.tile_last ? StTileEnd : StMeta;
         end
       end
 
@@ -574,7 +548,7 @@ module scp_bin
         item_term_bin_d = 1'b1;
         item_flush_d = 1'b1;
         if (emit) begin
-          state_d = block_q.cbf ? StRawDrain : StRaw;
+          state_d = block.cbf ? StRawDrain : StRaw;
         end
       end
 
@@ -588,11 +562,11 @@ module scp_bin
 
       // Send the header once it is known whether a later block follows
       StRaw: begin
-        raw_valid = block_q.tile_last || meta_valid;
-        raw_last  = block_q.tile_last || (meta_valid && meta.no_block);
+        raw_valid = block.tile_last || meta_valid;
+        raw_last  = block.tile_last || (meta_valid && meta.no_block);
         if (raw_valid && raw_ready_i) begin
           if (raw_last) begin
-            meta_pop = !block_q.tile_last;
+            meta_pop = !block.tile_last;
             state_d  = StIdle;
           end else begin
             state_d = StRawMeta;
@@ -653,30 +627,9 @@ module scp_bin
     end
   end
 
-  // Block registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_q   <= '0;
-      prev_qp_q <= '0;
-    end else begin
-      if (state_q == StIdle && tile_start_i) begin
-        prev_qp_q <= tile_job_i.qp;
-      end
-      if (block_start) begin
-        block_q <= meta;
-      end
-      if (state_q == StQp && emit) begin
-        prev_qp_q <= block_q.qp;
-      end
-    end
-  end
-
   // Raw header of an escaped block
   assign raw_valid_o = raw_valid;
-  assign raw_last_o = raw_last;
-  assign raw_byte_o = {
-    block_q.hdr.row_start, block_q.hdr.comp, 5'd5 * 5'(width_log2 - 3'd2) + 5'(height_log2 - 3'd2)
-  };
+  assign raw_last_o  = raw_last;
 
   // Tile report
   scp_bin_report u_report (
@@ -722,8 +675,8 @@ module scp_bin
 
   // Only the quantizer mode is read here, and the cap check reads the bound at the head
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, record_nonzero, block_q.wbound, block_q.no_block, block_q.status,
-                           block_q.hdr.stored};
+  assign unused_fields = ^{cfg_i, record_nonzero, block.wbound, block.no_block, block.status,
+                           block.hdr.stored, block.qp};
 
   `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
@@ -735,6 +688,5 @@ module scp_bin
   `SCP_COVER(escape_with_error_end, state_q == StRaw && raw_valid && raw_ready_i && meta_pop)
   `SCP_ASSERT_HANDSHAKE(raw_hs, raw_valid_o, raw_ready_i, {raw_byte_o, raw_last_o})
   `SCP_ASSERT(raw_after_escape, raw_valid_o |-> escape_o)
-  `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
 
 endmodule
