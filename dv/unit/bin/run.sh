@@ -20,6 +20,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
   "$root/rtl/enc/scp_bin_cap.sv" \
   "$root/rtl/enc/scp_bin_prep.sv" \
   "$root/rtl/enc/scp_bin_report.sv" \
+  "$root/rtl/enc/scp_bin_block.sv" \
   "$root/rtl/enc/scp_bin.sv" \
   "$root/rtl/enc/scp_ctx.sv" \
   "$root/rtl/enc/scp_bace.sv" \
