@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/scp_pkg.sv
+rtl/enc/scp_bin_pkg.sv
 rtl/dec/scp_bacd_pkg.sv
 rtl/common/scp_fifo.sv
 rtl/common/scp_ram_1p.sv

@@ -2,6 +2,7 @@
 
 module scp_bin
   import scp_pkg::*;
+  import scp_bin_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -40,28 +41,6 @@ module scp_bin
   localparam int unsigned BudgetW = 11;
   localparam logic [BudgetW-1:0] PassOneMin = BudgetW'(4);
 
-  typedef enum logic [4:0] {
-    StIdle,
-    StMeta,
-    StTail,
-    StShape,
-    StQp,
-    StCbf,
-    StLastX,
-    StLastY,
-    StGroup,
-    StPass1,
-    StPass2,
-    StPass3,
-    StSigns,
-    StBlockEnd,
-    StTileEnd,
-    StEscape,
-    StRawDrain,
-    StRaw,
-    StRawMeta
-  } state_e;
-
   // Raw item towards the binarizer
   logic item_free;
   logic emit;
@@ -77,9 +56,11 @@ module scp_bin
   logic [4:0] item_length_d;
   logic [1:0] item_rice_m_d;
 
-  // Head of the block queue and the block being coded
-  state_e state_q;
-  state_e state_d;
+  // Sequencer state
+  bin_state_e state_q;
+  bin_state_e state_d;
+
+  // Head of the block queue, the block being coded and its header items
   block_meta_t meta;
   logic meta_valid;
   logic meta_pop;
@@ -90,12 +71,12 @@ module scp_bin
   block_meta_t block;
   logic prep_start_q;
 
-  logic [2:0] width_log2;
-  logic [2:0] height_log2;
-  logic [2:0] stored_w_log2;
-  logic [2:0] stored_h_log2;
+  logic [1:0] groups_w_log2;
+  logic [1:0] groups_h_log2;
   logic chroma;
   logic [BudgetW-1:0] budget;
+  bin_head_item_t header_item;
+  bin_state_e header_state;
 
   // Group records
   logic record_valid;
@@ -128,8 +109,8 @@ module scp_bin
       .last_n_i            (block.last_n),
       .last_x_i            (block.last_x),
       .last_y_i            (block.last_y),
-      .groups_w_log2_i     (2'(stored_w_log2 - 3'd2)),
-      .groups_h_log2_i     (2'(stored_h_log2 - 3'd2)),
+      .groups_w_log2_i     (groups_w_log2),
+      .groups_h_log2_i     (groups_h_log2),
       .cg_flags_i          (block.cg_flags),
       .chroma_i            (chroma),
       .hide_signs_i        (cfg_i.quant == QUANT_SDH),
@@ -168,8 +149,6 @@ module scp_bin
   logic pass3_here_d;
   logic [15:0] pass2_mask_q;
   logic [15:0] pass2_mask_d;
-  logic [3:0] prefix_bin_q;
-  logic [3:0] prefix_bin_d;
 
   logic tcq_on;
   logic middle_group;
@@ -209,20 +188,7 @@ module scp_bin
       .pass3_tcq_o  (pass3_tcq)
   );
 
-  // Header fields
-  logic qp_change;
-  logic [15:0] qp_code;
-  logic [4:0] qp_code_len;
-  logic [3:0] prefix_x;
-  logic [3:0] prefix_y;
-  logic [3:0] bins_x;
-  logic [3:0] bins_y;
-  logic [CTX_IDX_W-1:0] last_ctx_x;
-  logic [CTX_IDX_W-1:0] last_ctx_y;
-  logic [15:0] suffix_code;
-  logic [4:0] suffix_len;
-
-  // Block queue, cap check, block registers and header fields
+  // Block queue, cap check, block registers and header items
   scp_bin_block #(
       .BUDGET_W(BudgetW)
   ) u_block (
@@ -239,32 +205,19 @@ module scp_bin
       .cap_pop_i        (cap_pop),
       .cap_check_valid_o(cap_check_valid),
       .cap_fits_o       (cap_fits),
-      .escape_start_i   (state_q == StEscape && emit),
       .escaped_o        (escape_o),
       .retire_valid_i   (retire_valid_i),
       .retire_i         (retire_i),
-      .tile_open_i      (state_q == StIdle && tile_start_i),
+      .state_i          (state_q),
+      .item_free_i      (item_free),
       .block_start_i    (block_start),
-      .qp_sent_i        (state_q == StQp && emit),
       .block_o          (block),
-      .width_log2_o     (width_log2),
-      .height_log2_o    (height_log2),
-      .stored_w_log2_o  (stored_w_log2),
-      .stored_h_log2_o  (stored_h_log2),
+      .groups_w_log2_o  (groups_w_log2),
+      .groups_h_log2_o  (groups_h_log2),
       .chroma_o         (chroma),
       .budget_o         (budget),
-      .prefix_bin_i     (prefix_bin_q),
-      .qp_change_o      (qp_change),
-      .qp_code_o        (qp_code),
-      .qp_code_len_o    (qp_code_len),
-      .prefix_x_o       (prefix_x),
-      .prefix_y_o       (prefix_y),
-      .bins_x_o         (bins_x),
-      .bins_y_o         (bins_y),
-      .last_ctx_x_o     (last_ctx_x),
-      .last_ctx_y_o     (last_ctx_y),
-      .suffix_code_o    (suffix_code),
-      .suffix_len_o     (suffix_len),
+      .item_o           (header_item),
+      .state_o          (header_state),
       .raw_byte_o       (raw_byte_o)
   );
 
@@ -302,7 +255,6 @@ module scp_bin
     pass3_pos_d = pass3_pos_q;
     pass3_here_d = pass3_here_q;
     pass2_mask_d = pass2_mask_q;
-    prefix_bin_d = prefix_bin_q;
 
     unique case (state_q)
       StIdle: begin
@@ -329,81 +281,15 @@ module scp_bin
       end
 
       // Block header
-      StTail: begin
+      StTail, StShape, StQp, StCbf, StLastX, StLastY: begin
         emit = item_free;
-        item_term_valid_d = 1'b1;
-        if (emit) begin
-          state_d = StShape;
-        end
-      end
-
-      StShape: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_ROW_START);
-        item_ctx_bin_d = block.hdr.row_start;
-        item_value_d = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block.hdr.comp});
-        item_length_d = 5'd8;
-        if (emit) begin
-          state_d = StQp;
-        end
-      end
-
-      StQp: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_QP_DELTA);
-        item_ctx_bin_d = qp_change;
-        if (qp_change) begin
-          item_value_d  = qp_code;
-          item_length_d = qp_code_len;
-        end
-        if (emit) begin
-          state_d = StCbf;
-        end
-      end
-
-      StCbf: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_CBF) + CTX_IDX_W'(chroma);
-        item_ctx_bin_d = block.cbf;
-        prefix_bin_d = '0;
-        if (emit) begin
-          state_d = block.cbf ? StLastX : StBlockEnd;
-        end
-      end
-
-      // Last position
-      StLastX: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx_x;
-        item_ctx_bin_d = (prefix_bin_q < prefix_x);
-        if (emit) begin
-          prefix_bin_d = prefix_bin_q + 1'b1;
-          if (prefix_bin_q + 1'b1 == bins_x) begin
-            prefix_bin_d = '0;
-            state_d = StLastY;
-          end
-        end
-      end
-
-      StLastY: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx_y;
-        item_ctx_bin_d = (prefix_bin_q < prefix_y);
-        if (prefix_bin_q + 1'b1 == bins_y) begin
-          item_value_d  = suffix_code;
-          item_length_d = suffix_len;
-        end
-        if (emit) begin
-          prefix_bin_d = prefix_bin_q + 1'b1;
-          if (prefix_bin_q + 1'b1 == bins_y) begin
-            state_d = StGroup;
-          end
-        end
+        item_ctx_valid_d = header_item.ctx_valid;
+        item_ctx_idx_d = header_item.ctx_idx;
+        item_ctx_bin_d = header_item.ctx_bin;
+        item_term_valid_d = header_item.term_valid;
+        item_value_d = header_item.value;
+        item_length_d = header_item.length;
+        state_d = header_state;
       end
 
       // Group start: coded-group flag and the choice of pass
@@ -605,7 +491,6 @@ module scp_bin
       pass3_pos_q <= '0;
       pass3_here_q <= 1'b0;
       pass2_mask_q <= '0;
-      prefix_bin_q <= '0;
       prep_start_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -617,7 +502,6 @@ module scp_bin
       pass3_pos_q <= pass3_pos_d;
       pass3_here_q <= pass3_here_d;
       pass2_mask_q <= pass2_mask_d;
-      prefix_bin_q <= prefix_bin_d;
       prep_start_q <= block_start && meta.cbf;
       if (prep_start_q) begin
         rem_q   <= budget;
@@ -673,10 +557,11 @@ module scp_bin
       .pkt_o            (pkt_o)
   );
 
-  // Only the quantizer mode is read here, and the cap check reads the bound at the head
+  // Only the quantizer mode is read here. The block stage codes the header fields, and the cap
+  // check reads the bound at the head.
   logic unused_fields;
   assign unused_fields = ^{cfg_i, record_nonzero, block.wbound, block.no_block, block.status,
-                           block.hdr.stored, block.qp};
+                           block.hdr, block.qp};
 
   `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)

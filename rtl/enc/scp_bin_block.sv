@@ -1,50 +1,38 @@
-// Block queue, cap check and header fields
+// Block queue, cap check and block header
 
 module scp_bin_block
   import scp_pkg::*;
+  import scp_bin_pkg::*;
 #(
     parameter int unsigned BUDGET_W = 11
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        tile_start_i,
-    input  tile_job_t                   tile_job_i,
-    input  logic                        meta_valid_i,
-    output logic                        meta_ready_o,
-    input  block_meta_t                 meta_i,
-    output logic                        head_valid_o,
-    output block_meta_t                 head_o,
-    input  logic                        head_pop_i,
-    input  logic                        cap_pop_i,
-    output logic                        cap_check_valid_o,
-    output logic                        cap_fits_o,
-    input  logic                        escape_start_i,
-    output logic                        escaped_o,
-    input  logic                        retire_valid_i,
-    input  retire_t                     retire_i,
-    input  logic                        tile_open_i,
-    input  logic                        block_start_i,
-    input  logic                        qp_sent_i,
-    output block_meta_t                 block_o,
-    output logic        [          2:0] width_log2_o,
-    output logic        [          2:0] height_log2_o,
-    output logic        [          2:0] stored_w_log2_o,
-    output logic        [          2:0] stored_h_log2_o,
-    output logic                        chroma_o,
-    output logic        [ BUDGET_W-1:0] budget_o,
-    input  logic        [          3:0] prefix_bin_i,
-    output logic                        qp_change_o,
-    output logic        [         15:0] qp_code_o,
-    output logic        [          4:0] qp_code_len_o,
-    output logic        [          3:0] prefix_x_o,
-    output logic        [          3:0] prefix_y_o,
-    output logic        [          3:0] bins_x_o,
-    output logic        [          3:0] bins_y_o,
-    output logic        [CTX_IDX_W-1:0] last_ctx_x_o,
-    output logic        [CTX_IDX_W-1:0] last_ctx_y_o,
-    output logic        [         15:0] suffix_code_o,
-    output logic        [          4:0] suffix_len_o,
-    output logic        [          7:0] raw_byte_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          tile_start_i,
+    input  tile_job_t                     tile_job_i,
+    input  logic                          meta_valid_i,
+    output logic                          meta_ready_o,
+    input  block_meta_t                   meta_i,
+    output logic                          head_valid_o,
+    output block_meta_t                   head_o,
+    input  logic                          head_pop_i,
+    input  logic                          cap_pop_i,
+    output logic                          cap_check_valid_o,
+    output logic                          cap_fits_o,
+    output logic                          escaped_o,
+    input  logic                          retire_valid_i,
+    input  retire_t                       retire_i,
+    input  bin_state_e                    state_i,
+    input  logic                          item_free_i,
+    input  logic                          block_start_i,
+    output block_meta_t                   block_o,
+    output logic           [         1:0] groups_w_log2_o,
+    output logic           [         1:0] groups_h_log2_o,
+    output logic                          chroma_o,
+    output logic           [BUDGET_W-1:0] budget_o,
+    output bin_head_item_t                item_o,
+    output bin_state_e                    state_o,
+    output logic           [         7:0] raw_byte_o
 );
 
   `include "scp_assert.svh"
@@ -97,10 +85,8 @@ module scp_bin_block
   assign budget_o = BUDGET_W'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
 
   assign block_o = block_q;
-  assign width_log2_o = width_log2;
-  assign height_log2_o = height_log2;
-  assign stored_w_log2_o = stored_w_log2;
-  assign stored_h_log2_o = stored_h_log2;
+  assign groups_w_log2_o = 2'(stored_w_log2 - 3'd2);
+  assign groups_h_log2_o = 2'(stored_h_log2 - 3'd2);
   assign chroma_o = chroma;
 
   // Cap check of the block at the head of the queue
@@ -112,7 +98,7 @@ module scp_bin_block
       .head_valid_i  (meta_valid && !meta.no_block),
       .head_wbound_i (meta.wbound),
       .pop_i         (cap_pop_i),
-      .escape_start_i(escape_start_i),
+      .escape_start_i(state_i == StEscape && item_free_i),
       .escaped_o     (escaped_o),
       .retire_valid_i(retire_valid_i),
       .retire_i      (retire_i),
@@ -121,6 +107,20 @@ module scp_bin_block
   );
 
   // Header fields
+  logic qp_change;
+  logic [15:0] qp_code;
+  logic [4:0] qp_code_len;
+  logic [3:0] prefix_x;
+  logic [3:0] prefix_y;
+  logic [3:0] bins_x;
+  logic [3:0] bins_y;
+  logic [CTX_IDX_W-1:0] last_ctx_x;
+  logic [CTX_IDX_W-1:0] last_ctx_y;
+  logic [15:0] suffix_code;
+  logic [4:0] suffix_len;
+  logic [3:0] prefix_bin_q;
+  logic [3:0] prefix_bin_d;
+
   scp_bin_header u_header (
       .qp_i         (block_q.qp),
       .prev_qp_i    (prev_qp_q),
@@ -129,19 +129,109 @@ module scp_bin_block
       .chroma_i     (chroma),
       .last_x_i     (block_q.last_x),
       .last_y_i     (block_q.last_y),
-      .prefix_bin_i (prefix_bin_i),
-      .qp_change_o  (qp_change_o),
-      .qp_code_o    (qp_code_o),
-      .qp_code_len_o(qp_code_len_o),
-      .prefix_x_o   (prefix_x_o),
-      .prefix_y_o   (prefix_y_o),
-      .bins_x_o     (bins_x_o),
-      .bins_y_o     (bins_y_o),
-      .ctx_x_o      (last_ctx_x_o),
-      .ctx_y_o      (last_ctx_y_o),
-      .suffix_code_o(suffix_code_o),
-      .suffix_len_o (suffix_len_o)
+      .prefix_bin_i (prefix_bin_q),
+      .qp_change_o  (qp_change),
+      .qp_code_o    (qp_code),
+      .qp_code_len_o(qp_code_len),
+      .prefix_x_o   (prefix_x),
+      .prefix_y_o   (prefix_y),
+      .bins_x_o     (bins_x),
+      .bins_y_o     (bins_y),
+      .ctx_x_o      (last_ctx_x),
+      .ctx_y_o      (last_ctx_y),
+      .suffix_code_o(suffix_code),
+      .suffix_len_o (suffix_len)
   );
+
+  // Items of the header states, each sent when the binarizer has room
+  always_comb begin
+    item_o = '0;
+    state_o = state_i;
+    prefix_bin_d = prefix_bin_q;
+
+    unique case (state_i)
+      StTail: begin
+        item_o.term_valid = 1'b1;
+        if (item_free_i) begin
+          state_o = StShape;
+        end
+      end
+
+      StShape: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx = CTX_IDX_W'(CTX_ROW_START);
+        item_o.ctx_bin = block_q.hdr.row_start;
+        item_o.value = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block_q.hdr.comp});
+        item_o.length = 5'd8;
+        if (item_free_i) begin
+          state_o = StQp;
+        end
+      end
+
+      StQp: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx   = CTX_IDX_W'(CTX_QP_DELTA);
+        item_o.ctx_bin   = qp_change;
+        if (qp_change) begin
+          item_o.value  = qp_code;
+          item_o.length = qp_code_len;
+        end
+        if (item_free_i) begin
+          state_o = StCbf;
+        end
+      end
+
+      StCbf: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx = CTX_IDX_W'(CTX_CBF) + CTX_IDX_W'(chroma);
+        item_o.ctx_bin = block_q.cbf;
+        prefix_bin_d = '0;
+        if (item_free_i) begin
+          state_o = block_q.cbf ? StLastX : StBlockEnd;
+        end
+      end
+
+      // Last position
+      StLastX: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx   = last_ctx_x;
+        item_o.ctx_bin   = (prefix_bin_q < prefix_x);
+        if (item_free_i) begin
+          prefix_bin_d = prefix_bin_q + 1'b1;
+          if (prefix_bin_q + 1'b1 == bins_x) begin
+            prefix_bin_d = '0;
+            state_o = StLastY;
+          end
+        end
+      end
+
+      StLastY: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx   = last_ctx_y;
+        item_o.ctx_bin   = (prefix_bin_q < prefix_y);
+        if (prefix_bin_q + 1'b1 == bins_y) begin
+          item_o.value  = suffix_code;
+          item_o.length = suffix_len;
+        end
+        if (item_free_i) begin
+          prefix_bin_d = prefix_bin_q + 1'b1;
+          if (prefix_bin_q + 1'b1 == bins_y) begin
+            state_o = StGroup;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefix_bin_q <= '0;
+    end else begin
+      prefix_bin_q <= prefix_bin_d;
+    end
+  end
 
   // Block registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,13 +239,13 @@ module scp_bin_block
       block_q   <= '0;
       prev_qp_q <= '0;
     end else begin
-      if (tile_open_i) begin
+      if (state_i == StIdle && tile_start_i) begin
         prev_qp_q <= tile_job_i.qp;
       end
       if (block_start_i) begin
         block_q <= meta;
       end
-      if (qp_sent_i) begin
+      if (state_i == StQp && item_free_i) begin
         prev_qp_q <= block_q.qp;
       end
     end

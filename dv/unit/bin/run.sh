@@ -12,6 +12,7 @@ echo "building scp_bin testbench in $build"
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
   -I"$root/rtl/common" -I"$root/dv/unit/bace" \
   "$root/rtl/pkg/scp_pkg.sv" \
+  "$root/rtl/enc/scp_bin_pkg.sv" \
   "$root/rtl/common/scp_fifo.sv" \
   "$root/rtl/common/scp_ram_1r1w.sv" \
   "$root/rtl/enc/scp_bin_emit.sv" \
