@@ -141,9 +141,14 @@ Timing and sign-off
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
   equivalence.
-- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (800 lines, mostly
-  port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
-  than the house guide of about 600 lines.
+- ``scp_bacd`` (818 lines, about 240 of logic) and ``scp_tcq_trellis_front``
+  (684 lines, about 460 of logic) are longer than the house guide of about 600
+  lines. The stages of ``scp_bacd`` are already submodules, and most of its
+  lines connect their ports. Its tile report and performance counts could
+  move to a module of their own, but the new port list would add about as
+  many lines as the move saves, so it was left whole. ``scp_bin`` (577 lines),
+  ``scp_tcq_quant`` (404) and ``scp_deq`` (270) are now split along their
+  stages.
 
 Surviving mutants
 -----------------

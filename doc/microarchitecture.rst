@@ -7,7 +7,9 @@ The block runs on one clock with one reset, synchronized on release by
 ``NUM_LANES`` decoder lanes (``gen_dec_lane[i].u_dec_lane``). An encoder lane is
 ``u_tcq``, ``u_rc``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
 ``u_ctx`` and ``u_deq``. Lanes, ``scp_enc_lane``, ``scp_dec_lane`` and ``scp_top``
-contain wiring only. Types come from ``scp_pkg``.
+contain wiring only. Types come from ``scp_pkg``, except those that stay
+inside the binarizer, the decoder and the trellis (``scp_bin_pkg``,
+``scp_bacd_pkg``, ``scp_tcq_trellis_pkg`` and ``scp_tcq_cost_pkg``).
 
 Every stream between units is a valid/ready handshake. A valid is never
 withdrawn and its payload never changes until it is taken. Names end in
@@ -101,11 +103,24 @@ once. ``scp_tcq``, ``scp_rc`` and ``scp_bin`` count these pulses.
 
 ``scp_bin`` codes a block once its metadata is present, its cap check is
 complete and the context copy is done, and sends ``bin_pkt_t`` to ``scp_ctx``.
-Its sequencer uses five submodules: ``scp_bin_prep`` (level pool and group
-records), ``scp_bin_header`` (QP change and last-position fields),
-``scp_bin_pass`` (operands of the residual passes), ``scp_bin_cap`` (cap check)
-and ``scp_bin_emit`` (binarization into packets), with ``scp_bin_report`` for
-the tile report. ``scp_ctx`` reads the context, sends
+The state machine of the sequencer, the residual passes and the tail escape
+are in ``scp_bin`` itself. The other stages are submodules:
+
+====================== =======================================================
+Module                 Contents
+====================== =======================================================
+``scp_bin_block``      metadata queue, the block being coded and its geometry,
+                       the items of the block header states and the raw
+                       header byte, with ``scp_bin_cap`` (cap check) and
+                       ``scp_bin_header`` (QP change and last-position fields)
+``scp_bin_prep``       level pool, template sums, Rice parameters and group
+                       records
+``scp_bin_pass``       operands of the residual passes
+``scp_bin_emit``       binarization into packets
+``scp_bin_report``     tile report
+====================== =======================================================
+
+``scp_ctx`` reads the context, sends
 ``coder_pkt_t`` with the probability to ``scp_bace`` and writes the updated entry
 back, forwarding it when the same context follows within the read latency.
 ``scp_bace`` codes the packet, emits substream bytes (``sub_bytes_t``) to
@@ -141,6 +156,18 @@ being quantized to the newest entry, is at most 255: that block (up to 64
 groups), the block being walked (up to 64) and at most 127 live words after
 them. Simulation checks this span and that every word is taken and freed
 exactly once.
+
+Quantizer stages
+~~~~~~~~~~~~~~~~
+
+``scp_tcq_quant`` issues the pairs, zero groups and block tokens of a block
+and keeps the block metadata and the final group flags in issue order.
+``scp_tcq_lanes`` picks two coefficients a cycle from the group word with
+their weights, multiplies each by the reciprocal of its weight and rounds
+both in two ``scp_tcq_scaler`` instances. ``scp_tcq_assemble`` gathers the
+levels of a group, finds the last position and writes group and block items
+to the output FIFOs. The three stages pass ``tq_token_t`` and ``tq_scaled_t`` from
+``scp_pkg``.
 
 Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,8 +238,9 @@ Trellis quantizer
 ~~~~~~~~~~~~~~~~~
 
 With the TCQ quantizer ``scp_tcq_quant`` issues every group from the start
-group down to 0 as pairs, and its fourth pipeline stage (``|c|`` times the
-reciprocal, the weight and the block facts) is tapped into ``scp_tcq_trellis``.
+group down to 0 as pairs, and the fourth pipeline stage of ``scp_tcq_lanes``
+(``|c|`` times the reciprocal, the weight and the block facts) is tapped into
+``scp_tcq_trellis``.
 Its own levels are discarded. Its output items are read by the trellis, which
 drops the group items and keeps the block items in order, so that blocks
 without a residual and the tile's final item stay in sequence with the coded
@@ -360,7 +388,11 @@ The loop takes a cycle without a bin (a fetch cycle) in these cases:
 product with the weight, the product with the level scale of equation (4)
 together with the rounding term, and one shift with the clip to signed 16 bits.
 The two shifts of equation (4) are merged per block into a single left or right
-shift.
+shift. ``scp_deq`` takes the blocks, holds the scaling matrices and forms the
+first stage. ``scp_deq_scale`` holds the other three, and ``scp_deq_out``
+assembles groups into the raster buffer, owns its two halves and writes each
+block out. A ``deq_tag_t`` (lanes, group slots and block events) travels with
+every stage.
 
 Context memory ports
 --------------------
