@@ -130,7 +130,6 @@ module scp_deq
     end
   end
 
-
   // Stage 1: weight and the TCQ level
   logic s1_valid_q;
   deq_tag_t s1_tag_q;
