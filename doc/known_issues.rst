@@ -147,7 +147,7 @@ Timing and sign-off
   lines connect their ports. Its tile report and performance counts could
   move to a module of their own, but the new port list would add about as
   many lines as the move saves, so it was left whole. ``scp_bin`` (577 lines),
-  ``scp_tcq_quant`` (404) and ``scp_deq`` (270) are now split along their
+  ``scp_tcq_quant`` (404) and ``scp_deq`` (269) are now split along their
   stages.
 
 Surviving mutants
