@@ -122,7 +122,7 @@ Timing and sign-off
   ``rd_item_ready_o`` in ``scp_tcq_ingest``), ``scp_bacd`` by 16 ps,
   ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 18 ps (in a digit-serial multiplier, with
   about 1.1 ns to spare in a build for speed), ``scp_ctx`` by 30 ps and
-  ``scp_deq`` by 136 ps. Figures moved by about 50 ps between runs after
+  ``scp_deq`` by 159 ps. Figures moved by about 50 ps between runs after
   small RTL changes. The ``scp_tcq`` figure was taken before the trellis's
   traceback went to two steps a cycle and its output to one item a cycle.
   A run of ``make synth-unit UNIT=scp_tcq`` after that change had not
