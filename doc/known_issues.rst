@@ -142,8 +142,8 @@ Timing and sign-off
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
   by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 39 ps (from the retire port
   through the product and compares of the retirement cycle, with about 0.6 ns
-  to spare in a build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 136
-  ps. Figures
+  to spare in a build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
+  ps (after its split into stages, 136 ps before). Figures
   moved by about 50 ps between runs after small RTL changes.
 - ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``dc65f8f``)
   meets 2.78 ns with 88 ps to spare by the layout estimate, with 215,375 cells
@@ -158,9 +158,14 @@ Timing and sign-off
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
   equivalence.
-- ``scp_bin`` (742 lines, about 412 of logic), ``scp_bacd`` (800 lines, mostly
-  port connections), ``scp_deq`` (699) and ``scp_tcq_quant`` (714) are longer
-  than the house guide of about 600 lines.
+- ``scp_bacd`` (818 lines, about 240 of logic) and ``scp_tcq_trellis_front``
+  (684 lines, about 460 of logic) are longer than the house guide of about 600
+  lines. The stages of ``scp_bacd`` are already submodules, and most of its
+  lines connect their ports. Its tile report and performance counts could
+  move to a module of their own, but the new port list would add about as
+  many lines as the move saves, so it was left whole. ``scp_bin`` (577 lines),
+  ``scp_tcq_quant`` (404) and ``scp_deq`` (269) are now split along their
+  stages.
 
 Surviving mutants
 -----------------

@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/scp_pkg.sv
+rtl/enc/scp_bin_pkg.sv
 rtl/dec/scp_bacd_pkg.sv
 rtl/common/scp_fifo.sv
 rtl/common/scp_ram_1p.sv
@@ -22,6 +23,7 @@ rtl/dma/scp_dma_wr.sv
 rtl/dma/scp_rr_arb.sv
 rtl/enc/scp_bace.sv
 rtl/enc/scp_bin.sv
+rtl/enc/scp_bin_block.sv
 rtl/enc/scp_bin_cap.sv
 rtl/enc/scp_bin_emit.sv
 rtl/enc/scp_bin_header.sv
@@ -43,6 +45,8 @@ rtl/enc/scp_tcq_ingest.sv
 rtl/enc/scp_tcq_pool.sv
 rtl/enc/scp_tcq_prep.sv
 rtl/enc/scp_tcq_quant.sv
+rtl/enc/scp_tcq_lanes.sv
+rtl/enc/scp_tcq_assemble.sv
 rtl/enc/scp_tcq_recip_rom.sv
 rtl/enc/scp_tcq_scaler.sv
 rtl/enc/scp_tcq_scan_step.sv
@@ -56,6 +60,8 @@ rtl/dec/scp_bacd_field.sv
 rtl/dec/scp_bacd_plan.sv
 rtl/dec/scp_bacd_tmpl.sv
 rtl/dec/scp_deq.sv
+rtl/dec/scp_deq_scale.sv
+rtl/dec/scp_deq_out.sv
 rtl/dec/scp_dec_lane.sv
 rtl/enc/scp_enc_lane.sv
 rtl/pack/scp_pack_burst.sv

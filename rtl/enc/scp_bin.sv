@@ -2,6 +2,7 @@
 
 module scp_bin
   import scp_pkg::*;
+  import scp_bin_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -38,34 +39,7 @@ module scp_bin
   `include "scp_assert.svh"
 
   localparam int unsigned BudgetW = 11;
-  localparam int unsigned MetaDepth = 4;
   localparam logic [BudgetW-1:0] PassOneMin = BudgetW'(4);
-
-  typedef enum logic [4:0] {
-    StIdle,
-    StMeta,
-    StTail,
-    StShape,
-    StQp,
-    StCbf,
-    StLastX,
-    StLastY,
-    StGroup,
-    StPass1,
-    StPass2,
-    StPass3,
-    StSigns,
-    StBlockEnd,
-    StTileEnd,
-    StEscape,
-    StRawDrain,
-    StRaw,
-    StRawMeta
-  } state_e;
-
-  function automatic logic [2:0] min_stored(input logic [2:0] log2_dim);
-    return (log2_dim > 3'd5) ? 3'd5 : log2_dim;
-  endfunction
 
   // Raw item towards the binarizer
   logic item_free;
@@ -82,69 +56,27 @@ module scp_bin
   logic [4:0] item_length_d;
   logic [1:0] item_rice_m_d;
 
-  // Block metadata queue
+  // Sequencer state
+  bin_state_e state_q;
+  bin_state_e state_d;
+
+  // Head of the block queue, the block being coded and its header items
   block_meta_t meta;
   logic meta_valid;
   logic meta_pop;
-  logic [$clog2(MetaDepth+1)-1:0] unused_meta_count;
-
-  scp_fifo #(
-      .DEPTH(MetaDepth),
-      .WIDTH($bits(block_meta_t))
-  ) u_meta_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (meta_valid_i),
-      .in_ready_o (meta_ready_o),
-      .in_data_i  (meta_i),
-      .out_valid_o(meta_valid),
-      .out_ready_i(meta_pop),
-      .out_data_o (meta),
-      .count_o    (unused_meta_count)
-  );
-
-  // Tile and block registers
-  state_e state_q;
-  state_e state_d;
-  block_meta_t block_q;
-  logic [QP_W-1:0] prev_qp_q;
-  logic prep_start_q;
-
-  logic [2:0] width_log2;
-  logic [2:0] height_log2;
-  logic [2:0] stored_w_log2;
-  logic [2:0] stored_h_log2;
-  logic chroma;
-  logic [BudgetW-1:0] budget;
-
-  assign width_log2 = block_q.hdr.log2w;
-  assign height_log2 = block_q.hdr.log2h;
-  assign stored_w_log2 = min_stored(width_log2);
-  assign stored_h_log2 = min_stored(height_log2);
-  assign chroma = (block_q.hdr.comp != COMP_Y);
-  assign budget = BudgetW'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
-
-  // Cap check of the block at the head of the queue
   logic cap_pop;
   logic cap_check_valid;
   logic cap_fits;
+  logic block_start;
+  block_meta_t block;
+  logic prep_start_q;
 
-  scp_bin_cap u_cap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_start_i  (tile_start_i),
-      .tile_job_i    (tile_job_i),
-      .head_valid_i  (meta_valid && !meta.no_block),
-      .head_wbound_i (meta.wbound),
-      .pop_i         (cap_pop),
-      .escape_start_i(state_q == StEscape && emit),
-      .escaped_o     (escape_o),
-      .retire_valid_i(retire_valid_i),
-      .retire_i      (retire_i),
-      .check_valid_o (cap_check_valid),
-      .fits_o        (cap_fits)
-  );
+  logic [1:0] groups_w_log2;
+  logic [1:0] groups_h_log2;
+  logic chroma;
+  logic [BudgetW-1:0] budget;
+  bin_head_item_t header_item;
+  bin_state_e header_state;
 
   // Group records
   logic record_valid;
@@ -172,14 +104,14 @@ module scp_bin
       .pool_release_valid_o(pool_release_valid_o),
       .pool_release_words_o(pool_release_words_o),
       .start_i             (prep_start_q),
-      .base_i              (block_q.base),
-      .last_group_i        (block_q.last_group),
-      .last_n_i            (block_q.last_n),
-      .last_x_i            (block_q.last_x),
-      .last_y_i            (block_q.last_y),
-      .groups_w_log2_i     (2'(stored_w_log2 - 3'd2)),
-      .groups_h_log2_i     (2'(stored_h_log2 - 3'd2)),
-      .cg_flags_i          (block_q.cg_flags),
+      .base_i              (block.base),
+      .last_group_i        (block.last_group),
+      .last_n_i            (block.last_n),
+      .last_x_i            (block.last_x),
+      .last_y_i            (block.last_y),
+      .groups_w_log2_i     (groups_w_log2),
+      .groups_h_log2_i     (groups_h_log2),
+      .cg_flags_i          (block.cg_flags),
       .chroma_i            (chroma),
       .hide_signs_i        (cfg_i.quant == QUANT_SDH),
       .record_valid_o      (record_valid),
@@ -217,8 +149,6 @@ module scp_bin
   logic pass3_here_d;
   logic [15:0] pass2_mask_q;
   logic [15:0] pass2_mask_d;
-  logic [3:0] prefix_bin_q;
-  logic [3:0] prefix_bin_d;
 
   logic tcq_on;
   logic middle_group;
@@ -258,43 +188,40 @@ module scp_bin
       .pass3_tcq_o  (pass3_tcq)
   );
 
-  // Header fields
-  logic qp_change;
-  logic [15:0] qp_code;
-  logic [4:0] qp_code_len;
-  logic [3:0] prefix_x;
-  logic [3:0] prefix_y;
-  logic [3:0] bins_x;
-  logic [3:0] bins_y;
-  logic [CTX_IDX_W-1:0] last_ctx_x;
-  logic [CTX_IDX_W-1:0] last_ctx_y;
-  logic [15:0] suffix_code;
-  logic [4:0] suffix_len;
-
-  scp_bin_header u_header (
-      .qp_i         (block_q.qp),
-      .prev_qp_i    (prev_qp_q),
-      .log2w_i      (width_log2),
-      .log2h_i      (height_log2),
-      .chroma_i     (chroma),
-      .last_x_i     (block_q.last_x),
-      .last_y_i     (block_q.last_y),
-      .prefix_bin_i (prefix_bin_q),
-      .qp_change_o  (qp_change),
-      .qp_code_o    (qp_code),
-      .qp_code_len_o(qp_code_len),
-      .prefix_x_o   (prefix_x),
-      .prefix_y_o   (prefix_y),
-      .bins_x_o     (bins_x),
-      .bins_y_o     (bins_y),
-      .ctx_x_o      (last_ctx_x),
-      .ctx_y_o      (last_ctx_y),
-      .suffix_code_o(suffix_code),
-      .suffix_len_o (suffix_len)
+  // Block queue, cap check, block registers and header items
+  scp_bin_block #(
+      .BUDGET_W(BudgetW)
+  ) u_block (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_start_i     (tile_start_i),
+      .tile_job_i       (tile_job_i),
+      .meta_valid_i     (meta_valid_i),
+      .meta_ready_o     (meta_ready_o),
+      .meta_i           (meta_i),
+      .head_valid_o     (meta_valid),
+      .head_o           (meta),
+      .head_pop_i       (meta_pop),
+      .cap_pop_i        (cap_pop),
+      .cap_check_valid_o(cap_check_valid),
+      .cap_fits_o       (cap_fits),
+      .escaped_o        (escape_o),
+      .retire_valid_i   (retire_valid_i),
+      .retire_i         (retire_i),
+      .state_i          (state_q),
+      .item_free_i      (item_free),
+      .block_start_i    (block_start),
+      .block_o          (block),
+      .groups_w_log2_o  (groups_w_log2),
+      .groups_h_log2_o  (groups_h_log2),
+      .chroma_o         (chroma),
+      .budget_o         (budget),
+      .item_o           (header_item),
+      .state_o          (header_state),
+      .raw_byte_o       (raw_byte_o)
   );
 
   // Sequencer
-  logic block_start;
   logic block_escaped;
   logic raw_valid;
   logic raw_last;
@@ -328,7 +255,6 @@ module scp_bin
     pass3_pos_d = pass3_pos_q;
     pass3_here_d = pass3_here_q;
     pass2_mask_d = pass2_mask_q;
-    prefix_bin_d = prefix_bin_q;
 
     unique case (state_q)
       StIdle: begin
@@ -355,81 +281,15 @@ module scp_bin
       end
 
       // Block header
-      StTail: begin
+      StTail, StShape, StQp, StCbf, StLastX, StLastY: begin
         emit = item_free;
-        item_term_valid_d = 1'b1;
-        if (emit) begin
-          state_d = StShape;
-        end
-      end
-
-      StShape: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_ROW_START);
-        item_ctx_bin_d = block_q.hdr.row_start;
-        item_value_d = 16'({width_log2 - 3'd2, height_log2 - 3'd2, block_q.hdr.comp});
-        item_length_d = 5'd8;
-        if (emit) begin
-          state_d = StQp;
-        end
-      end
-
-      StQp: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_QP_DELTA);
-        item_ctx_bin_d = qp_change;
-        if (qp_change) begin
-          item_value_d  = qp_code;
-          item_length_d = qp_code_len;
-        end
-        if (emit) begin
-          state_d = StCbf;
-        end
-      end
-
-      StCbf: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = CTX_IDX_W'(CTX_CBF) + CTX_IDX_W'(chroma);
-        item_ctx_bin_d = block_q.cbf;
-        prefix_bin_d = '0;
-        if (emit) begin
-          state_d = block_q.cbf ? StLastX : StBlockEnd;
-        end
-      end
-
-      // Last position
-      StLastX: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx_x;
-        item_ctx_bin_d = (prefix_bin_q < prefix_x);
-        if (emit) begin
-          prefix_bin_d = prefix_bin_q + 1'b1;
-          if (prefix_bin_q + 1'b1 == bins_x) begin
-            prefix_bin_d = '0;
-            state_d = StLastY;
-          end
-        end
-      end
-
-      StLastY: begin
-        emit = item_free;
-        item_ctx_valid_d = 1'b1;
-        item_ctx_idx_d = last_ctx_y;
-        item_ctx_bin_d = (prefix_bin_q < prefix_y);
-        if (prefix_bin_q + 1'b1 == bins_y) begin
-          item_value_d  = suffix_code;
-          item_length_d = suffix_len;
-        end
-        if (emit) begin
-          prefix_bin_d = prefix_bin_q + 1'b1;
-          if (prefix_bin_q + 1'b1 == bins_y) begin
-            state_d = StGroup;
-          end
-        end
+        item_ctx_valid_d = header_item.ctx_valid;
+        item_ctx_idx_d = header_item.ctx_idx;
+        item_ctx_bin_d = header_item.ctx_bin;
+        item_term_valid_d = header_item.term_valid;
+        item_value_d = header_item.value;
+        item_length_d = header_item.length;
+        state_d = header_state;
       end
 
       // Group start: coded-group flag and the choice of pass
@@ -553,7 +413,7 @@ module scp_bin
         emit = item_free;
         item_end_block_d = 1'b1;
         if (emit) begin
-          state_d = block_q.tile_last ? StTileEnd : StMeta;
+          state_d = block.tile_last ? StTileEnd : StMeta;
         end
       end
 
@@ -574,7 +434,7 @@ module scp_bin
         item_term_bin_d = 1'b1;
         item_flush_d = 1'b1;
         if (emit) begin
-          state_d = block_q.cbf ? StRawDrain : StRaw;
+          state_d = block.cbf ? StRawDrain : StRaw;
         end
       end
 
@@ -588,11 +448,11 @@ module scp_bin
 
       // Send the header once it is known whether a later block follows
       StRaw: begin
-        raw_valid = block_q.tile_last || meta_valid;
-        raw_last  = block_q.tile_last || (meta_valid && meta.no_block);
+        raw_valid = block.tile_last || meta_valid;
+        raw_last  = block.tile_last || (meta_valid && meta.no_block);
         if (raw_valid && raw_ready_i) begin
           if (raw_last) begin
-            meta_pop = !block_q.tile_last;
+            meta_pop = !block.tile_last;
             state_d  = StIdle;
           end else begin
             state_d = StRawMeta;
@@ -631,7 +491,6 @@ module scp_bin
       pass3_pos_q <= '0;
       pass3_here_q <= 1'b0;
       pass2_mask_q <= '0;
-      prefix_bin_q <= '0;
       prep_start_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -643,7 +502,6 @@ module scp_bin
       pass3_pos_q <= pass3_pos_d;
       pass3_here_q <= pass3_here_d;
       pass2_mask_q <= pass2_mask_d;
-      prefix_bin_q <= prefix_bin_d;
       prep_start_q <= block_start && meta.cbf;
       if (prep_start_q) begin
         rem_q   <= budget;
@@ -653,30 +511,9 @@ module scp_bin
     end
   end
 
-  // Block registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_q   <= '0;
-      prev_qp_q <= '0;
-    end else begin
-      if (state_q == StIdle && tile_start_i) begin
-        prev_qp_q <= tile_job_i.qp;
-      end
-      if (block_start) begin
-        block_q <= meta;
-      end
-      if (state_q == StQp && emit) begin
-        prev_qp_q <= block_q.qp;
-      end
-    end
-  end
-
   // Raw header of an escaped block
   assign raw_valid_o = raw_valid;
-  assign raw_last_o = raw_last;
-  assign raw_byte_o = {
-    block_q.hdr.row_start, block_q.hdr.comp, 5'd5 * 5'(width_log2 - 3'd2) + 5'(height_log2 - 3'd2)
-  };
+  assign raw_last_o  = raw_last;
 
   // Tile report
   scp_bin_report u_report (
@@ -720,10 +557,11 @@ module scp_bin
       .pkt_o            (pkt_o)
   );
 
-  // Only the quantizer mode is read here, and the cap check reads the bound at the head
+  // Only the quantizer mode is read here. The block stage codes the header fields, and the cap
+  // check reads the bound at the head.
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, record_nonzero, block_q.wbound, block_q.no_block, block_q.status,
-                           block_q.hdr.stored};
+  assign unused_fields = ^{cfg_i, record_nonzero, block.wbound, block.no_block, block.status,
+                           block.hdr, block.qp};
 
   `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
@@ -735,6 +573,5 @@ module scp_bin
   `SCP_COVER(escape_with_error_end, state_q == StRaw && raw_valid && raw_ready_i && meta_pop)
   `SCP_ASSERT_HANDSHAKE(raw_hs, raw_valid_o, raw_ready_i, {raw_byte_o, raw_last_o})
   `SCP_ASSERT(raw_after_escape, raw_valid_o |-> escape_o)
-  `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
 
 endmodule
