@@ -112,27 +112,27 @@ which ``PREADY`` completes it. An access to an unmapped address
 completes with ``PSLVERR`` and no effect. A write to a read-only register has no
 effect and no error.
 
-============ ================ ====== ===================================================
-Offset       Name             Access Description
-============ ================ ====== ===================================================
-0x000        ``ID``           RO     ``0x53430100``
-0x004        ``CONFIG``       RO     [7:0] lanes, [15:8] AXI bytes per beat
-0x008        ``STATUS``       RO     [0] busy, [1] direction of the active frame,
-                                     [5:2] last decode check code, [8:6] ring fill
-0x010        ``RING_PROD``    RO     [2:0] producer index
-0x014        ``RING_CONS``    RO     [2:0] consumer index
-0x018        ``DOORBELL``     WO     any write submits the slot at the producer index
-0x01C        ``COMPLETE``     RO     [31:0] frames completed since reset
-0x020        ``IRQ_STATUS``   W1C    [0] frame done, [1] frame error, [2] descriptor error
-0x024        ``IRQ_ENABLE``   RW     same bits as ``IRQ_STATUS``
-0x028        ``LAST_STATUS``  RO     [15:0] frame status of the last completed frame
-0x02C        ``LAST_BYTES``   RO     bytes written by the last completed frame
-0x030        ``TABLE_ID0``    RW     identifier of table bank 0
-0x034        ``TABLE_ID1``    RW     identifier of table bank 1
-0x100-0x1FF  ``RING[s][w]``   RW     ring slot ``s`` word ``w`` at 0x100 + 64 s + 4 w
-0x1000-0x17FF ``TABLE0[i]``   RW     table bank 0 entry ``i`` at 0x1000 + 4 i
-0x1800-0x1FFF ``TABLE1[i]``   RW     table bank 1 entry ``i`` at 0x1800 + 4 i
-============ ================ ====== ===================================================
+============= ================ ====== ===================================================
+Offset        Name             Access Description
+============= ================ ====== ===================================================
+0x000         ``ID``           RO     ``0x53430100``
+0x004         ``CONFIG``       RO     [7:0] lanes, [15:8] AXI bytes per beat
+0x008         ``STATUS``       RO     [0] busy, [1] direction of the active frame,
+                                      [5:2] last decode check code, [8:6] ring fill
+0x010         ``RING_PROD``    RO     [2:0] producer index
+0x014         ``RING_CONS``    RO     [2:0] consumer index
+0x018         ``DOORBELL``     WO     any write submits the slot at the producer index
+0x01C         ``COMPLETE``     RO     [31:0] frames completed since reset
+0x020         ``IRQ_STATUS``   W1C    [0] frame done, [1] frame error, [2] descriptor error
+0x024         ``IRQ_ENABLE``   RW     same bits as ``IRQ_STATUS``
+0x028         ``LAST_STATUS``  RO     [15:0] frame status of the last completed frame
+0x02C         ``LAST_BYTES``   RO     bytes written by the last completed frame
+0x030         ``TABLE_ID0``    RW     identifier of table bank 0
+0x034         ``TABLE_ID1``    RW     identifier of table bank 1
+0x100-0x1FF   ``RING[s][w]``   RW     ring slot ``s`` word ``w`` at 0x100 + 64 s + 4 w
+0x1000-0x17FF ``TABLE0[i]``    RW     table bank 0 entry ``i`` at 0x1000 + 4 i
+0x1800-0x1FFF ``TABLE1[i]``    RW     table bank 1 entry ``i`` at 0x1800 + 4 i
+============= ================ ====== ===================================================
 
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Writing 1 to a bit of
 ``IRQ_STATUS`` clears it. A status bit that is set and cleared in the same cycle
@@ -173,24 +173,24 @@ Descriptors
 A descriptor is 16 words. Unused and reserved fields must be zero and are not
 checked.
 
-==== ================= ==========================================================
-Word Name              Content
-==== ================= ==========================================================
-0    ``CTRL``          [0] direction (0 encode, 1 decode), [1] table bank,
-                       [3:2] chroma format (0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4),
-                       [5:4] quantizer (0 uniform, 1 sign hiding, 2 TCQ),
-                       [6] scaling lists on, [12:8] bit depth, [21:16] initial QP
-1    ``SIZE``          [15:0] width, [31:16] height, in samples
-2    ``TILES``         [7:0] tile columns, [15:8] tile rows
-3    ``BUDGET``        frame budget in bits
-4-5  ``COEF_BASE``     coefficient buffer address, low word then high 8 bits
-6-7  ``STREAM_BASE``   stream buffer address
-8-9  ``SCALING_BASE``  scaling matrices address (encode)
-10-11 ``RECORD_BASE``  completion record address
-12   ``STREAM_SIZE``   stream buffer size in bytes (decode)
-13   ``COEF_SIZE``     coefficient buffer size in bytes (decode)
-14-15                  reserved
-==== ================= ==========================================================
+===== ================= ==========================================================
+Word  Name              Content
+===== ================= ==========================================================
+0     ``CTRL``          [0] direction (0 encode, 1 decode), [1] table bank,
+                        [3:2] chroma format (0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4),
+                        [5:4] quantizer (0 uniform, 1 sign hiding, 2 TCQ),
+                        [6] scaling lists on, [12:8] bit depth, [21:16] initial QP
+1     ``SIZE``          [15:0] width, [31:16] height, in samples
+2     ``TILES``         [7:0] tile columns, [15:8] tile rows
+3     ``BUDGET``        frame budget in bits
+4-5   ``COEF_BASE``     coefficient buffer address, low word then high 8 bits
+6-7   ``STREAM_BASE``   stream buffer address
+8-9   ``SCALING_BASE``  scaling matrices address (encode)
+10-11 ``RECORD_BASE``   completion record address
+12    ``STREAM_SIZE``   stream buffer size in bytes (decode)
+13    ``COEF_SIZE``     coefficient buffer size in bytes (decode)
+14-15                   reserved
+===== ================= ==========================================================
 
 A decode descriptor uses only ``CTRL[1:0]``, the four addresses except
 ``SCALING_BASE``, and both sizes. Every other parameter of a decode frame comes
