@@ -39,17 +39,14 @@ The tests that run in ``make test`` but do not fail it are listed in
   with both quantizers (README, Example frame), so neither quantizer has a
   design run of the full frame under the present rule. The scaled example
   (``rate_example``) and the other rate tests run on the design.
-- ``reg_w1c_race`` fails (small build, seeds 1 and 2, and large build, seed 1). With memory of a fixed
-  20-cycle latency, an encode frame refused by its budget ends 184 edges after
-  its doorbell, and a W1C of ``IRQ_STATUS[0]`` is swept from 4 edges before the
-  frame's set of the bit to 4 edges after it. ``irq_o`` (with only
-  ``IRQ_ENABLE[0]``) rises after edge 5824, and a W1C that completes at edge
-  5825, one edge later, leaves the bit set, so ``irq_o`` stays high and
-  ``IRQ_STATUS`` reads 1. Clears two or more edges after the rise do clear the
-  bit, and a clear at the edge of the rise leaves it set, as the interface
-  specification says. Either ``irq_o`` rises one edge before ``IRQ_STATUS``
-  holds the bit, which contradicts ``irq_o`` being the OR of ``IRQ_STATUS &
-  IRQ_ENABLE``, or the frame's end sets the bit on two edges.
+- ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
+  a frame's end sets the bit. It first failed on a W1C that completed one edge
+  after the set, which left the bit set. The register block applies a write at
+  the end of the first cycle of its access phase, one edge before ``PREADY``
+  completes it, so that W1C met the set in the same cycle, and a bit set and
+  cleared in the same cycle stays set. The interface specification did not say
+  at which edge a write takes effect. It now does, the test judges each clear
+  from that edge, and it passes on both builds.
 - Coverage was last measured over 93 runs: the small build's regression, run
   with an instrumented testbench (48 runs that pass, ``reset_sweep`` and the
   four tests of ``dv/tb/scp_tb_tests_cover.svh`` among them), its two runs from
@@ -60,15 +57,15 @@ The tests that run in ``make test`` but do not fail it are listed in
   (94.94%) and ``scp_bin`` in lines (95.28%). The report is that of
   ``make coverage-report`` on these data files. Most uncovered points are in
   ``scp_bacd_hdr`` (12), ``scp_bin`` (7) and ``scp_bacd_walk`` (6).
-- 374 of the 382 cover points were hit on that data. The eight others are
-  listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
+- 374 of the 382 cover points were hit on that data. Seven of the eight others
+  are listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
   reached under the specification: the cap overflow, at ``scp_pack`` and in
   the tile status, because the cap check keeps every tile inside its slot, the
   directory range check code, which the specification does not define, and an
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
-  the index). The W1C race of ``scp_regs`` is reached only by the failing
-  ``reg_w1c_race``. Three are reachable but not reached: a decoded byte count
+  the index). The W1C race of ``scp_regs`` was reached only by
+  ``reg_w1c_race``, which failed then and passes now. Three are reachable but not reached: a decoded byte count
   that differs from the index (the five such tiles of ``dec_stream_errors``
   all stop through the decoder's header checks, which the model agrees with),
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
@@ -78,13 +75,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass.
 - Tests that fail with ``$fatal`` write no coverage data. The figures above
-  were taken while ``throughput`` and ``throughput_tcq`` still failed, so those
-  two tests add nothing to them.
+  were taken while ``throughput``, ``throughput_tcq`` and ``reg_w1c_race``
+  still failed, so those three tests add nothing to them.
 - The four tests of ``dv/tb/scp_tb_tests_cover.svh`` (``dec_stream_errors``,
   ``reg_races``, ``reg_w1c_race`` and ``enc_fast_blocks``) have run on the large
   build only without instrumentation, so the large build's share of the figures
-  above comes from the runs before them. ``reg_w1c_race`` fails there in the
-  same way, one edge after ``irq_o`` rose (the frame ends after 180 edges).
+  above comes from the runs before them.
 - ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
   was collected in its regression, against the aim of ten. The present layout
   was still running after 32 minutes on a shared machine, with no failure
