@@ -361,7 +361,7 @@ module scp_rc
       result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q == '0))
   `SCP_COVER(
       high_water_held,
-      result_load && verdict.above_water && !verdict.over_target && !verdict.above_plan && (rose_q != '0))
+      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q != '0))
   `SCP_COVER(over_target_after_rise, result_load && verdict.over_target && (rose_q != '0))
   `SCP_COVER(qp_at_retire, result_load && live)
   `SCP_COVER(thresholds_late, retire_valid_i && (lag_q == '0) && !threshold_valid_q[retire_slot])
