@@ -92,20 +92,18 @@ Timing and sign-off
 -------------------
 
 - The small build synthesized whole (``make synth-small``, one of the two
-  builds of ``make synth``) meets 2.78 ns with 29 ps to spare by the layout
-  estimate, with 1,009,253 cells. The first run of this session missed by 78
-  ps on the rate controller's ``9 T D`` add after the product, which is now
-  folded into the high-water compare as one three-operand sum. The second
-  worst endpoints in that run were in the decoder's template window, so the
-  decoder keeps a thin margin. The figure was taken just before the decoder's
-  report was made to wait for its table copy (one register and two gates).
+  builds of ``make synth``, commit ``c7676a9``) meets 2.78 ns with 39 ps to
+  spare by the layout estimate, with 1,030,787 cells. Its worst path runs in
+  the trellis front of an encoder lane (``s6_token_q`` to ``step_o``). By ideal
+  clocks and wires counted by fan-out alone the worst slack is -322 ps, which
+  is the figure before any repair and is not the target's measure.
 - The large build misses 2.78 ns by 23 ps by the layout estimate, in its top
   part. It was synthesized in parts from commit ``dc65f8f``
   (``make synth-large-parts``, README, Timing), because the whole large build
   would need about 20 GB. The top with the sixteen lanes as black boxes
   (``make synth-large-top``, 332,713 cells) misses by 23 ps, one encoder lane
-  alone (``make synth-large-scp_enc_lane``, 355,403 cells) meets with 25 ps to
-  spare, and one decoder lane alone (``make synth-large-scp_dec_lane``, 88,751
+  alone (``make synth-large-scp_enc_lane``, 363,303 cells, commit ``e6a4afd``
+  with the new rate controller) meets with 29 ps to spare, and one decoder lane alone (``make synth-large-scp_dec_lane``, 88,751
   cells) with 80 ps. In the top, every lane output counts as ready at 40% of
   the cycle and every lane input as due at 60%, the port budgets of
   ``syn/constraints.sdc``. The worst path runs from the ``rd_req_o`` pin of an
