@@ -41,10 +41,15 @@ KNOWN_FAILING := dv/tests/known_failing.txt
 # SYNCASYNCNET is waived because assertions use the reset in disable iff
 LINT_WAIVERS := -Wno-SYNCASYNCNET
 
+# Code that runs once at start-up is compiled without optimization
+FAST_OPT ?= -O1
+SLOW_OPT ?= -O0
+
 # Style warnings are the job of the lint target, so they do not stop a simulation build
 SIM_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --top-module tb \
-	--output-split 10000 --output-split-cfuncs 1000 -CFLAGS -O1
+	--output-split 10000 --output-split-cfuncs 1000 --output-groups 0 \
+	-MAKEFLAGS OPT_FAST=$(FAST_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
 ifeq ($(COVERAGE),1)
 SIM_OPTIONS += --coverage-line --coverage-user
 endif
@@ -139,18 +144,20 @@ coverage-report:
 		--misses $(BUILD_DIR)/coverage_misses.txt --info $(BUILD_DIR)/coverage.info
 
 # C++ of the small testbench, not compiled. Mutant builds run this from a folder holding a
-# changed copy of rtl/, so that they recompile only the files that the fault changed.
+# changed copy of rtl/, so that they recompile only the files that the fault changed. A
+# verdict needs no coverage, so the mutants' own testbench leaves it out.
 GEN_DIR ?= $(BUILD_DIR)/gen
+MUTANT_OPTIONS := $(filter-out --coverage-line --coverage-user,$(SIM_OPTIONS))
 mutant-gen:
-	verilator --cc --exe --main $(SIM_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
+	verilator --cc --exe --main $(MUTANT_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
 		-Mdir $(GEN_DIR) -o Vtb -f rtl/scp.f $(TB_SOURCES) $(MODEL_LIB) > /dev/null
 
 # Deliberate one-line faults of the units listed in dv/mutants/units.txt
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
-mutants: $(BUILD_DIR)/small/Vtb
+mutants:
 	$(PYTHON) scripts/mutants.py run --units-file dv/mutants/units.txt --jobs $(MUTANT_JOBS) \
-		--build $(BUILD_DIR)/mutants --build-jobs $(MUTANT_BUILD_JOBS) --base $(BUILD_DIR)/small
+		--build $(BUILD_DIR)/mutants --build-jobs $(MUTANT_BUILD_JOBS)
 
 # Unit testbenches alone
 unit:

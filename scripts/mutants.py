@@ -348,14 +348,18 @@ def run_row(row, base, build, jobs, timeout, keep, cycles=None):
         log_path = os.path.join(work, "build.log")
         generated = os.path.join(work, "gen")
         objects = os.path.join(work, "obj")
+        start = time.time()
         if make(["mutant-gen", f"GEN_DIR={generated}", f"BUILD_DIR={build}"], cwd=work, log=log_path):
             return "build error"
+        generated_at = time.time()
         shutil.copytree(base, objects, symlinks=True)
         changed = sync_generated(generated, objects)
         with open(log_path, "a") as handle:
             handle.write("recompiled: " + " ".join(changed) + "\n")
         if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"], log=log_path):
             return "build error"
+        with open(log_path, "a") as handle:
+            handle.write(f"generated in {generated_at - start:.0f} s, compiled in {time.time() - generated_at:.0f} s\n")
 
         log_path = os.path.join(work, "test.log")
         command = [os.path.join(objects, "Vtb"), f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
