@@ -111,12 +111,14 @@ $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MOD
 
 include tools/tools.mk
 
-# The unit testbenches, which build their own simulators, start while the two top-level
-# testbenches build, and each build's tests start as soon as it is done
+# The unit testbenches, which build their own simulators, start while the top-level
+# testbenches build, and each build's tests start as soon as it is done. The large build
+# goes ahead of the macro build, whose four tests are short, because the longest tests
+# wait for it.
 test: $(MODEL_LIB)
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) \
-		--build large-macro "$(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" \
+		--build large-macro "nice -n 5 $(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" \
 		$(foreach b,$(BUILDS),--build $(b) "$(MAKE) -s $(BUILD_DIR)/$(b)/Vtb") \
 		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
 		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \

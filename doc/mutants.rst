@@ -16,14 +16,15 @@ only when its line is gone or its fault does not build, and later draws only
 add rows.
 
 ``make mutants`` runs the rows of every unit listed in
-``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is the
-small testbench of the regression, unchanged, which it builds first unless
-``make test`` has built it already (a lock lets the two share one build when
-they run at once). For each row it copies ``rtl/``, applies the fault,
+``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is a
+small testbench of its own, built first in ``$BUILD_DIR/mutants/base``
+without coverage, because a verdict needs none and the counters more than
+double a test's run time. For each row it copies ``rtl/``, applies the fault,
 generates the testbench's C++ from the copy with ``make mutant-gen`` and
 copies the base's object folder. Only the generated files that differ from
-the base's are replaced, so the compiler rebuilds only the files that the
-fault changed, usually two or three. The named test then runs with
+the base's are replaced, and every generated file is compiled on its own, so
+the compiler rebuilds only the one to three files that the fault changed. The
+row's build log gives the time of both parts. The named test then runs with
 ``+max_errors=1`` so that it stops at its first error. A failing test, a
 failed assertion or the testbench's cycle watchdog kills the mutant. A build
 error or a wall-clock time-out is no kill and is reported as such.
