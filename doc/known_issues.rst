@@ -93,12 +93,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   above were taken before that change.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
-- ``.ci/run`` took 20 minutes (1,185 s) on an 8-core machine before coverage
-  was collected in its regression, against the aim of ten. The present layout
-  was still running after 32 minutes on a shared machine, with no failure
-  so far (README, CI time), so CI is over its half-hour aim. The instrumented
-  large testbench is the longest step. Collecting coverage in a separate run
-  outside the per-landing regression would bring the regression back.
+- CI is over its half-hour aim on a shared machine (README, CI time). The
+  instrumented large testbench's build and its two ``throughput`` tests are
+  the regression's critical path, and coverage counters make every
+  regression test about 2.5 times slower than without them. Collecting
+  coverage in a separate run outside the per-landing regression would remove
+  most of that.
 
 Timing and sign-off
 -------------------
