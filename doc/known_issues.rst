@@ -93,6 +93,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   above were taken before that change.
 - Tests that fail with ``$fatal`` write no coverage data, so the known-failing
   ``throughput`` and ``throughput_tcq`` add nothing to the figures.
+- ``make coverage-report`` on the data of the last ``.ci/run`` regression
+  fails on two cover points that no run hit, ``scp_rc.decision_queued`` and
+  ``scp_tcq_trellis.trace_back_to_back``. Lines (98.71%) and branches
+  (97.72%) meet their target. The run before it had failed earlier, on a
+  missing data file, so these two points had not been checked on the
+  present design.
 - CI is over its half-hour aim on a shared machine (README, CI time). The
   instrumented large testbench's build and its two ``throughput`` tests are
   the regression's critical path, and coverage counters make every
