@@ -65,11 +65,18 @@ The tests that run in ``make test`` but do not fail it are listed in
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
   the index). The W1C race of ``scp_regs`` was reached only by
-  ``reg_w1c_race``, which failed then and passes now. Three are reachable but not reached: a decoded byte count
-  that differs from the index (the five such tiles of ``dec_stream_errors``
+  ``reg_w1c_race``, which failed then and passes now. Three are reachable
+  but not reached: a decoded byte count that differs from the index (the five such tiles of ``dec_stream_errors``
   all stop through the decoder's header checks, which the model agrees with),
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
-  traceback that is ready while the levels of the block before leave.
+  traceback that is ready while the levels of the block before leave. The rate
+  controller's rewrite added a fourth, a retirement that comes before its
+  block's thresholds are formed (``scp_rc.thresholds_late``), which needs a
+  block to retire within two cycles of leaving the quantizer. It also had a
+  cover point for a high-water rise held back by a recent rise that could
+  never be hit, because it asked for the tile to be below its trajectory while
+  above the mark. It now asks for a block that is not a row start, and
+  ``rate_high_water`` hits it.
 - ``dec_axi_errors`` and ``tile_write_error`` found that a write error on a
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
