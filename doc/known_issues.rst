@@ -47,27 +47,21 @@ The tests that run in ``make test`` but do not fail it are listed in
   cleared in the same cycle stays set. The interface specification did not say
   at which edge a write takes effect. It now does, the test judges each clear
   from that edge, and it passes on both builds.
-- Coverage was last measured over 93 runs: the small build's regression, run
-  with an instrumented testbench (48 runs that pass, ``reset_sweep`` and the
-  four tests of ``dv/tb/scp_tb_tests_cover.svh`` among them), its two runs from
-  a random start state, and the large build's regression (38 runs) and macro
-  suite (4 runs) from the last CI run, which came before the new tests. Lines
-  are at 98.71% (1,378 of 1,396) and branches at 97.89% (1,764 of 1,802), and
-  every unit is above 90% in both, the lowest being ``scp_bacd`` in branches
-  (94.94%) and ``scp_bin`` in lines (95.28%). The report is that of
-  ``make coverage-report`` on these data files. Most uncovered points are in
-  ``scp_bacd_hdr`` (12), ``scp_bin`` (7) and ``scp_bacd_walk`` (6).
-- 374 of the 382 cover points were hit on that data. Seven of the eight others
+- Coverage was last measured by the last ``.ci/run`` on its own regression
+  (102 runs of the large, macro, small and small random-start suites, none
+  known failing). Lines are at 98.71% (1,376 of 1,394) and branches at 97.95%
+  (1,769 of 1,806), and every unit is above 90% in both, the lowest being
+  ``scp_bacd`` in branches (94.94%) and ``scp_bin`` in lines (95.42%). Most
+  uncovered branches are in ``scp_bacd_hdr`` (11) and ``scp_bin`` (5).
+- 377 of the 385 cover points were hit on that data. The eight others
   are listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
   reached under the specification: the cap overflow, at ``scp_pack`` and in
   the tile status, because the cap check keeps every tile inside its slot, the
   directory range check code, which the specification does not define, and an
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
-  the index). The W1C race of ``scp_regs`` was reached only by
-  ``reg_w1c_race``, which failed then and passes now. Three are reachable
-  but not reached: a decoded byte count that differs from the index (the five such tiles of ``dec_stream_errors``
-  all stop through the decoder's header checks, which the model agrees with),
+  the index). Three are reachable but not reached: a decoded byte count that
+  differs from the index (the five such tiles of ``dec_stream_errors`` all stop through the decoder's header checks, which the model agrees with),
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
   traceback that is ready while the levels of the block before leave. The rate
   controller's rewrite added a fourth, a retirement that comes before its
@@ -81,19 +75,16 @@ The tests that run in ``make test`` but do not fail it are listed in
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass.
-- Tests that fail with ``$fatal`` write no coverage data. The figures above
-  were taken while ``throughput``, ``throughput_tcq`` and ``reg_w1c_race``
-  still failed, so those three tests add nothing to them.
-- The four tests of ``dv/tb/scp_tb_tests_cover.svh`` (``dec_stream_errors``,
-  ``reg_races``, ``reg_w1c_race`` and ``enc_fast_blocks``) have run on the large
-  build only without instrumentation, so the large build's share of the figures
-  above comes from the runs before them.
-- CI is over its half-hour aim on a shared machine (README, CI time). The
-  instrumented large testbench's build and its two ``throughput`` tests are
-  the regression's critical path, and coverage counters make every
-  regression test about 2.5 times slower than without them. Collecting
-  coverage in a separate run outside the per-landing regression would remove
-  most of that.
+- Tests that fail with ``$fatal`` write no coverage data. No test failed in
+  the run behind the figures above.
+- CI misses its half-hour aim. The last ``.ci/run`` took 2,600 s on an 8-core
+  machine with one other job beside it (README, CI time), against 1,800 s. The
+  instrumented large testbench's build (1,014 s) and its two ``throughput``
+  tests (about 525 s each) are the regression's critical path, and coverage
+  counters make every regression test about 2.5 times slower than without
+  them. Collecting coverage on fewer large-build runs, or in a separate run
+  outside the per-landing regression, would remove most of that, but the DMA
+  lane bins of lanes 2 to 7 are reached only by large-build runs today.
 
 Timing and sign-off
 -------------------
