@@ -34,11 +34,12 @@ The tests that run in ``make test`` but do not fail it are listed in
   trellis, because the coder's integer bit position splits a fractional bit
   differently in the two runs.
 - The full-size example frame (``make example``) was encoded by the design
-  with sign hiding, byte-exact against the model, under the rate rule before
-  the present one. Under the present rule it has been run on the model alone,
-  with both quantizers (README, Example frame), so neither quantizer has a
-  design run of the full frame under the present rule. The scaled example
-  (``rate_example``) and the other rate tests run on the design.
+  with sign hiding under the present rate rule, byte-exact against the model
+  (README, Example frame). The design's TCQ run of the full frame, also
+  byte-exact, was made under the rate rule before the present one and has not
+  been repeated, so TCQ has only the model's figures for the full frame under
+  the present rule. The scaled example (``rate_example``) and the other rate
+  tests run on the design with both quantizers.
 - ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
   a frame's end sets the bit. It first failed on a W1C that completed one edge
   after the set, which left the bit set. The register block applies a write at
