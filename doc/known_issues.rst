@@ -39,7 +39,7 @@ The tests that run in ``make test`` but do not fail it are listed in
   byte-exact, was made under the rate rule before the present one and has not
   been repeated, so TCQ has only the model's figures for the full frame under
   the present rule. The scaled example (``rate_example``) and the other rate
-  tests run on the design with both quantizers.
+  tests run on the design, ``enc_tcq_rate`` with TCQ.
 - ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
   a frame's end sets the bit. It first failed on a W1C that completed one edge
   after the set, which left the bit set. The register block applies a write at
