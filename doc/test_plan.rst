@@ -178,3 +178,115 @@ cover points     all      374 of 382
 
 The eight cover points not hit, and their reasons, are in
 ``dv/coverage/known_misses.txt`` and ``doc/known_issues.rst``.
+
+Rate-distortion sets
+--------------------
+
+``make rd`` measures the trellis's two rate-distortion targets on two sets of
+blocks. The transform set holds what a forward transform of camera-like
+pictures delivers, which is the product's input, so it is the measure of both
+targets. The synthetic set holds the blocks of the synthetic test frames and is
+kept beside it for comparison with earlier figures. The sets, their QPs and
+their seeds are listed in ``dv/tests/cases/rd.txt``. Every block is coded at
+bit depth 10 in 4:2:2 with flat weights, with rate control and the cap check
+off, so each block keeps the QP of its tile.
+
+Transform set
+~~~~~~~~~~~~~
+
+The model draws five pictures of 256x256 luma samples and 128x256 samples of
+Cb and Cr, each picture from its own seed. The generators work in 8-bit units,
+and a value ``v`` becomes the sample ``clamp(round(v * 2^(B - 8)), 0, 2^B - 1)``.
+Chroma sample ``(x, y)`` is the generator's value at luma position
+``(2 x + 0.5, y)``, with parameters drawn after those of luma and every
+amplitude halved. Random values come from the xorshift generator of the coding
+specification (Synthetic test frames). A uniform value is ``next() / 2^32`` and
+a Gaussian value is the sum of twelve uniform values less 6.
+
+=========== ===================================================================
+Picture     Content
+=========== ===================================================================
+gradient    A level of 128, a plane that rises by up to 80 across the picture
+            in each direction, and a cosine of period 300 to 600 samples and
+            amplitude 20 to 60 at a random angle.
+edges       A level of 60 to 200 cut by six straight edges at 0, 30, 45, 60,
+            90 and 135 degrees through random points. Each edge is a step of
+            20 to 80 up or down, with a linear ramp two samples wide.
+texture     A level of 80 to 180 and eight gratings of period 2.5 to 8 samples
+            and amplitude 4 to 12 at random angles, under an envelope that
+            swings between 0.6 and 1 over 200 samples.
+falloff     A level of 128 and seven octaves of lattice noise with cells of 64
+            down to 1 sample, interpolated with cubic weights. The standard
+            deviation is 40 at the first octave and halves at each, so the
+            amplitude spectrum falls as 1/f.
+sensor      A gradient picture with Gaussian noise of variance
+            ``0.25 + 0.02 v`` added to each sample, where ``v`` is the
+            noiseless value (read noise and shot noise).
+=========== ===================================================================
+
+For each of the 25 block shapes (index ``5 (lw - 2) + (lh - 2)``), the model
+cuts each plane into a grid of ``W x H`` blocks and draws 12 luma, 6 Cb and 6
+Cr blocks from it without repeats, from seed ``1000 s + index + 1`` where ``s``
+is the picture's seed. The 24 blocks form one tile in the order Y, Y, Cb, Cr,
+with the row-start flag on the first block only, and the tile is coded at each
+QP of the set (12, 22, 32 and 42). The set has 5 x 25 x 4 x 24 = 12,000 blocks.
+
+The transform input is the block's samples less ``2^(B - 1)``, with no
+prediction. The model takes the orthonormal two-dimensional DCT-II ``X(u, v)``
+of the whole ``W x H`` block in double precision and stores
+
+::
+
+  c(u, v) = clamp(round(X(u, v) * 2^(15 - B - (lw + lh) / 2)), -32768, 32767)
+
+for ``u < 32`` and ``v < 32``, with halves rounded away from zero. At this
+scale a level step at a given QP is ``2^((QP - 4) / 6)`` sample units for both
+the quantizer and the dequantizer's equation (4), so it is the output of the
+forward transform engine at the frame's bit depth ``B``. A block mean of
+``2^(B - 1)`` gives a DC coefficient of ``2^14``.
+
+Synthetic set
+~~~~~~~~~~~~~
+
+For each shape and each QP of the set (12, 22, 32 and 42), the synthetic frame
+generator (coding specification, Synthetic test frames) makes one tile of 24
+blocks of that shape, with the components cycling Y, Y, Cb, Cr, from seed
+``1000 s + 40 QP + index + 1``. The set has 2,400 blocks.
+
+Measurement
+~~~~~~~~~~~
+
+Each tile is coded with the integer trellis. Before each block, the model
+copies the coder and context state, and the floating-point trellis and sign
+hiding quantize and code the block from these copies. All three read the same
+rate shadow (the contexts after block ``k - 4`` of the trellis's run), so every
+quantizer of a block starts from exactly the same state. The tile then goes on
+from the trellis's block.
+
+The rate ``R`` of a block is taken from the coder's state. With ``bitpos`` the
+encoder's bit position and ``range`` its 9-bit range,
+
+::
+
+  F = bitpos + log2(512 / range)
+
+and ``R`` is ``F`` after the block's last bin less ``F`` before its tail flag.
+The log term is the part of the next output bit that the range has used up
+since the last renormalization. It is 0 for a range of 512 and 1 for a range of
+256, so a renormalization, which doubles the range and adds one to ``bitpos``,
+leaves ``F`` unchanged. Two runs that code the same bins from the same state
+therefore cost exactly the same.
+
+The cost of a block is ``J = D + lambda R``, where ``D`` is the sum of squared
+differences between the stored coefficients and the dequantized ones and
+``lambda`` is the trellis's real lambda ``Delta^2 / 8`` at the block's QP
+(coding specification, Rates and costs). For each set, ``make rd`` reports:
+
+- the average over blocks of ``J`` of the integer trellis divided by ``J`` of
+  the floating-point trellis, less 1 (target at most 1.5%);
+- the share of blocks whose ``J`` with the integer trellis is at or below
+  ``J`` with sign hiding (target at least 90%);
+- that share by the share of nonzero levels in the sign-hiding block (none, up
+  to 10%, 10% to 30%, 30% to 90% and over 90%).
+
+``make rd`` fails when a target is missed in either set.
