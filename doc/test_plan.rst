@@ -197,9 +197,9 @@ Transform set
 The model draws five pictures of 256x256 luma samples and 128x256 samples of
 Cb and Cr, each picture from its own seed. The generators work in 8-bit units,
 and a value ``v`` becomes the sample ``clamp(round(v * 2^(B - 8)), 0, 2^B - 1)``.
-Chroma sample ``(x, y)`` is the generator's value at luma position
-``(2 x + 0.5, y)``, with parameters drawn after those of luma and every
-amplitude halved. Random values come from the xorshift generator of the coding
+Chroma sample ``(x, y)`` takes the generator's value ``v`` at luma position
+``(2 x + 0.5, y)``, with parameters drawn after those of luma, as
+``128 + (v - 128) / 2``. Random values come from the xorshift generator of the coding
 specification (Synthetic test frames). A uniform value is ``next() / 2^32`` and
 a Gaussian value is the sum of twelve uniform values less 6.
 
