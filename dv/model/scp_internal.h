@@ -229,6 +229,32 @@ void scp_shadow_pq(const scp_context *ctx, uint8_t *pq);
 /* Shadow entry of a context number, -1 for none */
 int scp_shadow_entry(int ctx);
 
+/* Camera-like pictures and their forward transform, for the rate-distortion measurement */
+enum {
+  SCP_PICTURE_GRADIENT = 0,
+  SCP_PICTURE_EDGES = 1,
+  SCP_PICTURE_TEXTURE = 2,
+  SCP_PICTURE_FALLOFF = 3,
+  SCP_PICTURE_SENSOR = 4,
+  SCP_PICTURE_KINDS = 5
+};
+
+typedef struct {
+  int width;
+  int height;
+  uint16_t *sample;
+} scp_plane;
+
+/* Kind of a generator name, -1 for none */
+int scp_picture_kind(const char *name);
+const char *scp_picture_name(int kind);
+/* Y, Cb and Cr planes, 4:2:2 */
+void scp_picture_make(int kind, uint32_t seed, int bit_depth, int luma_width, int luma_height,
+                      scp_plane plane[3]);
+void scp_picture_free(scp_plane plane[3]);
+/* Stored coefficients of the block at (x0, y0), whose shape is already set */
+void scp_forward_dct(const scp_plane *plane, int x0, int y0, int bit_depth, scp_block *blk);
+
 /* Residual syntax */
 typedef struct {
   scp_context ctx[SCP_TABLE_ENTRIES];

@@ -1,5 +1,6 @@
 /* Reference model self-test */
 
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -1364,6 +1365,76 @@ static void test_faults(void) {
   free(frame);
 }
 
+/* Forward transform and pictures of the rate-distortion measurement */
+static void test_transform(void) {
+  static uint16_t samples[64 * 64];
+  scp_plane plane;
+  scp_plane picture[3];
+  scp_plane again[3];
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  int shape;
+  int kind;
+  int i;
+
+  if (!blk) abort();
+  printf("forward transform and camera-like pictures\n");
+  plane.width = 64;
+  plane.height = 64;
+  plane.sample = samples;
+
+  for (shape = 0; shape < 25; shape++) {
+    int lw = 2 + shape / 5;
+    int lh = 2 + shape % 5;
+    int others = 0;
+    double energy = 0;
+    double coef_energy = 0;
+
+    /* Take a flat block to its DC alone, at 2^(15 - B) a sample unit */
+    for (i = 0; i < 64 * 64; i++) samples[i] = 512 + 100;
+    scp_block_shape(blk, lw, lh);
+    scp_forward_dct(&plane, 0, 0, 10, blk);
+    for (i = 1; i < blk->stored; i++) others += blk->coef[i] != 0;
+    EXPECT(blk->coef[0] == 3200 && others == 0, "flat %dx%d block: DC %d, %d others nonzero", 4 << (lw - 2),
+           4 << (lh - 2), blk->coef[0], others);
+
+    /* Keep the energy of a random block without zero-out, within rounding */
+    if (lw > 5 || lh > 5) continue;
+    for (i = 0; i < 64 * 64; i++) samples[i] = (uint16_t)draw(1024);
+    scp_forward_dct(&plane, 0, 0, 10, blk);
+    for (i = 0; i < blk->stored; i++) {
+      double residual = (double)samples[(i >> lw) * 64 + (i & ((1 << lw) - 1))] - 512;
+      energy += residual * residual * 1024.0 / (double)blk->stored;
+      coef_energy += (double)blk->coef[i] * blk->coef[i];
+    }
+    EXPECT(fabs(coef_energy - energy) <= 0.5 * blk->stored + 2 * sqrt(energy * blk->stored),
+           "random %dx%d block: coefficient energy %.0f against %.0f", 4 << (lw - 2), 4 << (lh - 2),
+           coef_energy, energy);
+  }
+
+  /* Draw every picture twice from its seed, within the sample range */
+  for (kind = 0; kind < SCP_PICTURE_KINDS; kind++) {
+    int c;
+    int same = 1;
+    int inside = 1;
+    scp_picture_make(kind, 7, 10, 128, 64, picture);
+    scp_picture_make(kind, 7, 10, 128, 64, again);
+    for (c = 0; c < 3; c++) {
+      EXPECT(picture[c].width == (c ? 64 : 128) && picture[c].height == 64, "picture %s plane %d is %dx%d",
+             scp_picture_name(kind), c, picture[c].width, picture[c].height);
+      for (i = 0; i < picture[c].width * picture[c].height; i++) {
+        same &= picture[c].sample[i] == again[c].sample[i];
+        inside &= picture[c].sample[i] < 1024;
+      }
+    }
+    EXPECT(same && inside, "picture %s: repeatable %d, inside the 10-bit range %d", scp_picture_name(kind), same,
+           inside);
+    EXPECT(scp_picture_kind(scp_picture_name(kind)) == kind, "picture %s: name not found", scp_picture_name(kind));
+    scp_picture_free(picture);
+    scp_picture_free(again);
+  }
+  free(blk);
+}
+
 int main(int argc, char **argv) {
   uint32_t seed = argc > 1 ? (uint32_t)strtoul(argv[1], NULL, 0) : 1;
   setvbuf(stdout, NULL, _IOLBF, 0);
@@ -1384,6 +1455,7 @@ int main(int argc, char **argv) {
   test_unit_trellis();
   test_checks();
   test_faults();
+  test_transform();
 
   printf("%ld checks, %ld failures\n", checks, failures);
   printf(failures ? "FAIL\n" : "PASS\n");
