@@ -48,9 +48,11 @@ ctx-measure: $(BUILD)/ctx_class_gen
 $(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-# Rate-distortion figures of the trellis, outside CI
+# Rate-distortion figures of the trellis, outside CI. RD_FLAGS="--lambda N" scales both
+# trellises' lambda by N/256 for a design attempt.
+RD_FLAGS ?=
 rd: $(BUILD)/rd_measure
-	$(BUILD)/rd_measure ../tests/cases/rd.txt
+	$(BUILD)/rd_measure $(RD_FLAGS) ../tests/cases/rd.txt
 
 $(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm

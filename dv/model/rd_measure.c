@@ -489,11 +489,19 @@ int main(int argc, char **argv) {
   int missed;
 
   setvbuf(stdout, NULL, _IOLBF, 0);
+  while (argc > 2 && !strcmp(argv[1], "--lambda") && atoi(argv[2]) > 0) {
+    scp_opt_trellis_lambda = atoi(argv[2]);
+    argc -= 2;
+    argv += 2;
+  }
   if (argc != 2) {
-    fprintf(stderr, "usage: rd_measure CASES\n");
+    fprintf(stderr, "usage: rd_measure [--lambda SCALE] CASES\n");
     return 2;
   }
   if (read_cases(argv[1], &cases)) return 2;
+  if (scp_opt_trellis_lambda != 256) {
+    printf("design attempt: both trellises' lambda at %d/256 of the specification's\n", scp_opt_trellis_lambda);
+  }
 
   scp_model_reset_tables();
   scp_model_set_option(SCP_OPT_RATE_CONTROL, 0);

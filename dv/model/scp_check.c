@@ -16,6 +16,7 @@ int scp_opt_cap_check = 1;
 int scp_opt_max_print = 8;
 int scp_opt_verbose = 0;
 int scp_opt_exact_trellis = 0;
+int scp_opt_trellis_lambda = 256;
 scp_frame scp_last;
 uint64_t (*scp_ctx_stats)[2];
 

@@ -364,6 +364,8 @@ extern int scp_opt_max_print;
 extern int scp_opt_verbose;
 /* Encode TCQ blocks with the floating-point reference, for the rate-distortion measurement */
 extern int scp_opt_exact_trellis;
+/* Both trellises' lambda in 1/256 of the specification's, for design attempts in the rate-distortion measurement */
+extern int scp_opt_trellis_lambda;
 extern scp_frame scp_last;
 extern uint64_t (*scp_ctx_stats)[2];
 extern const uint32_t scp_default_table[SCP_TABLE_ENTRIES];

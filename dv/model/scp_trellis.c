@@ -393,6 +393,11 @@ static void setup(trellis *tr, const scp_qparams *qp, const scp_block *blk) {
   e = 2 * p1 + 12 - 2 * tr->b;
   tr->lambda_int = e >= 0 ? a2 << e : (a2 + ((int64_t)1 << (-e - 1))) >> (-e);
   tr->lambda = ldexp((double)a2, e - 5);
+  /* Scale lambda only for a design attempt of the rate-distortion measurement */
+  if (scp_opt_trellis_lambda != 256) {
+    tr->lambda_int = (tr->lambda_int * scp_opt_trellis_lambda) >> 8;
+    tr->lambda *= scp_opt_trellis_lambda / 256.0;
+  }
 
   /* Positions */
   memset(tr->flagged, 0, sizeof(tr->flagged));
