@@ -12,27 +12,60 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- The trellis misses its second rate-distortion target (``make rd``): 81.0% of
-  the measured blocks have a cost at or below sign hiding at the same QP,
-  against at least 90%. This is after the second attempt, which flattened the
-  trellis's bit-cost table (coding specification, Rates and costs) and took
-  the figure from 78.0%. The floating-point reference trellis reaches 80.9% on
-  the same blocks, so the integer trellis is no longer the limit. The
-  shortfall is in the sparse blocks of the synthetic frames. The trellis is at
-  or below sign hiding on 42% of the blocks with 10% to 30% nonzero levels and
-  54% of those with fewer, against 95% with more than 30% (README, Measured
-  results). The nonzero coefficients of a sparse block are
-  drawn with uniform magnitudes of up to 4095, so its cost is nearly all rate
-  and a TCQ block costs about as much as a sign-hiding block at the same QP.
-  An isolated coefficient gains little from the choice of state, so its level
-  comes from one quantizer whose step is 12% coarser than the sign-hiding
-  step, while sign hiding saves a sign bit in many of those groups. Changes to
-  the trellis's own lambda, to its cost table, to the context-init tables and
-  to its parity rates each moved the share by a few points at most on these
-  frames, and none of them, alone or together, came near 90%. Note also that
-  23 of the 129 blocks that both quantizers leave all zero count against the
-  trellis, because the coder's integer bit position splits a fractional bit
-  differently in the two runs.
+- The trellis misses its second rate-distortion target (``make rd``, commit
+  ``be7d26b``). On the transform set, the product's measure (test plan,
+  Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
+  sign hiding at the same QP, against at least 90%. The floating-point
+  reference trellis reaches 81.2%, so the target is out of reach of the
+  trellis's design as it stands. On the synthetic set the figures are 80.9%
+  and 82.1%. The first target holds on both sets (1.045% and 0.217% against
+  1.5%). On the transform set the trellis loses across every share of nonzero
+  levels up to 90% (70% to 74%) and across every picture, least on noise with
+  a falling spectrum (78.3%) and most on edges (61.3%). In the 3,346 blocks
+  where it loses, it codes 8.8 bits more than sign hiding on average for a
+  distortion lower by 3.2 bits' worth of cost. In 6,646 of the 7,316 blocks
+  where the integer trellis and the reference choose differently, the integer
+  trellis codes more bits, so its rate estimates (the cost table, the lagged
+  template sums and budget) make most of the gap between the two on this
+  content.
+- The design attempt scaled the lambda of both trellises by ``N / 256``
+  (``make rd RD_FLAGS="--lambda N"``, commit ``dbd022c``), with ``J`` kept at
+  the specification's lambda. The table gives the transform set's average
+  excess and share, and the synthetic set's share. The best share is 72.6% at
+  284, short of 90%, so the specification's trellis is unchanged. The lambda
+  of the sign-hiding step at the same QP (203, ``2^(-1/3)``) gives 69.1%, a
+  lambda raised by the 12% of the trellis's coarser step (287, ``2^(1/6)``)
+  gives 72.5%, and one raised by the square of it (322, ``2^(1/3)``) 71.3%.
+
+  ==== ========= ========= ===================
+  N    Excess    Share     Synthetic set share
+  ==== ========= ========= ===================
+  128  1.468%    55.9%     79.0%
+  160  1.452%    62.6%     79.5%
+  203  1.311%    69.1%     80.3%
+  230  1.199%    71.2%     80.8%
+  256  1.045%    72.1%     80.9%
+  284  0.899%    72.6%     80.3%
+  287  0.883%    72.5%     80.6%
+  322  0.695%    71.3%     80.0%
+  406  0.287%    64.0%     77.0%
+  ==== ========= ========= ===================
+
+  Probes on a modified copy of the model, which the repository does not hold,
+  did no better on the transform set: the integer trellis's lambda alone
+  scaled by 300/256 and 340/256 (72.3% and 70.3%), and the cost table at 32
+  units a bit with its flattening (72.4%) and without it (69.6%). Tiles of
+  32 blocks instead of 24 (``blocks 32`` in the cases file) gave 73.0%.
+- Under the present measurement, blocks that both quantizers leave all zero
+  cost the same in every run, because each block's rate is fractional and all
+  three quantizers start from one state. The synthetic set's all-zero blocks
+  are all at or below sign hiding now (129 of 129), where 23 counted against
+  the trellis when rates came from integer bit positions of separate runs. Its
+  share moved from 81.0% to 80.9%, because the other classes are now coded
+  from the trellis's contexts.
+- The transform set applies no prediction, so every block carries the DC of
+  its samples. Blocks of a prediction residual, as an intra codec with
+  prediction would deliver, have not been measured.
 - The full-size example frame (``make example``) was encoded by the design
   with sign hiding under the present rate rule, byte-exact against the model
   (README, Example frame). The design's TCQ run of the full frame, also
