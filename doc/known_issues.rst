@@ -55,7 +55,10 @@ The tests that run in ``make test`` but do not fail it are listed in
   did no better on the transform set: the integer trellis's lambda alone
   scaled by 300/256 and 340/256 (72.3% and 70.3%), and the cost table at 32
   units a bit with its flattening (72.4%) and without it (69.6%). Tiles of
-  32 blocks instead of 24 (``blocks 32`` in the cases file) gave 73.0%.
+  32 blocks instead of 24 (``blocks 32`` in the cases file) gave 73.0%. A
+  tile coded on from sign hiding's blocks instead of the trellis's, with the
+  trellis run from copies, gave 62.1%. That leaves the contexts that only
+  TCQ states 2 and 3 select at their initial values.
 - Under the present measurement, blocks that both quantizers leave all zero
   cost the same in every run, because each block's rate is fractional and all
   three quantizers start from one state. The synthetic set's all-zero blocks
