@@ -52,20 +52,41 @@ The tests that run in ``make test`` but do not fail it are listed in
   ==== ========= ========= ===================
 
   Probes on a modified copy of the model, which the repository does not hold,
-  did no better on the transform set: the integer trellis's lambda alone
-  scaled by 300/256 and 340/256 (72.3% and 70.3%), and the cost table at 32
-  units a bit with its flattening (72.4%) and without it (69.6%). Tiles of
-  32 blocks instead of 24 (``blocks 32`` in the cases file) gave 73.0%. A
-  tile coded on from sign hiding's blocks instead of the trellis's, with the
-  trellis run from copies, gave 62.1%. That leaves the contexts that only
-  TCQ states 2 and 3 select at their initial values.
+  show where the rest of the gap to the reference lies. On the transform set
+  they gave:
+
+  ================================================================ =========
+  Integer trellis changed to                                       Share
+  ================================================================ =========
+  none (the specification's trellis)                               72.1%
+  lambda alone scaled by 300/256, by 340/256                       72.3%,
+                                                                   70.3%
+  cost table at 32 units a bit, with and without its flattening    72.4%,
+                                                                   69.6%
+  budget of each survivor, without lag                             72.3%
+  template positions of other groups from the lagged survivor      74.5%
+  template sums from the survivor itself, without lag              78.2%
+  every rule of the reference but the integer cost table           79.1%
+  ================================================================ =========
+
+  The two-step lag of the template sums and the positions of other groups
+  that count 0 therefore make most of the gap, and the cost table about two
+  points. Both are rules of the integer trellis (coding specification,
+  Template sums with lag). The reference itself gave 81.7% with the live contexts in place of the
+  rate shadow, so neither the lag of four blocks nor a trellis that matches
+  the reference would reach 90% on this content. Tiles of 32 blocks instead
+  of 24 (``blocks 32`` in the cases file) gave 73.0%. A tile coded on from
+  sign hiding's blocks instead of the trellis's, with the trellis run from
+  copies, gave 62.1%. That leaves the contexts that only TCQ states 2 and 3
+  select at their initial values.
 - Under the present measurement, blocks that both quantizers leave all zero
   cost the same in every run, because each block's rate is fractional and all
   three quantizers start from one state. The synthetic set's all-zero blocks
   are all at or below sign hiding now (129 of 129), where 23 counted against
   the trellis when rates came from integer bit positions of separate runs. Its
-  share moved from 81.0% to 80.9%, because the other classes are now coded
-  from the trellis's contexts.
+  share moved from 81.0% to 80.9%, as the classes with up to 30% nonzero
+  levels fell from 53.9% and 41.9% to 47.3% and 37.4% once sign hiding was
+  coded from the trellis's state.
 - The transform set applies no prediction, so every block carries the DC of
   its samples. Blocks of a prediction residual, as an intra codec with
   prediction would deliver, have not been measured.
