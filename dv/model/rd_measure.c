@@ -397,7 +397,7 @@ static void run_transform(const rd_cases *cases, rd_set *set) {
   free(blocks);
 }
 
-/* Totals, share classes and targets of one set; returns 1 when a target is missed */
+/* Print the totals, share classes and targets of one set, and tell whether a target is missed */
 static int report(rd_set *set) {
   double excess = set->total.excess_sum / (set->total.blocks ? (double)set->total.blocks : 1.0);
   double share = ratio(set->total.at_or_below, set->total.blocks);
@@ -411,7 +411,8 @@ static int report(rd_set *set) {
   for (c = 0; c < SHARE_CLASSES; c++) {
     const tally *one = &set->by_share[c];
     printf("%-9s %6ld %9.1f%% %9.1f%%\n", share_label[c], one->blocks,
-           100.0 * ratio(one->at_or_below, one->blocks), 100.0 * ratio(one->reference_at_or_below, one->blocks));
+           100.0 * ratio(one->at_or_below, one->blocks),
+           100.0 * ratio(one->reference_at_or_below, one->blocks));
   }
   printf("%s set, average excess over the floating-point trellis: %.3f%% (target at most %.1f%%): %s\n",
          set->name, 100.0 * excess, 100.0 * TARGET_EXCESS, excess_met ? "met" : "MISSED");
@@ -422,7 +423,7 @@ static int report(rd_set *set) {
   return !excess_met || !share_met;
 }
 
-/* Read the sets; an unknown or malformed line is an error */
+/* Read the sets, refusing any line that is unknown or malformed */
 static int read_cases(const char *path, rd_cases *cases) {
   FILE *file = fopen(path, "r");
   char line[256];
@@ -476,7 +477,8 @@ static int read_cases(const char *path, rd_cases *cases) {
 
   if (!cases->bit_depth || !cases->luma_width || !cases->blocks || !cases->synthetic_count ||
       !cases->transform_count || !cases->picture_count) {
-    fprintf(stderr, "rd_measure: %s lacks a parameter, a synthetic case, a transform QP or a picture\n", path);
+    fprintf(stderr, "rd_measure: %s lacks a parameter, a synthetic case, a transform QP or a picture\n",
+            path);
     return -1;
   }
   return 0;
@@ -500,7 +502,8 @@ int main(int argc, char **argv) {
   }
   if (read_cases(argv[1], &cases)) return 2;
   if (scp_opt_trellis_lambda != 256) {
-    printf("design attempt: both trellises' lambda at %d/256 of the specification's\n", scp_opt_trellis_lambda);
+    printf("design attempt: both trellises' lambda at %d/256 of the specification's\n",
+           scp_opt_trellis_lambda);
   }
 
   scp_model_reset_tables();
