@@ -6,7 +6,7 @@ CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
 CPPFLAGS += -I../../sw
 CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
-	scp_table.c scp_unit.c scp_ctx_class.c
+	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c
 
 .PHONY: all test table rd trellis-check ctx-tables ctx-measure clean
 
@@ -48,9 +48,11 @@ ctx-measure: $(BUILD)/ctx_class_gen
 $(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-# Rate-distortion figures of the trellis, outside CI
+# Rate-distortion figures of the trellis, outside CI. RD_FLAGS="--lambda N" scales both
+# trellises' lambda by N/256 for a design attempt.
+RD_FLAGS ?=
 rd: $(BUILD)/rd_measure
-	$(BUILD)/rd_measure ../tests/cases/rd.txt
+	$(BUILD)/rd_measure $(RD_FLAGS) ../tests/cases/rd.txt
 
 $(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
