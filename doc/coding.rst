@@ -557,9 +557,10 @@ The table is flatter and lower than the code length itself (``32 log2``). The
 shadow is up to four blocks old and the contexts keep adapting inside the
 block, so the code length overstates the rarer bin value and the share of
 context-coded bins against bypass bins. Against the plain code length, this
-table lowers the average cost excess over the floating-point reference from
-0.38% to 0.11% and raises the share of blocks at or below sign hiding from
-78.0% to 81.0% (``make rd``).
+table lowered the average cost excess over the floating-point reference from
+0.38% to 0.11% and raised the share of blocks at or below sign hiding from
+78.0% to 81.0% on the synthetic set, measured with integer bit positions
+before ``make rd`` took fractional rates and the transform set.
 
 ::
 
