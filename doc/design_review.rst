@@ -5,6 +5,8 @@ The plan was reviewed twice before and during design by reviewers who had no
 part in it, working concrete cases through it. This table keeps every finding,
 its severity, the fix now in the specification or the reason there is none, and
 the test or run that covers it. A row whose test does not exist yet says so.
+Top-level tests are named as in ``dv/tests/cases/regression.txt``, and unit
+tests as in ``dv/tests/cases/unit.txt``, which ``make unit`` runs.
 
 First review
 ------------
@@ -27,7 +29,7 @@ First review
        (negative) behind an even sum.
      - ``scp_sdh`` only takes a change after which the hiding rule holds and
        the parity matches the sign then hidden.
-     - ``enc_cases`` (the +1, -1, +1 case), ``dv/unit/tcq``
+     - ``enc_cases`` (the +1, -1, +1 case), unit test ``tcq``
    * - 2
      - Levels overflow 16 bits at low QP and small weights
      - high
@@ -35,7 +37,7 @@ First review
        level near 6.7 million.
      - Levels are clamped to signed 16 bits in the quantizer. The escape code
        is bounded and the decoder treats a larger level as a decode error.
-     - ``enc_cases`` (clamp at bit depth 16, QP 0, weight 1), ``dec_cases`` (clip), ``dv/unit/bacd``
+     - ``enc_cases`` (clamp at bit depth 16, QP 0, weight 1), ``dec_cases`` (clip), unit test ``bacd``
    * - 3
      - A malformed decode stream writes outside its tile and buffer
      - high
@@ -44,7 +46,7 @@ First review
      - Decode descriptors carry both buffer sizes, setup checks header, slots
        and decoded bytes, and each block's size is checked against the tile's
        remaining bytes.
-     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, ``dv/unit/bacd``
+     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``
    * - 4
      - Prefetched reads of an aborted tile feed the next tile
      - high
@@ -52,7 +54,7 @@ First review
        bad, and the lane drains the other slots into tile 11.
      - Slots of an aborted tile are discarded at their last beat, the landing
        buffer is flushed, and a lane is free only with no read outstanding.
-     - ``dec_corrupt`` (next tile checked after an abort with reads in flight), ``dv/unit/dma`` abort phase
+     - ``dec_corrupt`` (next tile checked after an abort with reads in flight), ``tile_start_read_error`` (decoder tiles stopped by a read error on their first bytes, with later tiles on the same lanes checked), unit test ``dma`` (read ranges aborted at random in mixed traffic)
    * - 5
      - The decoder cannot tell which context table a stream used
      - medium
@@ -69,7 +71,7 @@ First review
        the rates of tile 8.
      - Pending arrays and shadow are reset from the table during the
        tile-start copy.
-     - ``dv/unit/ctx`` (two tiles on one table and on two tables),
+     - unit test ``ctx`` (two tiles on one table and on two tables),
        ``tcq_trellis`` (random tiles that alternate two tables, so each tile
        start reloads another shadow), ``enc_tcq_frames`` (16 tiles of 9
        blocks, so every lane codes several tiles in turn)
@@ -81,7 +83,7 @@ First review
      - The input pool keeps a QP-independent weighted maximum per group,
        compared with QP(k)'s threshold when block k starts. The comparison is
        exact, so it never changes a level.
-     - ``enc_frames`` and ``enc_sweep`` (bytes equal to the model under random latency up to 150 cycles), ``dv/unit/tcq``, ``enc_tcq_sweep`` (every QP), ``rate_random`` and ``enc_tcq_rate`` (block QPs from rate control)
+     - ``enc_frames`` and ``enc_sweep`` (bytes equal to the model under random latency up to 150 cycles), unit test ``tcq``, ``enc_tcq_sweep_qps`` (every QP), ``rate_random`` and ``enc_tcq_rate`` (block QPs from rate control)
    * - 8
      - The decoder's two-bank read meets pairs in one bank
      - medium
@@ -89,7 +91,7 @@ First review
        last-position prefix bins have both candidates in one bank.
      - These cases take one planned extra cycle, counted in the 1.2 bins a
        cycle target.
-     - ``dv/unit/bacd`` dense streams, ``throughput`` (decoder bins a cycle)
+     - unit test ``bacd`` (dense streams), ``throughput`` (decoder bins a cycle)
    * - 9
      - The zero-block reserve refuses the requirement's example frame
      - high
@@ -112,7 +114,7 @@ First review
      - Carry-save compares in parallel with the adds, worst-case metric
        width, uncoded state outside the modular ring, and a synthesis run of
        the trellis on its own.
-     - ``make synth-unit UNIT=scp_tcq`` (the trellis alone at 2.78 ns), ``tcq_trellis`` (wide metrics at QP 63 and bit depth 16, 64-wide blocks at QP 0, an exact tie), ``enc_tcq_sweep``
+     - ``make synth-unit UNIT=scp_tcq`` (the trellis alone at 2.78 ns), ``tcq_trellis`` (wide metrics at QP 63 and bit depth 16, 64-wide blocks at QP 0, an exact tie), ``enc_tcq_sweep_depth16`` (64-wide blocks at bit depth 16 and QP 0 to 4)
    * - 12
      - Read slots sized for latency only, and headers left out of bandwidth
      - medium
@@ -120,7 +122,7 @@ First review
        quantizer's pace.
      - Reads are issued only against free landing space, so slots drain at
        bus rate, and the budget table counts header bytes.
-     - ``throughput`` (rate with starvation counted), ``dv/unit/dma`` landing-rate phase
+     - ``throughput`` (rate with starvation counted), unit test ``dma`` (delivery rate of one client)
 
 Second review
 -------------
@@ -148,7 +150,7 @@ Second review
        rose at none of the three blocks before, so a tile on its trajectory
        keeps its QP and a costly first block does not lift a whole tile
        (coding specification, Rate control).
-     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample, and no tile climbs to QP 63), ``rate_on_track`` (no high-water rise in the second half of a tile below its trajectory), ``rate_high_water``, ``enc_rate``, ``dv/unit/rc`` (every QP against the rule under random lane timing), ``make example`` (the full-size example frame, outside CI)
+     - ``rate_random``, ``rate_example`` (no block escapes at the example's bits a sample, and no tile climbs to QP 63), ``rate_on_track`` (no high-water rise in the second half of a tile below its trajectory), ``rate_high_water``, ``enc_rate``, unit test ``rc`` (every QP against the rule under random lane timing), ``make example`` (the full-size example frame, outside CI)
    * - 2
      - After a bad block header the encoder cannot code the tail escape
      - high
@@ -173,7 +175,7 @@ Second review
        parity fix and wraps to -32,768.
      - An up change never leaves 32,767 (or 32,768 for a negative level). A
        hidden level at the limit can always be lowered.
-     - ``enc_cases`` (hidden level at the 16-bit limit), ``dv/unit/tcq``
+     - ``enc_cases`` (hidden level at the 16-bit limit), unit test ``tcq``
    * - 5
      - The landing buffer is too small for 150 cycles of latency
      - high
@@ -182,7 +184,7 @@ Second review
      - Every lane's landing buffer is 2 KB in both builds, matching four
        512-byte or eight 256-byte bursts. Throughput is also reported with
        input starvation counted.
-     - ``dv/unit/dma`` (2 KB landing buffers in both builds), ``throughput`` (both rates printed)
+     - unit test ``dma`` (2 KB landing buffers in both builds), ``throughput`` (both rates printed)
    * - 6
      - Reads and writes abandoned by a reset corrupt the next frame
      - high
