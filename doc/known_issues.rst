@@ -58,7 +58,8 @@ The tests that run in ``make test`` but do not fail it are listed in
   are listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
   reached under the specification: the cap overflow, at ``scp_pack`` and in
   the tile status, because the cap check keeps every tile inside its slot, the
-  directory range check code, which the specification does not define, and an
+  directory range check code, which the specification does not define (its bin
+  has since been removed from the check-code cover point), and an
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
   the index). Three are reachable but not reached: a decoded byte count that

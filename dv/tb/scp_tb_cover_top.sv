@@ -127,7 +127,6 @@ module scp_tb_cover_top
       bins slot_range = {CHK_SLOT_RANGE};
       bins coef_size = {CHK_COEF_SIZE};
       bins weight = {CHK_WEIGHT};
-      bins directory_range = {CHK_DIR_RANGE};
       bins budget = {CHK_BUDGET};
     }
   endgroup
