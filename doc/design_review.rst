@@ -46,7 +46,7 @@ First review
      - Decode descriptors carry both buffer sizes, setup checks header, slots
        and decoded bytes, and each block's size is checked against the tile's
        remaining bytes.
-     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``
+     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``, ``dec_byte_count`` (decoded bytes in the index above what the tile's blocks fill), ``dec_index_unaligned`` (decoded bytes that are not a multiple of 8, which fails because the later tiles are written 2 bytes low, see the known issues)
    * - 4
      - Prefetched reads of an aborted tile feed the next tile
      - high

@@ -57,7 +57,8 @@ Cap check and tail escape            ``rate_escape_first``, ``rate_escape_mid``,
 Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
-                                     ``dec_stream_errors``
+                                     ``dec_stream_errors``, ``dec_byte_count``,
+                                     ``dec_index_unaligned``
 Context table banks                  ``busy_bank``
 AXI error responses                  ``axi_errors``, ``dec_axi_errors``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``

@@ -1310,6 +1310,8 @@ class scp_tb_env;
       "enc_tcq_rate": test_enc_tcq_rate();
       "throughput_tcq": test_throughput_tcq();
       "dec_stream_errors": test_dec_stream_errors();
+      "dec_byte_count": test_dec_byte_count();
+      "dec_index_unaligned": test_dec_index_unaligned();
       "reg_races": test_reg_races();
       "reg_w1c_race": test_reg_w1c_race();
       "enc_fast_blocks": test_enc_fast_blocks();

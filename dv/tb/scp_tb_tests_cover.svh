@@ -588,3 +588,91 @@
       run_frame(desc, 1'b0);
     end
   endtask
+
+  // Index fields of the byte-count tiles: decoded bytes added, and whether the substream is
+  // replaced by a bare end of tile with no blocks
+  localparam int unsigned BYTE_COUNT_TILES = 8;
+  localparam int unsigned BYTE_COUNT_EXTRA[BYTE_COUNT_TILES] = '{0, 40, 8, 32'h10000, 40, 0, 16, 0};
+  localparam bit BYTE_COUNT_EMPTY[BYTE_COUNT_TILES] = '{0, 0, 0, 0, 1, 1, 1, 0};
+
+  // Decode frame of tiles with two 4x4 blocks each
+  task byte_count_frame(int bank, output params_t params, output desc_t desc);
+    base_params(params);
+    params[P_QUANT] = rng.below(3);
+    params[P_BANK] = bank;
+    params[P_QP] = rng.between(4, 50);
+    params[P_TILE_COLS] = BYTE_COUNT_TILES;
+    params[P_TILE_ROWS] = 1;
+    params[P_BLOCKS] = 2;
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 2;
+    params[P_LH] = 2;
+    make_frame(params, 1'b1, desc);
+  endtask
+
+  // Add to a tile's decoded bytes in the index, and as much to the coefficient buffer
+  function void add_decoded_bytes(ref desc_t desc, input int tile, input int unsigned extra);
+    longint unsigned entry;
+    entry = desc_addr(desc, D_STREAM_LO) + STREAM_INDEX_OFFSET + 32 * tile;
+    poke32(entry + 12, mem_read32(entry + 12) + extra);
+    desc[D_COEF_SIZE] = desc[D_COEF_SIZE] + extra;
+  endfunction
+
+  // Decode tiles whose index gives more decoded bytes than their blocks fill, with nothing else
+  // wrong, so that each ends normally and only its byte count disagrees. The extra bytes are
+  // multiples of 8, so that every later tile starts on a word.
+  task test_dec_byte_count();
+    params_t params;
+    desc_t desc;
+    longint unsigned stream;
+    longint unsigned entry;
+    byte unsigned data[$];
+    int unsigned expected;
+    start_tests();
+    for (int f = 0; f < 2; f++) begin
+      byte_count_frame(f, params, desc);
+      stream = desc_addr(desc, D_STREAM_LO);
+      for (int t = 0; t < int'(BYTE_COUNT_TILES); t++) begin
+        entry = stream + STREAM_INDEX_OFFSET + 32 * t;
+
+        // Substream of the end-of-tile bin alone
+        if (BYTE_COUNT_EMPTY[t]) begin
+          craft_start(params[P_BANK]);
+          craft_finish(1'b1, data);
+          replace_substream(stream, t, data);
+          poke32(entry + 8, 0);
+          poke32(entry + 12, 0);
+        end
+        add_decoded_bytes(desc, t, BYTE_COUNT_EXTRA[t]);
+        $display("[tb] decode frame %0d tile %0d: %0d blocks, %0d decoded bytes in the index, %0d too many", f,
+                 t, mem_read32(entry + 8), mem_read32(entry + 12), BYTE_COUNT_EXTRA[t]);
+      end
+
+      // Statuses the decoder errors of the coding specification give
+      void'(scp_model_expect(desc, 0));
+      for (int t = 0; t < int'(BYTE_COUNT_TILES); t++) begin
+        expected = (BYTE_COUNT_EXTRA[t] != 0) ? TILE_DECODE_ERR : 0;
+        expect_equal($sformatf("model tile %0d decode error", t),
+                     longint'(scp_model_tile_result(t, T_STATUS) & TILE_DECODE_ERR), longint'(expected));
+        expect_equal($sformatf("model tile %0d blocks", t), longint'(scp_model_tile_result(t, T_BLOCKS)),
+                     BYTE_COUNT_EMPTY[t] ? 0 : 2);
+      end
+      run_frame(desc, 1'b1);
+    end
+  endtask
+
+  // Decode frame in which one tile's decoded bytes in the index are 2 too many, which is not a
+  // multiple of 8, so that the regions of the later tiles start off a word
+  task test_dec_index_unaligned();
+    params_t params;
+    desc_t desc;
+    start_tests();
+    byte_count_frame(0, params, desc);
+    add_decoded_bytes(desc, 1, 2);
+    $display("[tb] decode tile 1: 2 decoded bytes too many in the index, so tiles 2 to %0d start 2 bytes off a word",
+             BYTE_COUNT_TILES - 1);
+    void'(scp_model_expect(desc, 0));
+    expect_equal("model tile 1 decode error", longint'(scp_model_tile_result(1, T_STATUS) & TILE_DECODE_ERR),
+                 longint'(TILE_DECODE_ERR));
+    run_frame(desc, 1'b1);
+  endtask
