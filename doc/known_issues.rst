@@ -243,7 +243,12 @@ Review weaknesses
   ``copy_not_restarted`` assertion of ``scp_ctx`` now fails if an encoder
   tile's copy starts while the one before is still streaming. It has not fired
   in ``tile_start_read_error``, which puts read errors on the first bytes of
-  encoder tiles, nor in the encoder tests run with it.
+  encoder tiles, nor in the encoder tests run with it. ``enc_copy_read_error``
+  gives tiles of two 4x4 blocks a read error on their first beat from fast
+  memory, with the next tile queued for the same lane, and passes on the design
+  without the guard, because each such tile reports 25 cycles after its copy
+  ends (Mutants, Runs on the design before a fix). The fault is not reached at
+  the top level.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.

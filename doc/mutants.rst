@@ -128,3 +128,30 @@ Row 44 (``scp_ctx``, read enable raised for every way) survives
 against the context memory's unit testbench (``unit:ctx/1``). That testbench
 holds the coder packets back on a quarter of the cycles, so the read data of
 a stalled packet is overwritten by a read of another way before it is used.
+
+Runs on the design before a fix
+-------------------------------
+
+A test written for a known weakness is also run on the design as it stands
+before the fix, to show that the test catches the fault. These runs use the
+design itself, not a planted copy, and are listed here with the deliberate
+test bugs because they serve the same purpose.
+
+==================================== ======================= ====== ===========================
+Weakness                             Test                    Seeds  Result before the fix
+==================================== ======================= ====== ===========================
+An encoder tile cut short by a read  ``enc_copy_read_error`` 1 to 3 passes on the small build,
+error reports while its 128-beat                                    so the fault is not caught
+context copy still streams, and the
+next tile's copy restarts under it
+==================================== ======================= ====== ===========================
+
+The test gives tiles of two 4x4 blocks a read error on their first beat, from
+memory with a latency of 1 to 4 cycles, with the next tile queued for the same
+lane, on every lane or on one. In every such tile of the three runs the lane's
+report was taken 25 cycles after its copy ended, by a temporary probe of the
+lane's report handshake and of the copy's start and done, which is not kept in
+the repository. The next copy therefore never starts under the old one, and
+the ``copy_not_restarted`` assertion of ``scp_ctx`` does not fire. At the top
+level the encoder lane does not reach the case, so the fault has to be shown
+by a unit-level test of the lane.

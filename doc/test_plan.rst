@@ -60,7 +60,9 @@ Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
                                      ``dec_stream_errors``, ``dec_byte_count``,
                                      ``dec_index_unaligned``
 Context table banks                  ``busy_bank``
-AXI error responses                  ``axi_errors``, ``dec_axi_errors``
+AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
+                                     ``tile_start_read_error``,
+                                     ``enc_copy_read_error``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``

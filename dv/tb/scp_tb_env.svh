@@ -1293,6 +1293,7 @@ class scp_tb_env;
       "tile_write_error": test_tile_write_error();
       "escape_read_error": test_escape_read_error();
       "tile_start_read_error": test_tile_start_read_error();
+      "enc_copy_read_error": test_enc_copy_read_error();
       "rate_qp_max": test_rate_qp_max();
       "rate_qp_min": test_rate_qp_min();
       "rate_random": test_rate_random();

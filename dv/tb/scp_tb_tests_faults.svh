@@ -303,3 +303,93 @@
     // A clean frame afterwards
     test_smoke_frame();
   endtask
+
+  // Move a tile's data to the start of a window of its own and point its directory entry there
+  function void isolate_tile(desc_t desc, int tile, longint unsigned low);
+    longint unsigned coef;
+    longint unsigned from;
+    int unsigned bytes;
+    coef  = desc_addr(desc, D_COEF_LO);
+    from  = coef + longint'(mem_read32(coef + 16 * tile));
+    bytes = mem_read32(coef + 16 * tile + 4);
+    if (bytes > FAULT_WINDOW) begin
+      $fatal(1, "TEST FAILED %s seed %0d: tile %0d holds %0d bytes, more than a window", test_name,
+             seed, tile, bytes);
+    end
+    for (int unsigned i = 0; i < bytes; i++) poke8(low + i, mem_read8(from + i));
+    poke32(coef + 16 * tile, int'(low - coef));
+  endfunction
+
+  // First window past the data of every tile
+  function longint unsigned free_window(desc_t desc);
+    longint unsigned coef;
+    longint unsigned last;
+    longint unsigned tile_end;
+    coef = desc_addr(desc, D_COEF_LO);
+    last = coef + 16 * longint'(desc_tiles(desc));
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      tile_end = coef + longint'(mem_read32(coef + 16 * t)) + longint'(mem_read32(coef + 16 * t + 4));
+      if (tile_end > last) last = tile_end;
+    end
+    return window_above(last);
+  endfunction
+
+  // Encoder tiles of two 4x4 blocks whose first beat has a read error, from fast memory, so that
+  // each ends while its lane still copies the context table and the lane takes the next tile at
+  // once. The tiles of the first round fail, on every lane or on one.
+  task test_enc_copy_read_error();
+    params_t params;
+    desc_t desc;
+    longint unsigned low;
+    logic [31:0] status;
+    int chosen[$];
+    start_tests();
+    clear_faults();
+    vif.min_latency = 1;
+    vif.max_latency = 4;
+    vif.ready_percent = 100;
+    vif.gap_percent = 0;
+    for (int f = 0; f < 4; f++) begin
+      base_params(params);
+      params[P_QUANT] = f % 3;
+      params[P_QP] = rng.between(20, 40);
+      params[P_TILE_COLS] = num_lanes;
+      params[P_TILE_ROWS] = 3;
+      params[P_BLOCKS] = 2;
+      params[P_SHAPE] = SHAPE_FIXED;
+      params[P_LW] = 2;
+      params[P_LH] = 2;
+      params[P_AMPLITUDE] = rng.between(1, 600);
+      make_frame(params, 1'b0, desc);
+
+      // Pick the failing tiles of the first round
+      chosen.delete();
+      if (f == 1) chosen.push_back(int'(rng.below(num_lanes)));
+      else for (int t = 0; t < int'(num_lanes); t++) chosen.push_back(t);
+
+      // Give each its own window, one error range over all of them
+      low = free_window(desc);
+      foreach (chosen[i]) isolate_tile(desc, chosen[i], low + FAULT_WINDOW * i);
+      add_error_range(low, low + FAULT_WINDOW * chosen.size() - 1, 1'b1, 1'b0);
+      scp_model_add_fault(low, low + FAULT_WINDOW * chosen.size() - 1, 1, 0);
+      $display("[tb] encode, quantizer %0d: read error on the first beat of %0d tiles of the first round, 0x%0h to 0x%0h",
+               params[P_QUANT], chosen.size(), low, low + FAULT_WINDOW * chosen.size() - 1);
+
+      // Status and blocks from the specification, then the whole frame against the model
+      void'(scp_model_expect(desc, 0));
+      foreach (chosen[i]) begin
+        expect_equal($sformatf("model tile %0d read error", chosen[i]),
+                     longint'(scp_model_tile_result(chosen[i], T_STATUS) & TILE_READ_ERR), longint'(TILE_READ_ERR));
+        expect_equal($sformatf("model tile %0d blocks", chosen[i]),
+                     longint'(scp_model_tile_result(chosen[i], T_BLOCKS)), 0);
+      end
+      run_frame(desc, 1'b0);
+      apb_read(REG_LAST_STATUS, status);
+      expect_equal("tile error and read error bits of LAST_STATUS", longint'({status[8], status[5]}), 3);
+      foreach (chosen[i]) check_tile_status(desc, chosen[i], TILE_READ_ERR);
+      clear_faults();
+    end
+
+    // A clean frame afterwards
+    test_smoke_frame();
+  endtask
