@@ -65,7 +65,8 @@ The tests that run in ``make test`` but do not fail it are listed in
   the index). Three are reachable but not reached: a decoded byte count that
   differs from the index (the five such tiles of ``dec_stream_errors``, and the
   tiles of ``dec_byte_count`` whose only fault is that count, all stop through
-  the decoder's header error, with the status and blocks of the model),
+  the decoder's header error, with the status and blocks of the model, and the
+  signal that the point is bound to has not risen in any of them),
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
   traceback that is ready while the levels of the block before leave. The rate
   controller's rewrite added a fourth, a retirement that comes before its
