@@ -335,8 +335,9 @@
   endfunction
 
   // Encoder tiles of two 4x4 blocks whose first beat has a read error, from fast memory, so that
-  // each ends while its lane still copies the context table and the lane takes the next tile at
-  // once. The tiles of the first round fail, on every lane or on one.
+  // each has nothing left to code long before its lane's context copy ends, and the lane takes
+  // the next tile as soon as it reports. The tiles of the first round fail, on every lane or on
+  // one.
   task test_enc_copy_read_error();
     params_t params;
     desc_t desc;
