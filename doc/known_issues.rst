@@ -76,7 +76,7 @@ The tests that run in ``make test`` but do not fail it are listed in
   never be hit, because it asked for the tile to be below its trajectory while
   above the mark. It now asks for a block that is not a row start, and
   ``rate_high_water`` hits it.
-- ``dec_index_unaligned`` fails on the small build with seed 1. Its decode
+- ``dec_index_unaligned`` fails on both builds with seed 1. Its decode
   index gives one tile 82 decoded bytes for two 4x4 blocks (80 bytes), which is
   not a multiple of 8. A tile's region starts at ``16 T`` plus the decoded bytes
   of the tiles before it (interface specification, Coefficient buffer), so

@@ -140,15 +140,15 @@ test bugs because they serve the same purpose.
 ==================================== ======================= ====== ===========================
 Weakness                             Test                    Seeds  Result before the fix
 ==================================== ======================= ====== ===========================
-An encoder tile cut short by a read  ``enc_copy_read_error`` 1 to 3 passes on the small build,
-error reports while its 128-beat                                    so the fault is not caught
-context copy still streams, and the
-next tile's copy restarts under it
+An encoder tile cut short by a read  ``enc_copy_read_error`` 1 to 3 passes on the small build
+error reports while its 128-beat                                    (seeds 1 to 3) and the
+context copy still streams, and the                                 large build (seed 1), so
+next tile's copy restarts under it                                  the fault is not caught
 ==================================== ======================= ====== ===========================
 
 The test gives tiles of two 4x4 blocks a read error on their first beat, from
 memory with a latency of 1 to 4 cycles, with the next tile queued for the same
-lane, on every lane or on one. In every such tile of the three runs the lane's
+lane, on every lane or on one. In every such tile of the three small-build runs the lane's
 report was taken 25 cycles after its copy ended, by a temporary probe of the
 lane's report handshake and of the copy's start and done, which is not kept in
 the repository. The next copy therefore never starts under the old one, and
