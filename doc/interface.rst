@@ -326,7 +326,8 @@ Code                    Check
 1 magic                 magic, version and header bytes as above
 2 field range           chroma, bit depth 8 to 16, quantizer 0 to 2, QP 0 to 63,
                         tile count 1 to 64 and equal to columns times rows,
-                        every first and final QP 0 to 63
+                        every first and final QP 0 to 63, every decoded byte
+                        count a multiple of 8
 3 table identifier      the header's identifier equals that of the named bank
 4 slot range            every slot offset, plus 4, plus its tile bytes, is at most
                         the stream size, and slot offsets are at least 2,304
