@@ -470,6 +470,7 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
   for (t = 0; t < tiles; t++) {
     const uint8_t *entry = header + 256 + 32 * t;
     if (entry[16] > 63 || entry[17] > 63) return 2;
+    if (scp_get_le(entry + 12, 4) & 7) return 2;
   }
 
   if ((uint32_t)scp_get_le(header + 20, 4) != scp_table_ids[frame->bank]) return 3;
