@@ -161,7 +161,6 @@ package scp_pkg;
     CHK_SLOT_RANGE  = 4'd4,
     CHK_COEF_SIZE   = 4'd5,
     CHK_WEIGHT      = 4'd6,
-    CHK_DIR_RANGE   = 4'd7,
     CHK_BUDGET      = 4'd8
   } check_e;
 

@@ -106,6 +106,7 @@ module scp_sched_setup
   logic slot_used_q;
   logic slot_fail_q;
   logic qp_fail_q;
+  logic align_fail_q;
   logic [SumW-1:0] decoded_sum_q;
   logic [SumW-1:0] coef_need_q;
   logic [15:0] grid_q;
@@ -387,6 +388,7 @@ module scp_sched_setup
       slot_used_q <= 1'b0;
       slot_fail_q <= 1'b0;
       qp_fail_q <= 1'b0;
+      align_fail_q <= 1'b0;
       decoded_sum_q <= '0;
     end else if (start_i) begin
       max_blocks_q <= '0;
@@ -397,6 +399,7 @@ module scp_sched_setup
       slot_stage_q <= 1'b0;
       slot_fail_q <= 1'b0;
       qp_fail_q <= 1'b0;
+      align_fail_q <= 1'b0;
       decoded_sum_q <= '0;
     end else begin
       slot_stage_q <= 1'b0;
@@ -441,6 +444,9 @@ module scp_sched_setup
                   entry_mid_q <= item_data_q;
                   if (entry_used) begin
                     decoded_sum_q <= decoded_sum_q + SumW'(item_data_q[63:32]);
+                  end
+                  if (entry_used && (item_data_q[34:32] != 3'd0)) begin
+                    align_fail_q <= 1'b1;
                   end
                 end
                 2'd2: begin
@@ -508,7 +514,7 @@ module scp_sched_setup
       (hdr_word0_q[63:48] != 16'(STREAM_HDR_BYTES));
   assign range_fail = (hdr_chroma > 8'd3) || (hdr_depth < 8'd8) || (hdr_depth > 8'd16) ||
       (hdr_quant > 8'd2) || (hdr_qp > 8'(QP_MAX)) || (hdr_count == 8'd0) ||
-      (hdr_count > 8'(MAX_TILES)) || (grid_q != {8'd0, hdr_count}) || qp_fail_q;
+      (hdr_count > 8'(MAX_TILES)) || (grid_q != {8'd0, hdr_count}) || qp_fail_q || align_fail_q;
   assign table_fail = (hdr_table_id != cfg_i.table_id);
   assign coef_fail = (coef_need_q > SumW'(cfg_i.coef_size));
   assign weight_fail = weight_zero_q && (decode ? hdr_scaling_on : cfg_i.scaling_en);
