@@ -662,17 +662,27 @@
   endtask
 
   // Decode frame in which one tile's decoded bytes in the index are 2 too many, which is not a
-  // multiple of 8, so that the regions of the later tiles start off a word
+  // multiple of 8, so that setup must refuse the frame before any tile runs
   task test_dec_index_unaligned();
     params_t params;
     desc_t desc;
+    logic [31:0] status;
     start_tests();
     byte_count_frame(0, params, desc);
     add_decoded_bytes(desc, 1, 2);
-    $display("[tb] decode tile 1: 2 decoded bytes too many in the index, so tiles 2 to %0d start 2 bytes off a word",
-             BYTE_COUNT_TILES - 1);
+    $display("[tb] decode tile 1: 2 decoded bytes too many in the index, not a multiple of 8");
+
+    // Take the refusal and its code from the model
     void'(scp_model_expect(desc, 0));
-    expect_equal("model tile 1 decode error", longint'(scp_model_tile_result(1, T_STATUS) & TILE_DECODE_ERR),
-                 longint'(TILE_DECODE_ERR));
+    expect_equal("model setup check error", (scp_model_result(R_FRAME_STATUS) >> FS_SETUP_CHECK_ERR) & 1,
+                 1);
+    expect_equal("model check code", scp_model_result(R_CHECK_CODE), CHK_FIELD_RANGE);
+    expect_equal("model tiles run", scp_model_result(R_TILES), 0);
+
+    // Compare memory with the model, which writes the record alone
     run_frame(desc, 1'b1);
+    apb_read(REG_STATUS, status);
+    expect_equal("STATUS check code", status[5:2], scp_model_result(R_CHECK_CODE));
+    $display("[tb] setup refused the frame with check code %0d, nothing written to the tiles",
+             status[5:2]);
   endtask
