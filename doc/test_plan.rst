@@ -58,7 +58,8 @@ Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
                                      ``dec_stream_errors``, ``dec_byte_count``,
-                                     ``dec_index_unaligned``
+                                     ``dec_index_unaligned``,
+                                     ``dec_escape_byte_count``
 Context table banks                  ``busy_bank``
 AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_start_read_error``,

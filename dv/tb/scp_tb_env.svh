@@ -1313,6 +1313,7 @@ class scp_tb_env;
       "dec_stream_errors": test_dec_stream_errors();
       "dec_byte_count": test_dec_byte_count();
       "dec_index_unaligned": test_dec_index_unaligned();
+      "dec_escape_byte_count": test_dec_escape_byte_count();
       "reg_races": test_reg_races();
       "reg_w1c_race": test_reg_w1c_race();
       "enc_fast_blocks": test_enc_fast_blocks();

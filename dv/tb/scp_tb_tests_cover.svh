@@ -686,3 +686,61 @@
     $display("[tb] setup refused the frame with check code %0d, nothing written to the tiles",
              status[5:2]);
   endtask
+
+  // Decode a tile that ends through the tail escape with 8 decoded bytes too many in its index.
+  // The per-block size check passes every raw block, so the count is compared only after the
+  // last raw block is written.
+  task test_dec_escape_byte_count();
+    localparam int Tile = 1;
+    params_t params;
+    desc_t desc;
+    desc_t decoded;
+    int unsigned cap;
+    int unsigned limit;
+    int first;
+    int unsigned expected;
+    longint unsigned record;
+    rate_options(1'b1);
+    start_tests();
+    rate_params(params, 64, 3, rng.between(10, 40));
+    rate_make(params, desc);
+
+    // Raise the cap from the smallest one until the tile codes blocks before its escape
+    limit = int'(need_bytes(desc));
+    cap = 0;
+    first = -1;
+    for (int unsigned trial = smallest_cap(desc); trial < limit && first <= 0; trial += 32) begin
+      desc_set_budget(desc, budget_for_cap(desc, trial));
+      void'(scp_model_expect(desc, 0));
+      if (first_escape(Tile) < 0) break;
+      cap = trial;
+      first = first_escape(Tile);
+    end
+    if (first < 0) $fatal(1, "TEST FAILED %s: tile %0d does not escape", test_name, Tile);
+    desc_set_budget(desc, budget_for_cap(desc, cap));
+    $display("[tb] cap %0d bytes: tile %0d escapes at block %0d of %0d", cap, Tile, first,
+             params[P_BLOCKS]);
+    rate_frame(desc, 1'b0);
+
+    // Decode the stream with the tile's decoded bytes raised by one word
+    decode_of(desc, decoded);
+    add_decoded_bytes(decoded, Tile, 8);
+    $display("[tb] decoding the stream with 8 decoded bytes too many for tile %0d", Tile);
+    void'(scp_model_expect(decoded, 0));
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      expected = (t == Tile) ? TILE_DECODE_ERR : 0;
+      expect_equal($sformatf("model tile %0d decode error", t),
+                   scp_model_tile_result(t, T_STATUS) & TILE_DECODE_ERR, expected);
+    end
+    expect_equal("model tile escape", scp_model_tile_result(Tile, T_STATUS) & TILE_ESCAPED,
+                 TILE_ESCAPED);
+    expect_equal("model tile blocks", scp_model_tile_result(Tile, T_BLOCKS), params[P_BLOCKS]);
+    run_frame(decoded, 1'b1);
+
+    // Status of each tile in the record
+    record = desc_addr(decoded, D_RECORD_LO);
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      expect_equal($sformatf("record tile %0d status", t), mem_read8(record + REC_TILES + 8 * t + 5),
+                   scp_model_tile_result(t, T_STATUS));
+    end
+  endtask
