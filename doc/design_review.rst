@@ -44,9 +44,9 @@ First review
      - The index gives one 4x4 block in tile 63, a corrupt shape decodes as
        64x64 and 2,056 bytes land past the buffer.
      - Decode descriptors carry both buffer sizes, setup checks header, slots
-       and decoded bytes, and each block's size is checked against the tile's
-       remaining bytes.
-     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``, ``dec_byte_count`` (decoded bytes in the index above what the tile's blocks fill), ``dec_index_unaligned`` (decoded bytes that are not a multiple of 8, which fails because the later tiles are written 2 bytes low, see the known issues)
+       and decoded bytes (their sum, and each a multiple of 8), and each
+       block's size is checked against the tile's remaining bytes.
+     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``, ``dec_byte_count`` (decoded bytes in the index above what the tile's blocks fill), ``dec_index_unaligned`` (decoded bytes that are not a multiple of 8, refused by the field range setup check), ``dec_escape_byte_count`` (decoded bytes 8 above what a tile ending through the tail escape fills)
    * - 4
      - Prefetched reads of an aborted tile feed the next tile
      - high

@@ -133,19 +133,6 @@ The tests that run in ``make test`` but do not fail it are listed in
   never be hit, because it asked for the tile to be below its trajectory while
   above the mark. It now asks for a block that is not a row start, and
   ``rate_high_water`` hits it.
-- ``dec_index_unaligned`` fails on both builds with seed 1. Its decode
-  index gives one tile 82 decoded bytes for two 4x4 blocks (80 bytes), which is
-  not a multiple of 8. A tile's region starts at ``16 T`` plus the decoded bytes
-  of the tiles before it (interface specification, Coefficient buffer), so
-  every later region starts 2 bytes past an 8-byte boundary. The model writes
-  tile 2 at offset 0x122 as the specification gives, and reports the short tile
-  as a decode error. The design reports the same error but writes tile 2 and
-  every later tile 2 bytes low, from the 8-byte boundary, so 2 bytes land in
-  the short tile's region past its blocks. The specification is not consistent
-  for such an index either, because directory offsets must be multiples of 8,
-  and no setup check refuses it. Either a setup check must refuse decoded bytes
-  that are not a multiple of 8, or the decoder must write regions that start
-  off a word.
 - ``dec_axi_errors`` and ``tile_write_error`` found that a write error on a
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
