@@ -111,19 +111,23 @@ The tests that run in ``make test`` but do not fail it are listed in
   (1,769 of 1,806), and every unit is above 90% in both, the lowest being
   ``scp_bacd`` in branches (94.94%) and ``scp_bin`` in lines (95.42%). Most
   uncovered branches are in ``scp_bacd_hdr`` (11) and ``scp_bin`` (5).
-- 377 of the 385 cover points were hit on that data. The eight others
-  are listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
+- 377 of the 385 cover points were hit on that data. Those of the eight
+  others that are still open are listed with their reasons in
+  ``dv/coverage/known_misses.txt``. Four cannot be
   reached under the specification: the cap overflow, at ``scp_pack`` and in
   the tile status, because the cap check keeps every tile inside its slot, the
   directory range check code, which the specification does not define (its bin
-  has since been removed from the check-code cover point), and an
+  and the code itself have since been removed), and an
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
-  the index). Three are reachable but not reached: a decoded byte count that
-  differs from the index (the five such tiles of ``dec_stream_errors``, and the
-  tiles of ``dec_byte_count`` whose only fault is that count, all stop through
-  the decoder's header error, with the status and blocks of the model, and the
-  signal that the point is bound to has not risen in any of them),
+  the index). Three were reachable but not reached. The first, a decoded byte
+  count that differs from the index, is bound to a signal of ``scp_bacd`` that
+  is formed only when the last block of a tile is written after the tail
+  escape. The tiles of ``dec_stream_errors`` and ``dec_byte_count`` stop at
+  the decoder's header error first. ``dec_escape_byte_count`` now decodes a
+  tile that ends through the tail escape with 8 decoded bytes too many in its
+  index, and hits the point in a run of the small build with coverage, which
+  the figures above do not include yet. The other two are
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
   traceback that is ready while the levels of the block before leave. The rate
   controller's rewrite added a fourth, a retirement that comes before its
