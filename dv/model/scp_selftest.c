@@ -997,6 +997,27 @@ static void test_corruption(void) {
   }
   printf("  %ld tile decodes, %ld decode errors, %ld flipped tiles decoded wrongly without error\n",
          decodes, errors, silent);
+
+  /* Decoded bytes that are not a multiple of 8 fail the field range check */
+  {
+    int p[32];
+    int desc[16];
+    uint8_t value[4];
+    uint64_t entry;
+    base_params(p, 20999);
+    p[SCP_P_TILE_COLS] = 4;
+    p[SCP_P_BLOCKS] = 2;
+    scp_model_make_decode(p, desc);
+    entry = ((uint64_t)(uint32_t)desc[6] | ((uint64_t)(uint32_t)desc[7] << 32)) + 256 + 32 + 12;
+    scp_put_le(value, scp_mem_get32(entry) + 2, 4);
+    scp_mem_put(entry, value, 4);
+    desc[13] += 2;
+    scp_model_expect(desc, 0);
+    EXPECT(scp_model_result(SCP_R_CHECK_CODE) == 2, "decoded bytes off a word gave check code %lld",
+           scp_model_result(SCP_R_CHECK_CODE));
+    EXPECT(scp_model_result(SCP_R_FRAME_STATUS) == FS_SETUP_CHECK_ERR,
+           "decoded bytes off a word gave status 0x%llx", scp_model_result(SCP_R_FRAME_STATUS));
+  }
 }
 
 /* Unit-level calls against the frame-level code and hand-worked values */
