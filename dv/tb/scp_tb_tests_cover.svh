@@ -674,8 +674,8 @@
 
     // Take the refusal and its code from the model
     void'(scp_model_expect(desc, 0));
-    expect_equal("model setup check error", (scp_model_result(R_FRAME_STATUS) >> FS_SETUP_CHECK_ERR) & 1,
-                 1);
+    expect_equal("model setup check error",
+                 (scp_model_result(R_FRAME_STATUS) >> FS_SETUP_CHECK_ERR) & 1, 1);
     expect_equal("model check code", scp_model_result(R_CHECK_CODE), CHK_FIELD_RANGE);
     expect_equal("model tiles run", scp_model_result(R_TILES), 0);
 
@@ -740,7 +740,7 @@
     // Status of each tile in the record
     record = desc_addr(decoded, D_RECORD_LO);
     for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
-      expect_equal($sformatf("record tile %0d status", t), mem_read8(record + REC_TILES + 8 * t + 5),
-                   scp_model_tile_result(t, T_STATUS));
+      expect_equal($sformatf("record tile %0d status", t),
+                   mem_read8(record + REC_TILES + 8 * t + 5), scp_model_tile_result(t, T_STATUS));
     end
   endtask
