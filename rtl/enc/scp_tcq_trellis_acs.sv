@@ -64,6 +64,7 @@ module scp_tcq_trellis_acs
   logic    [States-1:0]              a_first_even_q;
   logic    [States-1:0][1:0][1:0][COST_W-1:0] a_second_q;
   logic    [States-1:0][1:0]         a_second_even_q;
+  levels_t                           a_level_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RATE_W-1:0] position_rate(input logic zero, input cand_t cand,
@@ -150,6 +151,12 @@ module scp_tcq_trellis_acs
     return difference[COST_W+1];
   endfunction
 
+  // Look up the context costs of both positions
+  pos_costs_t [1:0] costs;
+
+  assign costs[0] = costs_of(step_i.states[0]);
+  assign costs[1] = costs_of(step_i.states[1]);
+
   // Branch costs of every coded source state
   logic [States-1:0][1:0][COST_W-1:0] first_cost;
   logic [States-1:0] first_even;
@@ -191,17 +198,17 @@ module scp_tcq_trellis_acs
       band = (s == 0) ? 2'd0 : 2'(s - 1);
       {fs, fg, rice_rem, rice_abs} = sums[0];
       zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-          position_rate(1'b1, step_i.cand[0][k][0], step_i.costs[0], band, fs, fg, rice_rem,
+          position_rate(1'b1, step_i.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
                         rice_abs, pass3_first, k));
       even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-          position_rate(1'b0, step_i.cand[0][k][0], step_i.costs[0], band, fs, fg, rice_rem,
+          position_rate(1'b0, step_i.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
                         rice_abs, pass3_first, k));
       first_even[s] = step_i.cand[0][k][0].nonzero && even_wins(step_i.cand[0][k][0].distortion,
           even_charge, step_i.dist0[0], zero_charge);
       first_cost[s][0] = first_even[s] ? COST_W'(step_i.cand[0][k][0].distortion) + even_charge
           : COST_W'(step_i.dist0[0]) + zero_charge;
       first_cost[s][1] = COST_W'(step_i.cand[0][k][1].distortion) + rate_cost(step_i.lambda,
-          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][1], step_i.costs[0], band,
+          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][1], costs[0], band,
                                              fs, fg, rice_rem, rice_abs, pass3_first, k));
 
       // Second position in the state after the first
@@ -212,10 +219,10 @@ module scp_tcq_trellis_acs
         k = middle[1];
         band = (middle == 2'd0) ? 2'd0 : middle - 2'd1;
         zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-            position_rate(1'b1, step_i.cand[1][k][0], step_i.costs[1], band, fs, fg, rice_rem,
+            position_rate(1'b1, step_i.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
                           rice_abs, pass3_second, k));
         even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-            position_rate(1'b0, step_i.cand[1][k][0], step_i.costs[1], band, fs, fg, rice_rem,
+            position_rate(1'b0, step_i.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
                           rice_abs, pass3_second, k));
         second_even[s][r1] = step_i.cand[1][k][0].nonzero && even_wins(
             step_i.cand[1][k][0].distortion, even_charge, step_i.dist0[1], zero_charge);
@@ -223,7 +230,7 @@ module scp_tcq_trellis_acs
             ? COST_W'(step_i.cand[1][k][0].distortion) + even_charge
             : COST_W'(step_i.dist0[1]) + zero_charge;
         second_cost[s][r1][1] = COST_W'(step_i.cand[1][k][1].distortion) + rate_cost(step_i.lambda,
-            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][1], step_i.costs[1],
+            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][1], costs[1],
                                                band, fs, fg, rice_rem, rice_abs, pass3_second,
                                                k));
       end
@@ -245,6 +252,7 @@ module scp_tcq_trellis_acs
     a_first_even_q <= first_even;
     a_second_q <= second_cost;
     a_second_even_q <= second_even;
+    a_level_q <= step_levels(step_i.zc, step_i.neg);
   end
 
   // Add, compare and select
@@ -303,9 +311,9 @@ module scp_tcq_trellis_acs
             + metric_t'(a_second_q[s][par[1]][par[0]])
             + ((a_step_q.group_first && a_step_q.group_inner) ? metric_t'(a_step_q.cgf1_cost) : '0);
         cand_even[e][s] = {a_first_even_q[s] && !par[1], a_second_even_q[s][par[1]] && !par[0]};
-        cand_level[e][s][0] = (par[1] || cand_even[e][s][1]) ? a_step_q.level[0][s>>1][par[1]] : '0;
+        cand_level[e][s][0] = (par[1] || cand_even[e][s][1]) ? a_level_q[0][s>>1][par[1]] : '0;
         cand_level[e][s][1] = (par[0] || cand_even[e][s][0]) ?
-            a_step_q.level[1][middle[1]][par[0]] : '0;
+            a_level_q[1][middle[1]][par[0]] : '0;
         rem = rem_after(rem_q[s], cand_level[e][s][0], 1'b0);
         cand_rem[e][s] = rem_after(rem, cand_level[e][s][1], 1'b0);
       end
@@ -321,8 +329,8 @@ module scp_tcq_trellis_acs
         cand_value[e][4] = pred_uncoded + metric_t'(a_step_q.exit_cost[0][r1])
             + metric_t'(a_step_q.after_exit_cost[r1][r2]);
         cand_even[e][4] = {1'b0, a_step_q.after_exit_even[r1] && !r2};
-        cand_level[e][4][0] = a_step_q.level[0][0][r1];
-        cand_level[e][4][1] = (r2 || cand_even[e][4][0]) ? a_step_q.level[1][r1][r2] : '0;
+        cand_level[e][4][0] = a_level_q[0][0][r1];
+        cand_level[e][4][1] = (r2 || cand_even[e][4][0]) ? a_level_q[1][r1][r2] : '0;
         rem = rem_after(a_step_q.rem0, cand_level[e][4][0], 1'b1);
         cand_rem[e][4] = rem_after(rem, cand_level[e][4][1], 1'b0);
       end
@@ -332,7 +340,7 @@ module scp_tcq_trellis_acs
         cand_valid[e][5] = a_step_q.exit_ok[1][e>>1];
         cand_value[e][5] = pred_uncoded + metric_t'(a_step_q.dist0[0])
             + metric_t'(a_step_q.exit_cost[1][e>>1]);
-        cand_level[e][5][1] = a_step_q.level[1][0][e>>1];
+        cand_level[e][5][1] = a_level_q[1][0][e>>1];
         cand_rem[e][5] = rem_after(a_step_q.rem0, cand_level[e][5][1], 1'b1);
       end
 

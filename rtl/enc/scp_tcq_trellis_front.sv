@@ -191,8 +191,7 @@ module scp_tcq_trellis_front
     return step;
   endfunction
 
-  // Candidate levels and reconstruction products
-  logic [1:0][1:0][1:0][ZC_W-1:0] level_q;
+  // Reconstruction products of the candidate levels
   logic [1:0][1:0][1:0][31:0] recon_q;
 
   // Every candidate level is the lowest one plus 0, 1 or 2, so one product serves both
@@ -215,7 +214,6 @@ module scp_tcq_trellis_front
           logic [2:0] offset;
           level = (base[0] == r[0]) ? base : base + 16'd1;
           offset = 3'({level - lowest, 1'b0}) - 3'(k);
-          level_q[lane][k][r] <= level;
           recon_q[lane][k][r] <= (level == '0) ? '0
               : twice + scale_step(weight_scale2_q[lane], offset);
         end
@@ -225,7 +223,6 @@ module scp_tcq_trellis_front
 
   // Reconstruction by equation (4) and the clip
   logic [1:0][1:0][1:0][17:0] diff_q;
-  logic [1:0][1:0][1:0][ZC_W-1:0] level2_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -246,13 +243,11 @@ module scp_tcq_trellis_front
         end
       end
     end
-    level2_q <= level_q;
   end
 
-  // Distortions and level facts
-  cand_t [1:0][1:0][1:0] cand_q;
+  // Distortions
+  logic [1:0][1:0][1:0][DIST_W-1:0] distortion_q;
   logic [1:0][DIST_W-1:0] dist0_q;
-  logic [1:0][1:0][1:0][ZC_W-1:0] level3_q;
   logic [1:0][ZC_W-1:0] zc2_q;
   logic [1:0][ZC_W-1:0] zc3_q;
   logic [1:0][ZC_W-1:0] zc4_q;
@@ -265,31 +260,14 @@ module scp_tcq_trellis_front
       dist0_q[lane] <= DIST_W'(token_q[5].tap.abs[lane] * token_q[5].tap.abs[lane]);
       for (int k = 0; k < 2; k++) begin
         for (int r = 0; r < 2; r++) begin
-          logic [ZC_W-1:0] level;
           logic signed [17:0] diff;
           logic [17:0] magnitude;
-          level = level2_q[lane][k][r];
           diff = $signed(diff_q[lane][k][r]);
           magnitude = (diff < 0) ? 18'(-diff) : 18'(diff);
-          cand_q[lane][k][r].distortion <= DIST_W'(magnitude * magnitude);
-          cand_q[lane][k][r].nonzero <= (level != '0);
-          cand_q[lane][k][r].gt1 <= (level > 16'd1);
-          cand_q[lane][k][r].par <= level[0];
-          cand_q[lane][k][r].gt3 <= (level > 16'd3);
-          cand_q[lane][k][r].partial <= (level > 16'd3) ? {2'b10, level[0]} : 3'(level);
-          cand_q[lane][k][r].capped <= (level > 16'd15) ? 4'd15 : level[3:0];
-          for (int m = 0; m < 4; m++) begin
-            logic [16:0] pos0;
-            logic [16:0] dec;
-            pos0 = 17'(k + 1) << m;
-            dec = (17'(level) <= pos0) ? 17'(level) - 17'd1 : 17'(level);
-            cand_q[lane][k][r].rice1[m] <= rice_length(17'((level - 16'd4) >> 1), 2'(m));
-            cand_q[lane][k][r].rice3[m] <= rice_length(dec, 2'(m));
-          end
+          distortion_q[lane][k][r] <= DIST_W'(magnitude * magnitude);
         end
       end
     end
-    level3_q <= level2_q;
   end
 
   // Block, group and step positions, tracked where the shadow is read
@@ -306,11 +284,15 @@ module scp_tcq_trellis_front
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   t3_block;
   shadow_t                shadow_q;
+  levels_t                level2;
 
   assign t5 = token_q[5];
   assign t3 = token_q[3];
   assign t5_pair = valid_q[5] && t5.tap.pair;
   assign t5_first = t5_pair && (t5.tap.group == t5.tap.start_group) && (t5.tap.scan[0] == 4'd15);
+
+  // Form the candidate levels again from q*, rather than carry them down the stages
+  assign level2 = step_levels(zc3_q, t5.tap.neg);
 
   // Register the shadow, so that its lookups start from a flop
   always_ff @(posedge clk_i) begin
@@ -382,7 +364,12 @@ module scp_tcq_trellis_front
     end
   end
 
-  // Context costs of both positions from the shadow
+  // Context states and costs of both positions from the shadow
+  function automatic logic [PQ_W-1:0] entry_state(input shadow_t entries,
+                                                  input logic [7:0] index);
+    return entries[index];
+  endfunction
+
   function automatic logic [7:0] entry_cost(input shadow_t entries, input logic [7:0] index,
                                             input logic bin);
     return bin_cost(entries[index], bin);
@@ -431,19 +418,8 @@ module scp_tcq_trellis_front
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Level facts that the exit rates need, ahead of the candidate register
-  function automatic cand_t level_facts(input logic [ZC_W-1:0] level);
-    cand_t facts;
-    facts = '0;
-    facts.nonzero = (level != '0);
-    facts.gt1 = (level > 16'd1);
-    facts.par = level[0];
-    facts.gt3 = (level > 16'd3);
-    facts.rice1[0] = rice_length(17'((level - 16'd4) >> 1), 2'd0);
-    return facts;
-  endfunction
-
-  pos_costs_t [1:0] costs;
+  pos_states_t [1:0] states;
+  pos_costs_t after_costs;
   logic [1:0][1:0][7:0][7:0] unused_last;
   logic [1:0][RATE_W-1:0] last_rate;
   logic [1:0][2:0][1:0][7:0] exit_ctx;
@@ -522,18 +498,14 @@ module scp_tcq_trellis_front
       end
       for (int t = 0; t < 3; t++) begin
         for (int fs = 0; fs < 4; fs++) begin
-          for (int b = 0; b < 2; b++) begin
-            costs[lane].sig[t][fs][b] = entry_cost(shadow_q,
-                8'(SH_SIG) + sig_base + 8'((chroma ? 8 : 12) * t) + 8'(fs), b[0]);
-          end
+          states[lane].sig[t][fs] = entry_state(shadow_q,
+              8'(SH_SIG) + sig_base + 8'((chroma ? 8 : 12) * t) + 8'(fs));
         end
       end
       for (int fg = 0; fg < 5; fg++) begin
-        for (int b = 0; b < 2; b++) begin
-          costs[lane].gt1[fg][b] = entry_cost(shadow_q, 8'(SH_GT1) + gt_base + 8'(fg), b[0]);
-          costs[lane].par[fg][b] = entry_cost(shadow_q, 8'(SH_PAR) + gt_base + 8'(fg), b[0]);
-          costs[lane].gt3[fg][b] = entry_cost(shadow_q, 8'(SH_GT3) + gt_base + 8'(fg), b[0]);
-        end
+        states[lane].gt1[fg] = entry_state(shadow_q, 8'(SH_GT1) + gt_base + 8'(fg));
+        states[lane].par[fg] = entry_state(shadow_q, 8'(SH_PAR) + gt_base + 8'(fg));
+        states[lane].gt3[fg] = entry_state(shadow_q, 8'(SH_GT3) + gt_base + 8'(fg));
       end
       for (int b = 0; b < 2; b++) begin
         exit_ctx[lane][0][b] = entry_cost(shadow_q, 8'(SH_GT1) + gt_zero, b[0]);
@@ -544,15 +516,17 @@ module scp_tcq_trellis_front
           + last_coord_rate(shadow_q, y, t5.tap.log2h, 8'(SH_LAST_Y), chroma)
           + RATE_W'(entry_cost(shadow_q, cbf_index, 1'b1));
       for (int r = 0; r < 2; r++) begin
-        exit_rate[lane][r] = exit_level_rate(level_facts(level2_q[lane][0][r]), exit_ctx[lane]);
+        exit_rate[lane][r] = exit_level_rate(level_facts(level2[lane][0][r], 1'b0),
+                                             exit_ctx[lane]);
       end
     end
 
     // The position after an exit at the first one is in state 0 or 2 with an empty template
+    after_costs = costs_of(states[1]);
     for (int k = 0; k < 2; k++) begin
-      after_rate[k][0] = plain_rate(level_facts(level2_q[1][k][0]), 1'b1, costs[1], 2'(k));
-      after_rate[k][1] = plain_rate(level_facts(level2_q[1][k][0]), 1'b0, costs[1], 2'(k));
-      after_rate[k][2] = plain_rate(level_facts(level2_q[1][k][1]), 1'b0, costs[1], 2'(k));
+      after_rate[k][0] = plain_rate(level_facts(level2[1][k][0], k[0]), 1'b1, after_costs, 2'(k));
+      after_rate[k][1] = plain_rate(level_facts(level2[1][k][0], k[0]), 1'b0, after_costs, 2'(k));
+      after_rate[k][2] = plain_rate(level_facts(level2[1][k][1], k[0]), 1'b0, after_costs, 2'(k));
     end
   end
 
@@ -562,7 +536,7 @@ module scp_tcq_trellis_front
   logic                    s6_first_q;
   logic [2:0]              s6_step_in_group_q;
   logic [STEP_W-1:0]       s6_step_q;
-  pos_costs_t [1:0]        s6_costs_q;
+  pos_states_t [1:0]       s6_states_q;
   logic [1:0][RATE_W-1:0]  s6_last_rate_q;
   logic [1:0][1:0][RATE_W-1:0] s6_exit_rate_q;
   logic [1:0][2:0][RATE_W-1:0] s6_after_rate_q;
@@ -585,7 +559,7 @@ module scp_tcq_trellis_front
     s6_first_q <= t5_first;
     s6_step_in_group_q <= step_in_group;
     s6_step_q <= t5_first ? '0 : step_q;
-    s6_costs_q <= costs;
+    s6_states_q <= states;
     s6_last_rate_q <= last_rate;
     s6_exit_rate_q <= exit_rate;
     s6_after_rate_q <= after_rate;
@@ -607,8 +581,11 @@ module scp_tcq_trellis_front
   end
 
   step_t step;
+  levels_t level3;
   logic [LAMBDA_W-1:0] lambda;
   logic [LSHIFT_W-1:0] lambda_shift;
+
+  assign level3 = step_levels(zc4_q, s6_token_q.tap.neg);
 
   assign lambda = s6_token_q.params.lambda;
   assign lambda_shift = s6_token_q.params.lambda_shift;
@@ -629,9 +606,15 @@ module scp_tcq_trellis_front
     step.neg = s6_token_q.tap.neg;
     step.zc = zc4_q;
     step.dist0 = dist0_q;
-    step.level = level3_q;
-    step.cand = cand_q;
-    step.costs = s6_costs_q;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int r = 0; r < 2; r++) begin
+          step.cand[lane][k][r] = level_facts(level3[lane][k][r], k[0]);
+          step.cand[lane][k][r].distortion = distortion_q[lane][k][r];
+        end
+      end
+    end
+    step.states = s6_states_q;
     step.lambda = lambda;
     step.lambda_shift = lambda_shift;
     step.rem0 = s6_token_q.params.rem0;
@@ -641,8 +624,8 @@ module scp_tcq_trellis_front
     step.cbf0_cost = rate_cost(lambda, lambda_shift, RATE_W'(s6_cbf0_q));
     for (int lane = 0; lane < 2; lane++) begin
       for (int r = 0; r < 2; r++) begin
-        step.exit_ok[lane][r] = cand_q[lane][0][r].nonzero;
-        step.exit_cost[lane][r] = COST_W'(cand_q[lane][0][r].distortion)
+        step.exit_ok[lane][r] = step.cand[lane][0][r].nonzero;
+        step.exit_cost[lane][r] = COST_W'(step.cand[lane][0][r].distortion)
             + rate_cost(lambda, lambda_shift, s6_exit_rate_q[lane][r])
             + rate_cost(lambda, lambda_shift, s6_last_rate_q[lane]);
       end
@@ -655,13 +638,13 @@ module scp_tcq_trellis_front
       logic [COST_W+1:0] difference;
       zero_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][0]);
       even_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][1]);
-      difference = (COST_W + 2)'(cand_q[1][k][0].distortion) + (COST_W + 2)'(even_rate_cost)
+      difference = (COST_W + 2)'(step.cand[1][k][0].distortion) + (COST_W + 2)'(even_rate_cost)
           - (COST_W + 2)'(dist0_q[1]) - (COST_W + 2)'(zero_rate_cost);
-      step.after_exit_even[k] = cand_q[1][k][0].nonzero && difference[COST_W+1];
+      step.after_exit_even[k] = step.cand[1][k][0].nonzero && difference[COST_W+1];
       step.after_exit_cost[k][0] = step.after_exit_even[k]
-          ? COST_W'(cand_q[1][k][0].distortion) + even_rate_cost
+          ? COST_W'(step.cand[1][k][0].distortion) + even_rate_cost
           : COST_W'(dist0_q[1]) + zero_rate_cost;
-      step.after_exit_cost[k][1] = COST_W'(cand_q[1][k][1].distortion)
+      step.after_exit_cost[k][1] = COST_W'(step.cand[1][k][1].distortion)
           + rate_cost(lambda, lambda_shift, s6_after_rate_q[k][2]);
     end
   end

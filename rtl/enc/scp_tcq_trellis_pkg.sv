@@ -3,6 +3,7 @@
 package scp_tcq_trellis_pkg;
 
   import scp_pkg::*;
+  import scp_tcq_cost_pkg::*;
 
   localparam int unsigned METRIC_W = 42;
   localparam int unsigned DIST_W = 31;
@@ -57,7 +58,7 @@ package scp_tcq_trellis_pkg;
     logic [1:0][31:0]             scaled;
   } tap_t;
 
-  // Per-level facts that the rate and the window need
+  // Per-level facts that the rate needs
   typedef struct packed {
     logic                  nonzero;
     logic                  gt1;
@@ -65,10 +66,11 @@ package scp_tcq_trellis_pkg;
     logic                  gt3;
     logic [3:0][RICE_LEN_W-1:0] rice1;
     logic [3:0][RICE_LEN_W-1:0] rice3;
-    logic [2:0]            partial;
-    logic [3:0]            capped;
     logic [DIST_W-1:0]     distortion;
   } cand_t;
+
+  // Candidate levels of both positions, by quantizer and parity
+  typedef logic [1:0][1:0][1:0][ZC_W-1:0] levels_t;
 
   // Context costs of one position
   typedef struct packed {
@@ -77,6 +79,14 @@ package scp_tcq_trellis_pkg;
     logic [4:0][1:0][7:0]      par;
     logic [4:0][1:0][7:0]      gt3;
   } pos_costs_t;
+
+  // Context states of one position, from which its costs are looked up
+  typedef struct packed {
+    logic [2:0][3:0][PQ_W-1:0] sig;
+    logic [4:0][PQ_W-1:0]      gt1;
+    logic [4:0][PQ_W-1:0]      par;
+    logic [4:0][PQ_W-1:0]      gt3;
+  } pos_states_t;
 
   // One step leaving the front end
   typedef struct packed {
@@ -94,9 +104,8 @@ package scp_tcq_trellis_pkg;
     logic [1:0]                   neg;
     logic [1:0][ZC_W-1:0]         zc;
     logic [1:0][DIST_W-1:0]       dist0;
-    logic [1:0][1:0][1:0][ZC_W-1:0] level;
     cand_t [1:0][1:0][1:0]        cand;
-    pos_costs_t [1:0]             costs;
+    pos_states_t [1:0]            states;
     logic [LAMBDA_W-1:0]          lambda;
     logic [LSHIFT_W-1:0]          lambda_shift;
     logic [REM_W-1:0]             rem0;
@@ -227,6 +236,68 @@ package scp_tcq_trellis_pkg;
     end
     return RICE_LEN_W'(6) + RICE_LEN_W'({ones, 1'b0}) + RICE_LEN_W'(1) + RICE_LEN_W'(param)
         + RICE_LEN_W'(1);
+  endfunction
+
+  // Candidate levels of one position around q*, for both quantizers and both parities
+  function automatic logic [1:0][1:0][ZC_W-1:0] candidates(input logic [ZC_W-1:0] zc,
+                                                           input logic neg);
+    logic [1:0][1:0][ZC_W-1:0] levels;
+    logic [ZC_W-1:0] cap;
+    cap = neg ? 16'd32767 : 16'd32766;
+    for (int k = 0; k < 2; k++) begin
+      logic [ZC_W:0] half;
+      logic [ZC_W-1:0] base;
+      half = ({1'b0, zc} + 17'(k)) >> 1;
+      base = (half > 17'(cap)) ? cap : half[15:0];
+      for (int r = 0; r < 2; r++) begin
+        levels[k][r] = (base[0] == r[0]) ? base : base + 16'd1;
+      end
+    end
+    return levels;
+  endfunction
+
+  function automatic levels_t step_levels(input logic [1:0][ZC_W-1:0] zc, input logic [1:0] neg);
+    levels_t levels;
+    for (int lane = 0; lane < 2; lane++) begin
+      levels[lane] = candidates(zc[lane], neg[lane]);
+    end
+    return levels;
+  endfunction
+
+  // Rate facts of a level of quantizer k, without its distortion
+  function automatic cand_t level_facts(input logic [ZC_W-1:0] level, input logic k);
+    cand_t facts;
+    facts = '0;
+    facts.nonzero = (level != '0);
+    facts.gt1 = (level > 16'd1);
+    facts.par = level[0];
+    facts.gt3 = (level > 16'd3);
+    for (int m = 0; m < 4; m++) begin
+      logic [16:0] pos0;
+      logic [16:0] dec;
+      pos0 = 17'({1'b0, k} + 2'd1) << m;
+      dec = (17'(level) <= pos0) ? 17'(level) - 17'd1 : 17'(level);
+      facts.rice1[m] = rice_length(17'((level - 16'd4) >> 1), 2'(m));
+      facts.rice3[m] = rice_length(dec, 2'(m));
+    end
+    return facts;
+  endfunction
+
+  function automatic pos_costs_t costs_of(input pos_states_t states);
+    pos_costs_t costs;
+    for (int b = 0; b < 2; b++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int fs = 0; fs < 4; fs++) begin
+          costs.sig[t][fs][b] = bin_cost(states.sig[t][fs], b[0]);
+        end
+      end
+      for (int fg = 0; fg < 5; fg++) begin
+        costs.gt1[fg][b] = bin_cost(states.gt1[fg], b[0]);
+        costs.par[fg][b] = bin_cost(states.par[fg], b[0]);
+        costs.gt3[fg][b] = bin_cost(states.gt3[fg], b[0]);
+      end
+    end
+    return costs;
   endfunction
 
   // Lambda times a rate, in the units of the distortion
