@@ -35,6 +35,7 @@ rtl/enc/scp_rc.sv
 rtl/enc/scp_sdh.sv
 rtl/enc/scp_tcq_cost_pkg.sv
 rtl/enc/scp_tcq_trellis_pkg.sv
+rtl/enc/scp_tcq_trellis_costs.sv
 rtl/enc/scp_tcq_trellis_front.sv
 rtl/enc/scp_tcq_trellis_acs.sv
 rtl/enc/scp_tcq_trellis_trace.sv
