@@ -223,8 +223,20 @@ module scp_tcq_quant
     end
   end
 
-  // Block metadata in issue order
-  block_meta_t                           meta_push;
+  // Block metadata in issue order. A coded block's group flags are taken from the flags FIFO
+  // when its block item leaves, and an uncoded block has none, so this FIFO leaves them out.
+  typedef struct packed {
+    block_hdr_t             hdr;
+    logic [QP_W-1:0]        qp;
+    logic                   cbf;
+    logic [GROUP_IDX_W-1:0] last_group;
+    logic                   no_block;
+    logic                   tile_last;
+    tile_status_t           status;
+  } meta_entry_t;
+
+  meta_entry_t                           meta_push;
+  meta_entry_t                           meta_entry;
   block_meta_t                           meta_head;
   logic                                  meta_push_valid;
   logic                                  meta_push_ready;
@@ -241,7 +253,6 @@ module scp_tcq_quant
     if (!issue_final) begin
       meta_push.hdr        = rec_hdr_i;
       meta_push.cbf        = rec_cbf_i;
-      meta_push.cg_flags   = rec_flags_i;
       meta_push.last_group = rec_cbf_i ? rec_group_i : '0;
       meta_push.tile_last  = rec_last_i;
       meta_push.no_block   = 1'b0;
@@ -253,7 +264,7 @@ module scp_tcq_quant
 
   scp_fifo #(
       .DEPTH(MetaDepth),
-      .WIDTH($bits(block_meta_t))
+      .WIDTH($bits(meta_entry_t))
   ) u_meta_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -263,9 +274,20 @@ module scp_tcq_quant
       .in_data_i  (meta_push),
       .out_valid_o(meta_head_valid),
       .out_ready_i(meta_pop),
-      .out_data_o (meta_head),
+      .out_data_o (meta_entry),
       .count_o    (unused_meta_count)
   );
+
+  always_comb begin
+    meta_head            = '0;
+    meta_head.hdr        = meta_entry.hdr;
+    meta_head.qp         = meta_entry.qp;
+    meta_head.cbf        = meta_entry.cbf;
+    meta_head.last_group = meta_entry.last_group;
+    meta_head.no_block   = meta_entry.no_block;
+    meta_head.tile_last  = meta_entry.tile_last;
+    meta_head.status     = meta_entry.status;
+  end
 
   // Final group flags of coded blocks, in block order
   logic                           flags_push;
@@ -397,6 +419,7 @@ module scp_tcq_quant
   `SCP_ASSERT(single_flags_push, !(take_coded && rec_done_i && flags_final_i))
   `SCP_ASSERT(reserved_bound, 32'(reserved_q) <= OUT_DEPTH)
   `SCP_ASSERT(coded_last_group, take_coded |-> rec_flags_i[rec_group_i])
+  `SCP_ASSERT(uncoded_no_flags, take_solo |-> rec_flags_i == '0)
   `SCP_ASSERT(shift_in_range, issue_pair |-> (blk_shift9_q >= 6'd10 && blk_shift9_q <= 6'd32))
   `SCP_COVER(zero_group, issue_zero)
   `SCP_COVER(back_to_back, take_coded && active_q)
