@@ -68,11 +68,8 @@ module scp_tcq_ingest
   logic                                   queue_full;
 
   // Free pool words and the group map
-  logic           [POOL_ADDR_W-1:0]       free_list_q   [POOL_WORDS];
-  logic           [  POOL_ADDR_W:0]       free_head_q;
-  logic           [  POOL_ADDR_W:0]       free_tail_q;
+  logic           [ POOL_WORDS-1:0]       free_q;
   logic                                   free_any;
-  logic           [POOL_ADDR_W-1:0]       free_second;
   logic           [POOL_ADDR_W-1:0]       map_q         [MapDepth];
   logic           [ MAP_ADDR_W-1:0]       map_head_q;
   logic           [POOL_ADDR_W-1:0]       column_word_q [8];
@@ -132,7 +129,7 @@ module scp_tcq_ingest
 
   assign queue_full = (queue_wr_q[QueuePtrW] != queue_rd_q[QueuePtrW])
       && (queue_wr_q[QueuePtrW-1:0] == queue_rd_q[QueuePtrW-1:0]);
-  assign free_any = (free_tail_q != free_head_q);
+  assign free_any = |free_q;
 
   // Accept items from state alone. Inside a block the next item is data, and
   // the first row of a group needs a free pool word; between blocks it is a
@@ -206,7 +203,16 @@ module scp_tcq_ingest
   // Take a pool word for the first row of every group. Groups of a block are
   // met in raster order, so group g of a block is map entry base + g.
   assign alloc = take_data && (row_q[1:0] == 2'd0);
-  assign alloc_word = free_list_q[free_head_q[POOL_ADDR_W-1:0]];
+
+  // Take the lowest free word
+  always_comb begin
+    alloc_word = '0;
+    for (int w = POOL_WORDS - 1; w >= 0; w--) begin
+      if (free_q[w]) begin
+        alloc_word = POOL_ADDR_W'(w);
+      end
+    end
+  end
   assign row_word = (row_q[1:0] == 2'd0) ? alloc_word : column_word_q[column_q];
 
   always_ff @(posedge clk_i) begin
@@ -219,39 +225,23 @@ module scp_tcq_ingest
   assign walk_map_word_o  = map_q[walk_map_addr_i];
   assign quant_map_word_o = map_q[quant_map_addr_i];
 
-  // Return freed words, up to two a cycle
-  assign free_second = free_tail_q[POOL_ADDR_W-1:0] + POOL_ADDR_W'(free_valid_i[0]);
-
-  always_ff @(posedge clk_i) begin
-    if (tile_start_i) begin
-      for (int w = 0; w < POOL_WORDS; w++) begin
-        free_list_q[w] <= POOL_ADDR_W'(w);
-      end
-    end else begin
-      if (free_valid_i[0]) begin
-        free_list_q[free_tail_q[POOL_ADDR_W-1:0]] <= free_word_i[0];
-      end
-      if (free_valid_i[1]) begin
-        free_list_q[free_second] <= free_word_i[1];
-      end
-    end
-  end
-
+  // Mark taken words, and return freed ones, up to two a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_head_q <= '0;
-      free_tail_q <= '0;
-      map_head_q  <= '0;
+      free_q     <= '0;
+      map_head_q <= '0;
     end else if (tile_start_i) begin
-      free_head_q <= '0;
-      free_tail_q <= (POOL_ADDR_W + 1)'(POOL_WORDS);
-      map_head_q  <= '0;
+      free_q     <= '1;
+      map_head_q <= '0;
     end else begin
-      free_tail_q <= free_tail_q + (POOL_ADDR_W + 1)'(free_valid_i[0])
-          + (POOL_ADDR_W + 1)'(free_valid_i[1]);
       if (alloc) begin
-        free_head_q <= free_head_q + 1'b1;
-        map_head_q  <= map_head_q + 1'b1;
+        free_q[alloc_word] <= 1'b0;
+        map_head_q         <= map_head_q + 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (free_valid_i[k]) begin
+          free_q[free_word_i[k]] <= 1'b1;
+        end
       end
     end
   end
@@ -419,7 +409,8 @@ module scp_tcq_ingest
   `SCP_ASSERT_HANDSHAKE(rd_item_hs, rd_item_valid_i, rd_item_ready_o, rd_item_i)
   `SCP_ASSERT(header_in_block, take |-> !(in_block_q && rd_item_i.kind == RD_ITEM_HEADER))
   `SCP_ASSERT(data_in_block, take && rd_item_i.kind == RD_ITEM_DATA |-> in_block_q)
-  `SCP_ASSERT(free_bound, (POOL_ADDR_W + 1)'(free_tail_q - free_head_q) <= (POOL_ADDR_W + 1)'(POOL_WORDS))
+  `SCP_ASSERT(free_taken_0, free_valid_i[0] |-> !free_q[free_word_i[0]])
+  `SCP_ASSERT(free_taken_1, free_valid_i[1] |-> !free_q[free_word_i[1]])
   `SCP_ASSERT(alloc_from_free, alloc |-> free_any)
   `SCP_ASSERT(pop_nonempty, block_pop_i |-> block_valid_o)
   `SCP_ASSERT(item_in_tile, rd_item_valid_i |-> open_q)
