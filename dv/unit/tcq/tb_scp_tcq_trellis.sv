@@ -149,6 +149,7 @@ module tb_scp_tcq_trellis;
   longint eligible_count;
   int lone_levels;
   int zero_groups;
+  int overlaps;
 
   function automatic int next_random();
     seed ^= seed << 13;
@@ -706,6 +707,11 @@ module tb_scp_tcq_trellis;
     end
   end
 
+  // Count tracebacks that start in the cycle when the block before hands over its levels
+  always @(posedge clk) begin
+    if (rst_n && u_tcq.u_trellis.level_take && u_tcq.u_trellis.trace_valid) overlaps++;
+  end
+
   // Directed tiles
   task automatic lone_coefficients();
     block_t blocks[$];
@@ -802,11 +808,37 @@ module tb_scp_tcq_trellis;
     run_blocks("4x4 at QP 63, depth 8", blocks, 63, 8, QuantTcq);
   endtask
 
+  // Each triple is a 32x32 block, a 4x4 block with one coefficient just past the dead zone of the
+  // uniform quantizer at QP 22, which the trellis may drop, and another 4x4 block. A dropped block
+  // passes the traceback in one cycle, so the third block's traceback can start in the cycle when
+  // the levels of the first leave.
+  task automatic traceback_overlap();
+    block_t blocks[$];
+    int earlier;
+    earlier = overlaps;
+    for (int value = 44; value <= 72; value += 2) begin
+      block_t blk;
+      blocks.push_back(make_block(STYLE_DENSE, 5, 5));
+      blk = empty_block(2, 2, 0);
+      blk.coef[0][1] = value;
+      blocks.push_back(blk);
+      blocks.push_back(make_block(STYLE_DENSE, 2, 2));
+    end
+    run_blocks("traceback after a dropped block", blocks, 22, 10, QuantTcq);
+    $display("traceback overlaps: %0d", overlaps - earlier);
+    checks++;
+    if (overlaps == earlier) begin
+      $error("no traceback started as the levels of the block before left");
+      failures++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (seed == 0) seed = 1;
     failures = 0;
     checks = 0;
+    overlaps = 0;
     gap_percent = 20;
     meta_stall_percent = 20;
     retire_delay = 40;
@@ -894,6 +926,7 @@ module tb_scp_tcq_trellis;
       $error("throughput below %.2f coefficients a cycle", MinRate);
       failures++;
     end
+    traceback_overlap();
 
     $display("lone-coefficient blocks: %0d, uncoded groups below the last: %0d", lone_levels,
              zero_groups);
