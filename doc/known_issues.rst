@@ -64,7 +64,9 @@ The tests that run in ``make test`` but do not fail it are listed in
   the index). Three are reachable but not reached: a decoded byte count that
   differs from the index (the five such tiles of ``dec_stream_errors`` all stop through the decoder's header checks, which the model agrees with),
   two retirements waiting for one rate decision in ``scp_rc``, and a trellis
-  traceback that is ready while the levels of the block before leave. The rate
+  traceback that is ready while the levels of the block before leave. The
+  trellis unit testbench reaches the last with a directed tile (11 times with
+  seed 1), but the coverage report reads only the top-level runs. The rate
   controller's rewrite added a fourth, a retirement that comes before its
   block's thresholds are formed (``scp_rc.thresholds_late``), which needs a
   block to retire within two cycles of leaving the quantizer. It also had a
@@ -138,22 +140,30 @@ Timing and sign-off
   to spare in a build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
   ps (after its split into stages, 136 ps before). Figures
   moved by about 50 ps between runs after small RTL changes.
-- ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``dc65f8f``)
-  meets 2.78 ns with 88 ps to spare by the layout estimate, with 215,375 cells
-  and 31,009 registers, after the traceback went to two steps a cycle and the
-  input pool took a free list with a group map. The worst path runs in the
-  trellis's add-compare-select stage, from ``u_trellis.u_acs.a_valid_q`` to
-  ``u_trellis.u_acs.a_second_q``, and the next in the trellis front, from
-  ``s6_token_q`` to ``step_o``. By ideal clocks and wires counted by fan-out
-  (``results.txt``) the worst slack is -203 ps. The run took 2.5 minutes and
-  1.8 GB on a lightly loaded machine.
+- ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``d055636``)
+  meets 2.78 ns with 39 ps to spare by the layout estimate, with 209,706 cells
+  and 27,858 registers. Before the area changes (commit ``5daee14``) it had
+  215,375 cells and 31,009 registers and 88 ps to spare (README, Quantizer
+  area). The trellis front lost 1,607 registers, the intake 776 and the
+  quantizer's metadata FIFO 768, and the cells fell by 2.6%. The worst path
+  now runs in the add-compare-select, from ``u_trellis.u_acs.a_step_q`` to
+  the template sums ``u_trellis.u_acs.sums_q``, whose logic the changes did
+  not touch. By ideal clocks and wires counted by fan-out (``results.txt``) the
+  worst slack is -196 ps, against -203 ps before. Each run took about 3
+  minutes and 1.4 GB on a machine at a load of 20 to 30. The group maxima of
+  the input pool (128 words of 32 bits) still take 4,096 registers, because
+  the RAM wrapper builds arrays of up to 4,096 bits from flops. A macro for
+  that array needs a change to the wrapper, which is shared by other units.
+  Neither build and no encoder lane has been synthesized again with these
+  changes.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for
   equivalence.
-- ``scp_bacd`` (818 lines, about 240 of logic) and ``scp_tcq_trellis_front``
-  (684 lines, about 460 of logic) are longer than the house guide of about 600
-  lines. The stages of ``scp_bacd`` are already submodules, and most of its
+- ``scp_bacd`` (818 lines, about 240 of logic) is longer than the house guide
+  of about 600 lines. ``scp_tcq_trellis_front`` (684 lines) was split at its
+  sixth stage into ``scp_tcq_trellis_costs``. The stages of ``scp_bacd`` are
+  already submodules, and most of its
   lines connect their ports. Its tile report and performance counts could
   move to a module of their own, but the new port list would add about as
   many lines as the move saves, so it was left whole. ``scp_bin`` (577 lines),

@@ -133,8 +133,9 @@ Quantizer input pool
 ~~~~~~~~~~~~~~~~~~~~
 
 The input pool holds 128 group words in four row banks. ``scp_tcq_ingest``
-takes a word for a group only when the first row of that group arrives, from
-a list of free words, and appends the word to a group map of 256 entries. The
+takes a word for a group only when the first row of that group arrives, the
+lowest word marked in a 128-bit map of free words, and appends the word to a
+group map of 256 entries. The
 groups of a block arrive in raster order, so group ``g`` of a block is map
 entry ``base + g``, where ``base`` is the map position when the block's header
 was taken. The group walk and the quantizer look each group up in the map, one
@@ -161,7 +162,9 @@ Quantizer stages
 ~~~~~~~~~~~~~~~~
 
 ``scp_tcq_quant`` issues the pairs, zero groups and block tokens of a block
-and keeps the block metadata and the final group flags in issue order.
+and keeps the block metadata and the final group flags in issue order, in two
+FIFOs. The flags are kept only in the flags FIFO and enter the metadata of a
+coded block's block item as it is written, so group items carry no flags.
 ``scp_tcq_lanes`` picks two coefficients a cycle from the group word with
 their weights, multiplies each by the reciprocal of its weight and rounds
 both in two ``scp_tcq_scaler`` instances. ``scp_tcq_assemble`` gathers the
@@ -261,14 +264,17 @@ blocks.
 =========================== ================================================
 Module                      Job
 =========================== ================================================
-``scp_tcq_trellis_front``   six stages: ``z``, candidates, reconstruction by
-                            equation (4), distortions, Rice lengths, context
-                            costs from the rate shadow, last-position and
-                            group rates, and the exit costs that do not
-                            depend on a survivor
-``scp_tcq_trellis_acs``     the rate stage (lagged template sums and budget,
-                            one cycle) and the add-compare-select of one step
-                            a cycle, with the survivor registers
+``scp_tcq_trellis_front``   five stages: the block parameters, ``z``,
+                            candidates and reconstruction by equation (4),
+                            and the block count for the shadow merges
+``scp_tcq_trellis_costs``   the sixth stage and the step register:
+                            distortions, Rice lengths, context states from the
+                            rate shadow, last-position and group rates, and
+                            the exit costs that do not depend on a survivor
+``scp_tcq_trellis_acs``     the rate stage (bit costs from the context states,
+                            lagged template sums and budget, one cycle) and
+                            the add-compare-select of one step a cycle, with
+                            the survivor registers
 ``scp_tcq_trellis_trace``   traceback from the survivor memory, two steps a
                             cycle, writing each finished group to the level
                             buffer
@@ -313,7 +319,11 @@ from the initial shadow, which the copy writes, and in the large build a lane
 can wait for the shared table longer than its first fetch takes.
 
 The front end registers ``shadow_i`` before its context lookups, so that the
-lookups and the last-position sums start from a flop. The rate shadow is
+lookups and the last-position sums start from a flop. A step carries the
+``pq`` of every context that each position can use (162 bits a position)
+rather than both bit costs of each (432 bits), and the rate stage looks the
+costs up. The candidate levels are formed again from ``z`` and the sign in
+each stage that needs them rather than carried down the stages. The rate shadow is
 merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for
 every block from block 4 on, when the block's first token is two stages ahead
 of the stage that reads the registered shadow. The block has then passed the
