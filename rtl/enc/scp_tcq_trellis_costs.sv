@@ -275,7 +275,7 @@ module scp_tcq_trellis_costs
     end
   end
 
-  // Stage six: costs, last-position rates and the group values
+  // Stage six: context states, last-position rates and the group values
   logic                    s6_valid_q;
   // Only the step fields of the tap are read
   /* verilator lint_off UNUSEDSIGNAL */
