@@ -188,7 +188,14 @@ average of about 30. Row 38's checks took 401 s (faulty reference) and 385 s
 faulty copy's stages, row 36's check against the faulty reference had still
 not finished after 1,800 s, and a job that paired the registers one to one
 gave no answer on row 38, because some registers of the reference have no
-partner in the netlist. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
+partner in the netlist. After the area changes to ``scp_tcq_trellis_acs`` and
+``scp_tcq_trellis_front`` (commits ``d055636`` and ``fbfd7ed``, which differ
+in one comment, the front now with ``scp_tcq_trellis_costs`` inside), rows
+36, 38 and 39 were proved again one
+by one with the job of ``make mutants-equiv`` and a budget of 4,000 s, on a
+machine at a load of 25 to 30. Row 36's checks took about 810 s each and row
+38's about 700 s, both inside the usual 1,800 s, and row 39's faulty copy
+elaborates to the design's own reference. Every check was equivalent. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
 Row 44 survives its original test, ``enc_frames``, and is run against the
 context memory's unit testbench instead (``doc/mutants.rst``). After a change
 to the RTL, rows whose line moved are followed with
