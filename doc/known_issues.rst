@@ -198,9 +198,9 @@ gave no answer on row 38, because some registers of the reference have no
 partner in the netlist. After the area changes to ``scp_tcq_trellis_acs`` and
 ``scp_tcq_trellis_front`` (commits ``d055636`` and ``fbfd7ed``, which differ
 in one comment, the front now with ``scp_tcq_trellis_costs`` inside), rows
-36, 38 and 39 were proved again one
-by one with the job of ``make mutants-equiv`` and a budget of 4,000 s, on a
-machine at a load of 25 to 30. Row 36's checks took about 810 s each and row
+36, 38 and 39 were proved again one by one with the job of
+``make mutants-equiv`` and a budget of 4,000 s, on a machine at a load of 25
+to 30. Row 36's checks took about 810 s each and row
 38's about 700 s, both inside the usual 1,800 s, and row 39's faulty copy
 elaborates to the design's own reference. Every check was equivalent. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
 Row 44 survives its original test, ``enc_frames``, and is run against the
