@@ -240,6 +240,10 @@ class scp_tb_env;
     int mismatches;
     mismatches = decode ? scp_model_check_decode(desc, ring_index) :
         scp_model_check_encode(desc, ring_index);
+    if (!vif.levels_present) begin
+      $display("[tb] no level monitors, so blocks are checked only in memory");
+      return mismatches;
+    end
     return mismatches + check_blocks(desc, decode);
   endfunction
 

@@ -46,6 +46,7 @@ interface scp_tb_if;
   longint unsigned c_counted[MaxLanes];
   longint unsigned d_counted[MaxLanes];
   bit counted_present;
+  bit levels_present;
 
   // Descriptors submitted since reset, for the memory's write-region check
   logic [16*32-1:0] submitted[$];

@@ -200,6 +200,19 @@ module tb;
   logic [NUM_LANES-1:0] perf_c_counted;
   logic [NUM_LANES-1:0] perf_d_counted;
 
+`ifdef SCP_GATE_LEVEL
+  // A netlist keeps no lane ports, so the lane counters read zero
+  assign perf_q_coefs = '0;
+  assign perf_q_eligible = '0;
+  assign perf_c_bins = '0;
+  assign perf_c_eligible = '0;
+  assign perf_d_bins = '0;
+  assign perf_d_eligible = '0;
+  assign perf_q_counted = '0;
+  assign perf_c_counted = '0;
+  assign perf_d_counted = '0;
+  initial bus.counted_present = 1'b0;
+`else
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_perf
     assign perf_q_coefs[i] = dut.gen_enc_lane[i].u_enc_lane.perf_q_coefs_o;
     assign perf_q_eligible[i] = dut.gen_enc_lane[i].u_enc_lane.perf_q_eligible_o;
@@ -214,6 +227,7 @@ module tb;
   assign perf_c_counted = dut.perf_c_counted;
   assign perf_d_counted = dut.perf_d_counted;
   initial bus.counted_present = 1'b1;
+`endif
 
   // Sum lane counters
   always @(posedge bus.clk) begin
@@ -233,6 +247,7 @@ module tb;
     end
   end
 
+`ifndef SCP_GATE_LEVEL
   // Count stored coefficients of every block a lane reads
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_stored
     always @(posedge bus.clk) begin
@@ -301,6 +316,13 @@ module tb;
       end
     end
   end
+`endif
+
+`ifdef SCP_GATE_LEVEL
+  // The level monitors read lane ports, which a netlist does not keep
+  initial bus.levels_present = 1'b0;
+`else
+  initial bus.levels_present = 1'b1;
 
   // Level monitors
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_monitor
@@ -328,6 +350,7 @@ module tb;
         .bw_item_i      (dut.gen_dec_lane[i].u_dec_lane.bw_item_o)
     );
   end
+`endif
 
   // Check ports quiet in reset, from the second edge of a reset. A random start
   // can leave an internal reset net low with no falling edge, so its flops only

@@ -1,0 +1,125 @@
+// Small-build netlist in place of scp_top
+
+module scp_top #(
+    parameter  int unsigned NUM_LANES  = 2,
+    parameter  int unsigned AXI_DATA_W = 128,
+    localparam int unsigned AxiStrbW   = AXI_DATA_W / 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           apb_psel_i,
+    input  logic                           apb_penable_i,
+    input  logic                           apb_pwrite_i,
+    input  logic [scp_pkg::APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [                   31:0] apb_pwdata_i,
+    input  logic [                    3:0] apb_pstrb_i,
+    input  logic [                    2:0] apb_pprot_i,
+    output logic [                   31:0] apb_prdata_o,
+    output logic                           apb_pready_o,
+    output logic                           apb_pslverr_o,
+    output logic                           irq_o,
+    output logic                           axi_awvalid_o,
+    input  logic                           axi_awready_i,
+    output logic [  scp_pkg::AXI_ID_W-1:0] axi_awid_o,
+    output logic [scp_pkg::AXI_ADDR_W-1:0] axi_awaddr_o,
+    output logic [                    7:0] axi_awlen_o,
+    output logic [                    2:0] axi_awsize_o,
+    output logic [                    1:0] axi_awburst_o,
+    output logic                           axi_awlock_o,
+    output logic [                    3:0] axi_awcache_o,
+    output logic [                    2:0] axi_awprot_o,
+    output logic [                    3:0] axi_awqos_o,
+    output logic                           axi_wvalid_o,
+    input  logic                           axi_wready_i,
+    output logic [         AXI_DATA_W-1:0] axi_wdata_o,
+    output logic [           AxiStrbW-1:0] axi_wstrb_o,
+    output logic                           axi_wlast_o,
+    input  logic                           axi_bvalid_i,
+    output logic                           axi_bready_o,
+    input  logic [  scp_pkg::AXI_ID_W-1:0] axi_bid_i,
+    input  logic [                    1:0] axi_bresp_i,
+    output logic                           axi_arvalid_o,
+    input  logic                           axi_arready_i,
+    output logic [  scp_pkg::AXI_ID_W-1:0] axi_arid_o,
+    output logic [scp_pkg::AXI_ADDR_W-1:0] axi_araddr_o,
+    output logic [                    7:0] axi_arlen_o,
+    output logic [                    2:0] axi_arsize_o,
+    output logic [                    1:0] axi_arburst_o,
+    output logic                           axi_arlock_o,
+    output logic [                    3:0] axi_arcache_o,
+    output logic [                    2:0] axi_arprot_o,
+    output logic [                    3:0] axi_arqos_o,
+    input  logic                           axi_rvalid_i,
+    output logic                           axi_rready_o,
+    input  logic [  scp_pkg::AXI_ID_W-1:0] axi_rid_i,
+    input  logic [         AXI_DATA_W-1:0] axi_rdata_i,
+    input  logic [                    1:0] axi_rresp_i,
+    input  logic                           axi_rlast_i
+);
+
+  // The netlist's ports are fixed at the small build's widths
+  localparam int unsigned NetlistLanes = 2;
+  localparam int unsigned NetlistAxiDataW = 128;
+
+  initial begin
+    if (NUM_LANES != NetlistLanes || AXI_DATA_W != NetlistAxiDataW) begin
+      $fatal(1, "scp_top: the netlist is the %0d-lane %0d-bit build, not %0d lanes and %0d bits",
+             NetlistLanes, NetlistAxiDataW, NUM_LANES, AXI_DATA_W);
+    end
+  end
+
+  // The synthesized top, renamed so that this wrapper can take its name
+  scp_top_netlist u_netlist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pprot_i  (apb_pprot_i),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pready_o (apb_pready_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .irq_o        (irq_o),
+      .axi_awvalid_o(axi_awvalid_o),
+      .axi_awready_i(axi_awready_i),
+      .axi_awid_o   (axi_awid_o),
+      .axi_awaddr_o (axi_awaddr_o),
+      .axi_awlen_o  (axi_awlen_o),
+      .axi_awsize_o (axi_awsize_o),
+      .axi_awburst_o(axi_awburst_o),
+      .axi_awlock_o (axi_awlock_o),
+      .axi_awcache_o(axi_awcache_o),
+      .axi_awprot_o (axi_awprot_o),
+      .axi_awqos_o  (axi_awqos_o),
+      .axi_wvalid_o (axi_wvalid_o),
+      .axi_wready_i (axi_wready_i),
+      .axi_wdata_o  (axi_wdata_o),
+      .axi_wstrb_o  (axi_wstrb_o),
+      .axi_wlast_o  (axi_wlast_o),
+      .axi_bvalid_i (axi_bvalid_i),
+      .axi_bready_o (axi_bready_o),
+      .axi_bid_i    (axi_bid_i),
+      .axi_bresp_i  (axi_bresp_i),
+      .axi_arvalid_o(axi_arvalid_o),
+      .axi_arready_i(axi_arready_i),
+      .axi_arid_o   (axi_arid_o),
+      .axi_araddr_o (axi_araddr_o),
+      .axi_arlen_o  (axi_arlen_o),
+      .axi_arsize_o (axi_arsize_o),
+      .axi_arburst_o(axi_arburst_o),
+      .axi_arlock_o (axi_arlock_o),
+      .axi_arcache_o(axi_arcache_o),
+      .axi_arprot_o (axi_arprot_o),
+      .axi_arqos_o  (axi_arqos_o),
+      .axi_rvalid_i (axi_rvalid_i),
+      .axi_rready_o (axi_rready_o),
+      .axi_rid_i    (axi_rid_i),
+      .axi_rdata_i  (axi_rdata_i),
+      .axi_rresp_i  (axi_rresp_i),
+      .axi_rlast_i  (axi_rlast_i)
+  );
+
+endmodule
