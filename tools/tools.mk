@@ -43,3 +43,52 @@ mutants-equiv:
 	done < $(EQUIV_LIST); \
 	if [ $$failed -ne 0 ]; then echo "mutants-equiv: a proof failed or did not finish"; exit 1; fi; \
 	echo "mutants-equiv: every row proved equivalent"
+
+# Gate-level simulation of the small build's synthesized netlist (make synth-small), with the
+# platform's cell models and the RAM macros' models. The cells' specify blocks are left out, so
+# the netlist runs without delays from an unknown start state. The netlist's module is renamed,
+# so that dv/gls/scp_top.sv can stand in its place with the parameters the testbenches give.
+GLS_NETLIST ?= $(BUILD_DIR)/synth/small/scp_top.v
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_BUDGET ?= 5400
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GLS_SOURCES = $(RTL_DIR)/pkg/scp_pkg.sv $(MACRO_MODELS) dv/gls/scp_top.sv $(GLS_DIR)/scp_top_netlist.v \
+	$(CELL_MODELS)
+GLS_SIM = $(POPPY) sim --timescale-override 1ns/1ps -nospecify $(RTL_INCLUDES) $(TB_INCLUDES) \
+	+define+SCP_GATE_LEVEL
+
+.PHONY: gls gls-reset gls-netlist
+
+gls-netlist:
+	@test -n "$$FLOW_HOME" || (echo "gls: FLOW_HOME is not set"; exit 1)
+	@test -f $(GLS_NETLIST) || (echo "gls: no netlist at $(GLS_NETLIST), run make synth-small"; exit 1)
+	@mkdir -p $(GLS_DIR)
+	@grep -q "^module scp_top(" $(GLS_NETLIST) || (echo "gls: no module scp_top in $(GLS_NETLIST)"; exit 1)
+	sed 's/^module scp_top(/module scp_top_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/scp_top_netlist.v
+
+gls: gls-netlist
+	@echo "== gls $(GLS_TEST) seed $(GLS_SEED) on $(GLS_NETLIST)"
+	@status=0; timeout $(GLS_BUDGET) env time -f "%e %M" -o $(GLS_DIR)/$(GLS_TEST).time \
+		$(GLS_SIM) $(GLS_SOURCES) $(filter-out $(COVER_SOURCES),$(TB_SOURCES)) $(MODEL_SOURCES) \
+		--top tb $(small_PARAMS) --seed $(GLS_SEED) +test=$(GLS_TEST) +seed=$(GLS_SEED) \
+		> $(GLS_DIR)/$(GLS_TEST).log 2>&1 || status=$$?; \
+	grep -E "^(\[tb\]|scp_model|TEST|ERROR)" $(GLS_DIR)/$(GLS_TEST).log | tail -20; \
+	awk '{ printf "gls: %.0f s, %.1f GB\n", $$1, $$2 / 1048576 }' $(GLS_DIR)/$(GLS_TEST).time 2>/dev/null; \
+	if [ $$status -eq 124 ]; then echo "gls: stopped after $(GLS_BUDGET) s"; fi; \
+	grep -q "^TEST PASSED" $(GLS_DIR)/$(GLS_TEST).log && [ $$status -eq 0 ] || \
+		{ echo "gls: $(GLS_TEST) FAILED (exit $$status)"; exit 1; }
+
+# Reset from x: the control outputs must be known at every edge in reset and after it
+GLS_RESET_BUDGET ?= 1800
+gls-reset: gls-netlist
+	@echo "== gls-reset on $(GLS_NETLIST)"
+	@status=0; timeout $(GLS_RESET_BUDGET) env time -f "%e %M" -o $(GLS_DIR)/reset_x.time \
+		$(GLS_SIM) $(GLS_SOURCES) dv/tb/scp_tb_reset_x.sv --top scp_tb_reset_x $(small_PARAMS) \
+		> $(GLS_DIR)/reset_x.log 2>&1 || status=$$?; \
+	grep -E "^(\[reset_x\]|TEST|ERROR)" $(GLS_DIR)/reset_x.log | tail -30; \
+	awk '{ printf "gls-reset: %.0f s, %.1f GB\n", $$1, $$2 / 1048576 }' $(GLS_DIR)/reset_x.time 2>/dev/null; \
+	if [ $$status -eq 124 ]; then echo "gls-reset: stopped after $(GLS_RESET_BUDGET) s"; fi; \
+	grep -q "^TEST PASSED" $(GLS_DIR)/reset_x.log && [ $$status -eq 0 ] || \
+		{ echo "gls-reset: FAILED (exit $$status)"; exit 1; }
