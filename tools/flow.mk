@@ -100,3 +100,28 @@ pnr:
 	@echo "== pnr $(PNR_UNIT): results"
 	@grep -h -E "^(tns|wns|worst slack|clk period_min|.*violation count)" $(PNR_REPORT)
 	@grep -h "Number of violations" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
+
+# Equivalence of each routed netlist with its RTL, after make pnr. PNR_ROOT holds one folder a
+# unit, as make pnr writes them, and PNR_UNITS defaults to every unit laid out there.
+PNR_ROOT ?= $(abspath $(BUILD_DIR))/pnr
+PNR_UNITS ?= $(notdir $(patsubst %/results,%,$(wildcard $(PNR_ROOT)/*/results)))
+PNR_EQUIV_DIR = $(abspath $(BUILD_DIR))/equiv/pnr
+
+.PHONY: pnr-equiv pnr-equiv-all
+
+pnr-equiv:
+	@test -n "$$FLOW_HOME" || (echo "pnr-equiv: FLOW_HOME is not set"; exit 1)
+	@echo "== pnr-equiv $(PNR_UNIT)"
+	EQUIV_THREADS=$(JOBS) bash tools/equiv_pnr.sh $(PNR_UNIT) $(PNR_ROOT)/$(PNR_UNIT) $(PNR_EQUIV_DIR)/$(PNR_UNIT)
+
+pnr-equiv-all:
+	@test -n "$$FLOW_HOME" || (echo "pnr-equiv-all: FLOW_HOME is not set"; exit 1)
+	@test -n "$(PNR_UNITS)" || (echo "pnr-equiv-all: no routed unit under $(PNR_ROOT)"; exit 1)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+		echo "== pnr-equiv $$unit"; \
+		EQUIV_THREADS=$(JOBS) bash tools/equiv_pnr.sh $$unit $(PNR_ROOT)/$$unit $(PNR_EQUIV_DIR)/$$unit \
+			|| failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-equiv-all: no proof for$$failed"; exit 1; fi; \
+	echo "pnr-equiv-all: every routed netlist is equivalent to its RTL"
