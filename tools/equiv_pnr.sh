@@ -13,11 +13,18 @@ eqcheck=${EQCHECK:-eqcheck}
 budget=${EQUIV_BUDGET:-1800}
 threads=${EQUIV_THREADS:-2}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
-routed=$layout/results/asap7/$unit/base/6_final.v
 stages=$layout/synth/stages
 
-if [ ! -f "$routed" ]; then
-  echo "equiv: $unit: no routed netlist at $routed"
+# Take the flow's final netlist, where the flow ran in the unit's folder or in a folder of its own
+routed=""
+for candidate in "$layout/results/asap7/$unit/base/6_final.v" "$layout/flow/results/asap7/$unit/base/6_final.v"; do
+  if [ -f "$candidate" ]; then
+    routed=$candidate
+    break
+  fi
+done
+if [ -z "$routed" ]; then
+  echo "equiv: $unit: no routed netlist (6_final.v) under $layout"
   exit 1
 fi
 

@@ -102,9 +102,10 @@ pnr:
 	@grep -h "Number of violations" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
 
 # Equivalence of each routed netlist with its RTL, after make pnr. PNR_ROOT holds one folder a
-# unit, as make pnr writes them, and PNR_UNITS defaults to every unit laid out there.
+# unit, as make pnr writes them, and PNR_UNITS defaults to every unit folder there, so that a
+# unit whose layout left no netlist fails.
 PNR_ROOT ?= $(abspath $(BUILD_DIR))/pnr
-PNR_UNITS ?= $(notdir $(patsubst %/results,%,$(wildcard $(PNR_ROOT)/*/results)))
+PNR_UNITS ?= $(notdir $(patsubst %/,%,$(wildcard $(PNR_ROOT)/*/)))
 PNR_EQUIV_DIR = $(abspath $(BUILD_DIR))/equiv/pnr
 
 .PHONY: pnr-equiv pnr-equiv-all
