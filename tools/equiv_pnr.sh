@@ -34,6 +34,13 @@ for group in SIMPLE INVBUF AO OA SEQ; do
 done
 mapfile -t sources < <(grep -v '^+' rtl/scp.f | grep -v '^ *$')
 
+# The RAM macros are read from their models for their ports and kept as black boxes
+macro_sources=(rtl/common/macros/*.sv)
+boxes=()
+for model in rtl/common/macros/fake*.sv; do
+  boxes+=(--blackbox "$(basename "$model" .sv)")
+done
+
 rm -rf "$out"
 mkdir -p "$out/in"
 echo "equiv: $unit, routed netlist of $(date -u -r "$routed" '+%Y-%m-%d %H:%M UTC')"
@@ -50,8 +57,9 @@ fi
 
 # Write the reference from the RTL, at the unit's default parameters as make pnr builds it
 echo "equiv: $unit: reference"
-"$gatesyn" ref --top "$unit" -I rtl/common -o "$out/in/ref.v" --findings "$out/in/ref.findings" \
-  "${sources[@]}" > "$out/ref.log" 2>&1 || { tail -20 "$out/ref.log"; exit 1; }
+"$gatesyn" ref --top "$unit" -I rtl/common "${boxes[@]}" -o "$out/in/ref.v" \
+  --findings "$out/in/ref.findings" "${sources[@]}" "${macro_sources[@]}" > "$out/ref.log" 2>&1 \
+  || { tail -20 "$out/ref.log"; exit 1; }
 
 # Physical cells have no logic, so any the netlist still holds are dropped by name
 physical=$(grep -o -E '^\s*(TAPCELL|FILLER|FILLERxp5|DECAPx[0-9]+)_ASAP7_75t_R\b' "$out/in/routed.v" \
