@@ -55,9 +55,15 @@ else
   hint_line=""
 fi
 
-# Write the reference from the RTL, at the unit's default parameters as make pnr builds it
-echo "equiv: $unit: reference"
-"$gatesyn" ref --top "$unit" -I rtl/common "${boxes[@]}" -o "$out/in/ref.v" \
+# Write the reference from the RTL, at the parameters that the layout's synthesis log names
+parameters=()
+if [ -f "$layout/synth/synth.log" ]; then
+  for assignment in $(sed -n "s/^synth: building $unit //p" "$layout/synth/synth.log" | head -1); do
+    parameters+=(-G "$assignment")
+  done
+fi
+echo "equiv: $unit: reference ${parameters[*]}"
+"$gatesyn" ref --top "$unit" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
   --findings "$out/in/ref.findings" "${sources[@]}" "${macro_sources[@]}" > "$out/ref.log" 2>&1 \
   || { tail -20 "$out/ref.log"; exit 1; }
 
