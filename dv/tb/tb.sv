@@ -355,17 +355,30 @@ module tb;
   // Check ports quiet in reset, from the second edge of a reset. A random start
   // can leave an internal reset net low with no falling edge, so its flops only
   // take their reset values at the first clock edge.
+  // An x counts as high, which only a four-state run of a netlist can show.
   logic rst_n_previous = 1'b1;
   always @(posedge bus.clk) begin
     if (!bus.rst_n && !rst_n_previous) begin
-      if (bus.apb_pready) $error("tb: PREADY high while reset is asserted");
-      if (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready) begin
+      if (bus.apb_pready !== 1'b0) $error("tb: PREADY %b while reset is asserted", bus.apb_pready);
+      if ({axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready} !== 5'b0) begin
         $error(
-            "tb: AXI output high in reset: ARVALID %0d AWVALID %0d WVALID %0d RREADY %0d BREADY %0d",
+            "tb: AXI output not low in reset: ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b",
             axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready);
       end
     end
     rst_n_previous <= bus.rst_n;
+  end
+
+  // Check control outputs known out of reset
+  always @(posedge bus.clk) begin
+    if (bus.rst_n && rst_n_previous && $isunknown(
+            {axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready, bus.apb_pready,
+             bus.apb_pslverr, bus.irq}
+        )) begin
+      $error("tb: control output unknown: AR %b AW %b W %b R %b B %b PREADY %b PSLVERR %b IRQ %b",
+             axi_arvalid, axi_awvalid, axi_wvalid, axi_rready, axi_bready, bus.apb_pready,
+             bus.apb_pslverr, bus.irq);
+    end
   end
 
   // Test
