@@ -149,8 +149,21 @@ Timing and sign-off
   1.8 GB on a lightly loaded machine.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
-  design has not been laid out, and no routed netlist has been checked for
-  equivalence.
+  design has not been laid out.
+- The gate-level run of the small build's netlist (``make gls``) checks what
+  the design writes to memory and what the registers return, but not the
+  levels of each block inside the lanes, because the netlist keeps no lane
+  ports for the level monitors. Tests that compare those levels, such as
+  ``enc_dec``, cannot run on the netlist. Only ``smoke`` seed 1 and
+  ``reset_mid`` seed 12 have been run there. The netlist runs without delays,
+  so these runs say nothing about timing, and the RAM macros are the
+  project's own models.
+- The reset check from x (``make gls-reset``) keeps the AXI inputs idle and
+  starts from power-up. A reset in mid-traffic was run on the netlist once
+  (``make gls GLS_TEST=reset_mid GLS_SEED=12``), whose port checks fail on an
+  unknown valid, ready or ``PREADY`` in reset and on any unknown control
+  output out of reset. It passed in 103,318 cycles, as at the RTL. Other
+  seeds and ``reset_sweep`` have not been run on the netlist.
 - ``scp_bacd`` (818 lines, about 240 of logic) and ``scp_tcq_trellis_front``
   (684 lines, about 460 of logic) are longer than the house guide of about 600
   lines. The stages of ``scp_bacd`` are already submodules, and most of its

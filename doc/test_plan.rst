@@ -69,6 +69,29 @@ Small blocks back to back            ``enc_fast_blocks``
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================
 
+Netlist checks
+--------------
+
+The small build's synthesized netlist is simulated at gate level from x, with
+the platform's cell models and the RAM macro models (``tools/README.rst``).
+``make gls`` runs ``smoke`` on it against the C model. The netlist keeps no
+lane ports, so the testbench is built with ``SCP_GATE_LEVEL``, which leaves
+out the level monitors and the lane counters. The frame checks then compare
+every byte that the design writes and every register that firmware reads with
+the model, but not the levels of each block inside the lanes, and tests that
+need those levels (``enc_dec`` among them) cannot run on the netlist. The
+testbench's port checks hold in every run and matter most here, where values
+can be unknown: from the second edge of a reset every AXI valid and ready and
+``apb_pready_o`` must be 0, and out of reset none of them, nor
+``apb_pslverr_o`` or ``irq_o``, may be x or z.
+
+``make gls-reset`` runs ``dv/tb/scp_tb_reset_x.sv``, which starts the netlist
+from x, holds the reset for 16 cycles and then runs 500 cycles with two
+register reads, with the AXI inputs idle. At every rising edge, every AXI
+valid and ready, ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o`` must be 0
+or 1, and in reset the valids, the readies and ``apb_pready_o`` must be 0. The
+test prints the first 20 breaks of either rule and fails if there is any.
+
 Cover points
 ------------
 
