@@ -152,15 +152,16 @@ Timing and sign-off
   design has not been laid out.
 - Every routed netlist that the unit layouts had left at the time of the run
   was proved equivalent to its RTL (``make pnr-equiv``, README, Netlist
-  checks), but for ``scp_tcq_trellis_acs``, whose layout stopped in global
-  placement and left none. The proofs take the registers as free rather than
-  paired and start after one cycle of reset. A unit laid out again needs the
-  check again. For a unit with RAM macros the checker cannot read the
-  synthesis stages as hints, because they name the macros without a
-  definition, so those jobs searched without hints (``tools/README.rst``).
-  They all ended in proofs, but ``scp_pack_ctl`` took 945 s of its 1,800 s
-  budget, so a larger unit with macros could run out of budget, which counts
-  as a failure.
+  checks). ``scp_tcq_trellis_acs`` was not checked, because its layout
+  stopped in global placement, nor were ``scp_dma_block_writer`` and
+  ``scp_tcq_trellis_out``, whose layouts were still running. The proofs take
+  the registers as free rather than paired and start after one cycle of
+  reset. A unit laid out again needs the check again. For a unit with RAM
+  macros the checker cannot read the synthesis stages as hints, because they
+  name the macros without a definition, so those jobs searched without hints
+  (``tools/README.rst``). They all ended in proofs, but ``scp_pack_ctl`` took
+  945 s of its 1,800 s budget, so a larger unit with macros could run out of
+  budget, which counts as a failure.
 - The gate-level run of the small build's netlist (``make gls``) checks what
   the design writes to memory and what the registers return, but not the
   levels of each block inside the lanes, because the netlist keeps no lane
