@@ -230,8 +230,33 @@ Timing and sign-off
   which would give back about 540 of the registers saved.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
-  design has not been laid out, and no routed netlist has been checked for
-  equivalence.
+  design has not been laid out.
+- Every routed netlist that the unit layouts had left at the time of the run
+  was proved equivalent to its RTL (``make pnr-equiv``, README, Netlist
+  checks). ``scp_tcq_trellis_acs`` was not checked, because its layout
+  stopped in global placement, nor were ``scp_dma_block_writer`` and
+  ``scp_tcq_trellis_out``, whose layouts were still running. The proofs take
+  the registers as free rather than paired and start after one cycle of
+  reset. A unit laid out again needs the check again. For a unit with RAM
+  macros the checker cannot read the synthesis stages as hints, because they
+  name the macros without a definition, so those jobs searched without hints
+  (``tools/README.rst``). They all ended in proofs, but ``scp_pack_ctl`` took
+  945 s of its 1,800 s budget, so a larger unit with macros could run out of
+  budget, which counts as a failure.
+- The gate-level run of the small build's netlist (``make gls``) checks what
+  the design writes to memory and what the registers return, but not the
+  levels of each block inside the lanes, because the netlist keeps no lane
+  ports for the level monitors. Tests that compare those levels, such as
+  ``enc_dec``, cannot run on the netlist. Only ``smoke`` seed 1 and
+  ``reset_mid`` seed 12 have been run there. The netlist runs without delays,
+  so these runs say nothing about timing, and the RAM macros are the
+  project's own models.
+- The reset check from x (``make gls-reset``) keeps the AXI inputs idle and
+  starts from power-up. A reset in mid-traffic was run on the netlist once
+  (``make gls GLS_TEST=reset_mid GLS_SEED=12``), whose port checks fail on an
+  unknown valid, ready or ``PREADY`` in reset and on any unknown control
+  output out of reset. It passed in 103,318 cycles, as at the RTL. Other
+  seeds and ``reset_sweep`` have not been run on the netlist.
 - ``scp_bacd`` (818 lines, about 240 of logic) is longer than the house guide
   of about 600 lines. ``scp_tcq_trellis_front`` (684 lines) was split at its
   sixth stage into ``scp_tcq_trellis_costs``. The stages of ``scp_bacd`` are
