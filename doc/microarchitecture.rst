@@ -6,8 +6,9 @@ The block runs on one clock with one reset, synchronized on release by
 ``scp_pack``, ``NUM_LANES`` encoder lanes (``gen_enc_lane[i].u_enc_lane``) and
 ``NUM_LANES`` decoder lanes (``gen_dec_lane[i].u_dec_lane``). An encoder lane is
 ``u_tcq``, ``u_rc``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
-``u_ctx`` and ``u_deq``. Lanes, ``scp_enc_lane``, ``scp_dec_lane`` and ``scp_top``
-contain wiring only. Types come from ``scp_pkg``, except those that stay
+``u_ctx`` and ``u_deq``. The lanes contain wiring only, and ``scp_top`` registers
+the read requests and reports that cross the lane boundary (see Lane boundary).
+Types come from ``scp_pkg``, except those that stay
 inside the binarizer, the decoder and the trellis (``scp_bin_pkg``,
 ``scp_bacd_pkg``, ``scp_tcq_trellis_pkg`` and ``scp_tcq_cost_pkg``).
 
@@ -60,6 +61,44 @@ header is checked and its stored count used to find the next one, and after
 ``RD_ITEM_BADHDR`` and ``RD_ITEM_DIRERR`` end a range early. ``rd_abort`` discards
 whatever is left of the range, and ``rd_busy`` is high while any read of the
 client is outstanding or a range is open.
+
+Lane boundary
+-------------
+
+In the large build every lane is a partition of its own, timed at its ports
+against the port budgets of the constraints. A lane output is therefore taken
+to be ready at 40% of the cycle, and a lane input to be due at 60%, whatever
+drives them inside the lane. A path from a lane output through the logic of the
+top to a lane input has only about a fifth of the cycle left. ``scp_top``
+places a register slice (``scp_reg_slice``) on each of these connections:
+
+============================== ================================ ===================
+Connection                     Slice                            Added latency
+============================== ================================ ===================
+lane read request to the DMA   ``gen_rd_req_slice[c].u_slice``  one cycle per range
+(``rd_req``, clients 1 to
+``2 * NUM_LANES``)
+encoder lane report to         ``gen_rpt_slice[i].u_enc_slice`` one cycle per tile
+``scp_sched``
+decoder lane report to         ``gen_rpt_slice[i].u_dec_slice`` one cycle per tile
+``scp_sched``
+============================== ================================ ===================
+
+A slice registers valid and payload towards the DMA or the scheduler, and
+drives the lane's ready from its own state. It takes a new word only while it
+is empty, so it passes one word every second cycle. Each client sends one range
+per tile and each lane one report per tile, so the rate is never the limit,
+and the throughput figures are unchanged. The lane sees its request or report
+taken one cycle before the DMA or the scheduler does.
+
+A request held in a slice counts as a busy read (``rd_busy``) for the
+scheduler, so a lane is never taken as free while its request is still on the
+way. The lane's ``rd_abort`` empties the slice in the same cycle in which it
+reaches the DMA, so an aborted request never opens a range later.
+
+The other lane outputs (``sub_o``, ``job_ready_o``, ``tbl_req_o`` and the
+rest) and ``cfg_i`` are not registered at the boundary, because every part
+meets the clock with them as they are.
 
 DMA write clients
 -----------------

@@ -5,6 +5,7 @@ rtl/dec/scp_bacd_pkg.sv
 rtl/common/scp_fifo.sv
 rtl/common/scp_ram_1p.sv
 rtl/common/scp_ram_1r1w.sv
+rtl/common/scp_reg_slice.sv
 rtl/common/scp_reset_sync.sv
 rtl/regs/scp_regs.sv
 rtl/regs/scp_regs_table.sv

@@ -93,6 +93,12 @@ module scp_top #(
   logic [NumRd-1:0] rd_abort;
   logic [NumRd-1:0] rd_busy;
 
+  // Lane side of the read request slices
+  logic [NumRd-1:1] lane_rd_req_valid;
+  logic [NumRd-1:1] lane_rd_req_ready;
+  rd_req_t [NumRd-1:1] lane_rd_req;
+  logic [NumRd-1:1] lane_rd_busy;
+
   // Burst write clients
   logic [NumWr-1:0] wr_cmd_valid;
   logic [NumWr-1:0] wr_cmd_ready;
@@ -128,6 +134,14 @@ module scp_top #(
   logic [NUM_LANES-1:0] dec_rpt_valid;
   logic [NUM_LANES-1:0] dec_rpt_ready;
   tile_report_t [NUM_LANES-1:0] dec_rpt;
+
+  // Lane side of the report slices
+  logic [NUM_LANES-1:0] enc_lane_rpt_valid;
+  logic [NUM_LANES-1:0] enc_lane_rpt_ready;
+  tile_report_t [NUM_LANES-1:0] enc_lane_rpt;
+  logic [NUM_LANES-1:0] dec_lane_rpt_valid;
+  logic [NUM_LANES-1:0] dec_lane_rpt_ready;
+  tile_report_t [NUM_LANES-1:0] dec_lane_rpt;
 
   // Packer
   logic [NUM_LANES-1:0] pk_start_valid;
@@ -225,14 +239,14 @@ module scp_top #(
       .enc_rpt_valid_i  (enc_rpt_valid),
       .enc_rpt_ready_o  (enc_rpt_ready),
       .enc_rpt_i        (enc_rpt),
-      .enc_rd_busy_i    (rd_busy[NUM_LANES:1]),
+      .enc_rd_busy_i    (lane_rd_busy[NUM_LANES:1]),
       .dec_job_valid_o  (dec_job_valid),
       .dec_job_ready_i  (dec_job_ready),
       .dec_job_o        (dec_job),
       .dec_rpt_valid_i  (dec_rpt_valid),
       .dec_rpt_ready_o  (dec_rpt_ready),
       .dec_rpt_i        (dec_rpt),
-      .dec_rd_busy_i    (rd_busy[2*NUM_LANES:NUM_LANES+1]),
+      .dec_rd_busy_i    (lane_rd_busy[2*NUM_LANES:NUM_LANES+1]),
       .pk_start_valid_o (pk_start_valid),
       .pk_start_o       (pk_start),
       .pk_rpt_valid_o   (pk_rpt_valid),
@@ -356,6 +370,58 @@ module scp_top #(
       .wr_last_o       (wr_last)
   );
 
+  // Register the lane boundary. The lanes are laid out as partitions of their own, and a
+  // read request or report taken straight into the DMA or the scheduler left the top too
+  // little of the cycle. Each slice costs a cycle once a tile.
+  for (genvar c = 1; c < NumRd; c++) begin : gen_rd_req_slice
+    scp_reg_slice #(
+        .WIDTH($bits(rd_req_t))
+    ) u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .flush_i    (rd_abort[c]),
+        .in_valid_i (lane_rd_req_valid[c]),
+        .in_ready_o (lane_rd_req_ready[c]),
+        .in_data_i  (lane_rd_req[c]),
+        .out_valid_o(rd_req_valid[c]),
+        .out_ready_i(rd_req_ready[c]),
+        .out_data_o (rd_req[c])
+    );
+
+    // Count a held request as a busy read, so that no lane is freed ahead of it
+    assign lane_rd_busy[c] = rd_busy[c] || rd_req_valid[c];
+  end
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_rpt_slice
+    scp_reg_slice #(
+        .WIDTH($bits(tile_report_t))
+    ) u_enc_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (enc_lane_rpt_valid[i]),
+        .in_ready_o (enc_lane_rpt_ready[i]),
+        .in_data_i  (enc_lane_rpt[i]),
+        .out_valid_o(enc_rpt_valid[i]),
+        .out_ready_i(enc_rpt_ready[i]),
+        .out_data_o (enc_rpt[i])
+    );
+
+    scp_reg_slice #(
+        .WIDTH($bits(tile_report_t))
+    ) u_dec_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (dec_lane_rpt_valid[i]),
+        .in_ready_o (dec_lane_rpt_ready[i]),
+        .in_data_i  (dec_lane_rpt[i]),
+        .out_valid_o(dec_rpt_valid[i]),
+        .out_ready_i(dec_rpt_ready[i]),
+        .out_data_o (dec_rpt[i])
+    );
+  end
+
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_enc_lane
     scp_enc_lane #(
         .AXI_DATA_W(AXI_DATA_W)
@@ -368,12 +434,12 @@ module scp_top #(
         .job_valid_i      (enc_job_valid[i]),
         .job_ready_o      (enc_job_ready[i]),
         .job_i            (enc_job),
-        .rpt_valid_o      (enc_rpt_valid[i]),
-        .rpt_ready_i      (enc_rpt_ready[i]),
-        .rpt_o            (enc_rpt[i]),
-        .rd_req_valid_o   (rd_req_valid[1+i]),
-        .rd_req_ready_i   (rd_req_ready[1+i]),
-        .rd_req_o         (rd_req[1+i]),
+        .rpt_valid_o      (enc_lane_rpt_valid[i]),
+        .rpt_ready_i      (enc_lane_rpt_ready[i]),
+        .rpt_o            (enc_lane_rpt[i]),
+        .rd_req_valid_o   (lane_rd_req_valid[1+i]),
+        .rd_req_ready_i   (lane_rd_req_ready[1+i]),
+        .rd_req_o         (lane_rd_req[1+i]),
         .rd_item_valid_i  (rd_item_valid[1+i]),
         .rd_item_ready_o  (rd_item_ready[1+i]),
         .rd_item_i        (rd_item[1+i]),
@@ -409,12 +475,12 @@ module scp_top #(
         .job_valid_i      (dec_job_valid[i]),
         .job_ready_o      (dec_job_ready[i]),
         .job_i            (dec_job),
-        .rpt_valid_o      (dec_rpt_valid[i]),
-        .rpt_ready_i      (dec_rpt_ready[i]),
-        .rpt_o            (dec_rpt[i]),
-        .rd_req_valid_o   (rd_req_valid[1+NUM_LANES+i]),
-        .rd_req_ready_i   (rd_req_ready[1+NUM_LANES+i]),
-        .rd_req_o         (rd_req[1+NUM_LANES+i]),
+        .rpt_valid_o      (dec_lane_rpt_valid[i]),
+        .rpt_ready_i      (dec_lane_rpt_ready[i]),
+        .rpt_o            (dec_lane_rpt[i]),
+        .rd_req_valid_o   (lane_rd_req_valid[1+NUM_LANES+i]),
+        .rd_req_ready_i   (lane_rd_req_ready[1+NUM_LANES+i]),
+        .rd_req_o         (lane_rd_req[1+NUM_LANES+i]),
         .rd_item_valid_i  (rd_item_valid[1+NUM_LANES+i]),
         .rd_item_ready_o  (rd_item_ready[1+NUM_LANES+i]),
         .rd_item_i        (rd_item[1+NUM_LANES+i]),
