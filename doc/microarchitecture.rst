@@ -6,7 +6,8 @@ The block runs on one clock with one reset, synchronized on release by
 ``scp_pack``, ``NUM_LANES`` encoder lanes (``gen_enc_lane[i].u_enc_lane``) and
 ``NUM_LANES`` decoder lanes (``gen_dec_lane[i].u_dec_lane``). An encoder lane is
 ``u_tcq``, ``u_rc``, ``u_sdh``, ``u_bin``, ``u_ctx`` and ``u_bace``. A decoder lane is ``u_bacd``,
-``u_ctx`` and ``u_deq``. The lanes contain wiring only, and ``scp_top`` registers
+``u_ctx`` and ``u_deq``. ``scp_dec_lane`` contains wiring only. ``scp_enc_lane``
+also holds a tile's report while its context copy runs, and ``scp_top`` registers
 the read requests and reports that cross the lane boundary (see Lane boundary).
 Types come from ``scp_pkg``, except those that stay
 inside the binarizer, the decoder and the trellis (``scp_bin_pkg``,
@@ -167,6 +168,18 @@ back, forwarding it when the same context follows within the read latency.
 marked ``block_end`` is coded. After ``scp_pack`` reports the slot's length
 (``sub_done``), ``scp_bin`` sends the tile report, whose final QP is that of the
 last block coded before any escape.
+
+The tile's context copy (128 beats) must end before the lane takes its next
+tile, because a new copy would restart its rows under the running one.
+``scp_bin`` takes no metadata of a tile before its copy is done, including the
+closing metadata of a tile cut short by a read error, so the report of such a
+tile already follows the end of its copy. ``scp_enc_lane`` also holds the
+report itself, as the decoder does: ``copy_open_q`` is set at the tile start
+and cleared when the copy is done, and while it is set ``rpt_valid_o`` is low
+and ``scp_bin`` sees no ``rpt_ready``. The hold adds no cycle, because the
+report always comes later. The assertion ``job_after_copy`` checks that no job
+is taken while the copy runs, and ``copy_not_restarted`` in ``scp_ctx`` checks
+that no copy starts over another.
 
 Quantizer input pool
 ~~~~~~~~~~~~~~~~~~~~

@@ -44,6 +44,8 @@ module scp_enc_lane
     output logic                perf_c_counted_o
 );
 
+  `include "scp_assert.svh"
+
   logic tile_start;
   tile_job_t tile_job;
   logic retire_valid;
@@ -81,6 +83,9 @@ module scp_enc_lane
   logic shadow_merge;
   logic shadow_merge_live;
   logic [1:0] shadow_block;
+  logic bin_rpt_valid;
+  logic bin_rpt_ready;
+  logic copy_open_q;
 
   scp_tcq u_tcq (
       .clk_i           (clk_i),
@@ -182,11 +187,27 @@ module scp_enc_lane
       .sub_done_i          (sub_done_i),
       .sub_len_i           (sub_len_i),
       .sub_overflow_i      (sub_overflow_i),
-      .rpt_valid_o         (rpt_valid_o),
-      .rpt_ready_i         (rpt_ready_i),
+      .rpt_valid_o         (bin_rpt_valid),
+      .rpt_ready_i         (bin_rpt_ready),
       .rpt_o               (rpt_o),
       .tile_done_o         (tile_done)
   );
+
+  // Track a table copy still streaming after its tile ended early
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_open_q <= 1'b0;
+    end else if (tile_start) begin
+      copy_open_q <= 1'b1;
+    end else if (ctx_ready) begin
+      copy_open_q <= 1'b0;
+    end
+  end
+
+  // Hold the report until the copy ends. A tile cut short by a read error can finish
+  // first, and the next tile's copy would then restart under the running one.
+  assign rpt_valid_o   = bin_rpt_valid && !copy_open_q;
+  assign bin_rpt_ready = rpt_ready_i && !copy_open_q;
 
   scp_ctx #(
       .DECODER(1'b0)
@@ -237,5 +258,9 @@ module scp_enc_lane
       .perf_eligible_o(perf_c_eligible_o),
       .perf_counted_o (perf_c_counted_o)
   );
+
+  `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
+  `SCP_ASSERT(job_after_copy, job_valid_i && job_ready_o |-> !copy_open_q)
+  `SCP_COVER(report_held_for_copy, bin_rpt_valid && copy_open_q)
 
 endmodule
