@@ -223,11 +223,19 @@ Review weaknesses
   reached it at the top level and the ``CutReadError`` case of the decoder unit
   testbench in its unit variant. The decoder now holds such a tile's report
   until its copy ends, and both pass (``unit/bacd`` seed 1, which
-  ``make test`` runs). The encoder lane has no such guard. The
-  ``copy_not_restarted`` assertion of ``scp_ctx`` now fails if an encoder
-  tile's copy starts while the one before is still streaming. It has not fired
-  in ``tile_start_read_error``, which puts read errors on the first bytes of
-  encoder tiles, nor in the encoder tests run with it.
+  ``make test`` runs). The encoder lane now holds its report in the same way.
+  Its report could not overtake the copy before either, because ``scp_bin``
+  takes no metadata of a tile, the closing one of a cut tile included, until
+  the copy is done, and ``scp_ctx`` takes no packet before then. The encoder
+  lane's unit testbench (``unit/enc_lane`` seed 1, in ``make test``) puts read
+  errors on the first words of tiles of one to three 4x4 blocks while the copy
+  waits up to 500 cycles for its grant or streams on a few of the cycles, and
+  offers the next job as soon as the report leaves. It passes, and no
+  substream ends there before its copy. It fails on a copy of the RTL without
+  the guard and without those two holds, and passes on one with the guard
+  alone (Mutants, Copy guard of the encoder lane). The ``copy_not_restarted``
+  assertion of ``scp_ctx`` has not fired in ``tile_start_read_error`` or in
+  any other encoder test run with it.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.

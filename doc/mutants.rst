@@ -128,3 +128,35 @@ Row 44 (``scp_ctx``, read enable raised for every way) survives
 against the context memory's unit testbench (``unit:ctx/1``). That testbench
 holds the coder packets back on a quarter of the cycles, so the read data of
 a stalled packet is overwritten by a read of another way before it is used.
+
+Copy guard of the encoder lane
+------------------------------
+
+The encoder lane holds a tile's report until the tile's context copy ends
+(Microarchitecture, Encoder lane). The lane's unit testbench
+(``dv/unit/enc_lane``, seed 1) was run on three copies of ``rtl/`` with
+deliberate test bugs applied, each copy outside ``rtl/`` and built through
+``RTL_DIR``. The design itself is never changed. These copies are not rows of
+``dv/mutants/table.csv``, because two of them change more than one line.
+
+===== ==================================================== ==========================================
+Copy  Deliberate test bug                                  Result of ``unit:enc_lane/1``
+===== ==================================================== ==========================================
+1     guard removed from ``scp_enc_lane``                  passes, and no substream ends before
+                                                           its copy
+2     guard removed, ``scp_bin`` takes a tile's closing    fails: the first tile reports while its
+      metadata before the copy is done, and ``scp_ctx``    copy waits for its grant, the next copy
+      takes packets during the copy                        restarts (``copy_not_restarted``) and its
+                                                           beats arrive out of order
+                                                           (``copy_beat_order``)
+3     the two faults of copy 2, guard kept                 passes: 9 substreams end during their
+                                                           copy, and every report waits for the
+                                                           copy end
+===== ==================================================== ==========================================
+
+Copy 1 passes because the lane's report cannot overtake the copy without the
+guard either. ``scp_bin`` waits for the copy before it takes any metadata of a
+tile, and ``scp_ctx`` takes no packet before then, so the closing packet of
+the tile and the end of its substream follow the copy. Copy 2 removes both of
+these holds, which exposes the case that the guard covers, and copy 3 shows
+that the guard alone holds it.
