@@ -96,40 +96,38 @@ Timing and sign-off
   the trellis front of an encoder lane (``s6_token_q`` to ``step_o``). By ideal
   clocks and wires counted by fan-out alone the worst slack is -322 ps, which
   is the figure before any repair and is not the target's measure.
-- The large build misses 2.78 ns by 23 ps by the layout estimate, in its top
-  part. It was synthesized in parts from commit ``dc65f8f``
-  (``make synth-large-parts``, README, Timing), because the whole large build
-  would need about 20 GB. The top with the sixteen lanes as black boxes
-  (``make synth-large-top``, 332,713 cells) misses by 23 ps, one encoder lane
-  alone (``make synth-large-scp_enc_lane``, 363,303 cells, commit ``e6a4afd``
-  with the new rate controller) meets with 29 ps to spare, and one decoder lane alone (``make synth-large-scp_dec_lane``, 88,751
-  cells) with 80 ps. In the top, every lane output counts as ready at 40% of
-  the cycle and every lane input as due at 60%, the port budgets of
-  ``syn/constraints.sdc``. The worst path runs from the ``rd_req_o`` pin of an
-  encoder lane into the DMA's read issue (``u_dma.u_rd_issue.last_q``), and the
-  next from one lane's ``rpt_valid_o`` through the scheduler to another lane's
-  ``rpt_ready_i`` (-3 ps), for which these budgets leave the top only a fifth
-  of the cycle. With the lanes timed by models of their own netlists
-  instead (``make synth-large-crossing``), the top meets 2.78 ns with 20 ps to
-  spare, its worst paths lie in the packer (``u_pack.u_ctl.dir_off_q``) and the
-  DMA's read issue, and no path across a lane boundary is among them. In the
-  models, the encoder lane's ``rd_req_o`` and ``rpt_valid_o`` are ready within
-  about 660 ps, as from a register, so the miss above is in the budgets rather than
-  in the design as built. The large
-  build's figure is still that of its worst part, -23 ps, because the lane
-  models are made without wires and so are slightly optimistic at the lane
-  ports. Registering the lane request in the DMA ahead of the adder of
-  ``last_q`` could meet the budgets too, at the cost of a cycle on each
-  request.
+- The large build meets 2.78 ns by the layout estimate, with 0 ps to spare in
+  its top part. It was synthesized in parts from commit ``58599d6``
+  (README, Timing), because the whole large build would need about 20 GB. The
+  top with the sixteen lanes as black boxes (``make synth-large-top``, 345,456
+  cells) meets with 0 ps to spare, one encoder lane alone
+  (``make synth-large-scp_enc_lane``, 359,805 cells) with 30 ps and one
+  decoder lane alone (``make synth-large-scp_dec_lane``, 90,521 cells) with
+  54 ps. In the top, every lane output counts as ready at 40% of the cycle and
+  every lane input as due at 60%, the port budgets of ``syn/constraints.sdc``.
+  Without these registers (commit ``dc65f8f``) the top missed by 23 ps, from an encoder lane's
+  ``rd_req_o`` into the DMA's read issue (``u_dma.u_rd_issue.last_q``) and
+  from one lane's ``rpt_valid_o`` through the scheduler to another lane's
+  ``rpt_ready_i`` (-3 ps). The top now registers every lane's read request and
+  report (Microarchitecture, Lane boundary), at a cycle per tile on each. Its
+  worst path now runs from the scheduler's own read request
+  (``u_sched.u_setup.phase_q``) into the same ``last_q`` adder, the next in the
+  packer (``u_pack.u_ctl.dir_off_q``, 4 ps) and the next from an encoder
+  lane's ``sub_o`` into the packer's ``len_q`` (8 ps). These margins are thin
+  against the 50 ps by which figures moved between runs. With the lanes timed
+  by models of their own netlists (``make synth-large-crossing``, 347,083
+  cells) the top meets with 104 ps to spare, and its worst paths lie in the
+  scheduler's setup (``u_sched.u_setup.decoded_sum_q``).
 - The lane boundary is not registered at every port. By OpenSTA on the lanes'
-  netlists without wires (``make lane-models``), the encoder lane's ``sub_o``
-  is ready 971 ps after the clock and ``perf_q_eligible_o`` 1,006 ps, its
-  ``perf_c_counted_o`` follows ``sub_ready_i`` through 74 ps of logic, and its
-  ``cfg_i`` bits need up to 1,345 ps inside the lane (to the trellis's
-  ``token_q``). The decoder lane's outputs are ready by 689 ps
-  (``rpt_valid_o``) and its ``cfg_i`` bits need up to 1,224 ps. The other
-  outputs of both lanes are ready within about 670 ps, as from a register. These paths are timed
-  whole only by ``make synth-large-crossing``. The reset input is left out of
+  netlists without wires (``make lane-models``, commit ``58599d6``), the
+  encoder lane's ``sub_o`` is ready 997 ps after the clock and
+  ``perf_q_eligible_o`` 1,008 ps, its ``perf_c_counted_o`` follows
+  ``sub_ready_i`` through 74 ps of logic, and its ``cfg_i`` bits need up to
+  1,321 ps inside the lane (to the trellis's ``token_q``). The decoder lane's
+  outputs are ready by 504 ps and its ``cfg_i`` bits need up to 1,225 ps (to
+  ``u_bacd.status_q``). Every part meets with these paths as they are, so they
+  are left unregistered. The ``perf_*`` outputs are read only by the
+  testbench and drive no logic of the top. The reset input is left out of
   the models, because its tree is built after placement, so the reset into
   the lanes is not timed across the boundary.
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
