@@ -88,9 +88,9 @@ decoder lane report to         ``gen_rpt_slice[i].u_dec_slice`` one cycle per ti
 A slice registers valid and payload towards the DMA or the scheduler, and
 drives the lane's ready from its own state. It takes a new word only while it
 is empty, so it passes one word every second cycle. Each client sends one range
-per tile and each lane one report per tile, so the rate is never the limit,
-and the throughput figures are unchanged. The lane sees its request or report
-taken one cycle before the DMA or the scheduler does.
+per tile and each lane one report per tile, so the rate is never the limit.
+The lane sees its request or report taken one cycle before the DMA or the
+scheduler does.
 
 A request held in a slice counts as a busy read (``rd_busy``) for the
 scheduler, so a lane is never taken as free while its request is still on the
