@@ -76,6 +76,18 @@ The tests that run in ``make test`` but do not fail it are listed in
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass.
+- ``make test`` has not run whole on the lane registers (commit ``a6236ec``).
+  The unit suite, with the new ``unit/enc_lane``, and 12 tests of the small
+  suite passed, among them ``throughput`` and ``throughput_tcq``. The first
+  three tests of the large suite (``throughput``, ``throughput_tcq`` and
+  ``rate_random``) stopped at the runner's time-out of 1,800 s on a machine
+  loaded by other jobs, which is no verdict, and the run was stopped there
+  with the rest of the large, macro and random-start suites not run. The
+  large build's throughput with the lane registers is therefore not measured.
+  Separately, ``tile_start_read_error``, ``smoke``, ``dec_axi_errors``,
+  ``axi_errors``, ``escape_read_error``, ``dec_tile_start``, ``enc_frames``,
+  ``dec_frames``, ``enc_dec``, ``ring`` and ``reg_w1c_race`` (seed 1) passed on
+  the small build.
 - Tests that fail with ``$fatal`` write no coverage data. No test failed in
   the run behind the figures above.
 - CI misses its half-hour aim. The last ``.ci/run`` took 2,600 s on an 8-core
@@ -92,7 +104,9 @@ Timing and sign-off
 
 - The small build synthesized whole (``make synth-small``, one of the two
   builds of ``make synth``, commit ``c7676a9``) meets 2.78 ns with 39 ps to
-  spare by the layout estimate, with 1,030,787 cells. Its worst path runs in
+  spare by the layout estimate, with 1,030,787 cells. It has not been
+  synthesized with the lane registers: a run on commit ``c0f4d67`` did not
+  finish in the time it had on a loaded machine. Its worst path runs in
   the trellis front of an encoder lane (``s6_token_q`` to ``step_o``). By ideal
   clocks and wires counted by fan-out alone the worst slack is -322 ps, which
   is the figure before any repair and is not the target's measure.
