@@ -103,13 +103,14 @@ Timing and sign-off
 -------------------
 
 - The small build synthesized whole (``make synth-small``, one of the two
-  builds of ``make synth``, commit ``c7676a9``) meets 2.78 ns with 39 ps to
-  spare by the layout estimate, with 1,030,787 cells. It has not been
-  synthesized with the lane registers: a run on commit ``c0f4d67`` did not
-  finish in the time it had on a loaded machine. Its worst path runs in
-  the trellis front of an encoder lane (``s6_token_q`` to ``step_o``). By ideal
-  clocks and wires counted by fan-out alone the worst slack is -322 ps, which
-  is the figure before any repair and is not the target's measure.
+  builds of ``make synth``, commit ``c0f4d67`` with the lane registers) meets
+  2.78 ns with 1 ps to spare by the layout estimate, with 1,019,908 cells
+  (39 ps and 1,030,787 cells on commit ``c7676a9``). Its worst path runs in
+  the trellis front of an encoder lane (``s6_token_q`` to ``step_o``), the
+  next (37 ps) in the trellis's add-compare-select stage (``a_valid_q`` to
+  ``a_second_q``). By ideal clocks and wires counted by fan-out alone the
+  worst slack is -337 ps, which is the figure before any repair and is not
+  the target's measure.
 - The large build meets 2.78 ns by the layout estimate, with 0 ps to spare in
   its top part. It was synthesized in parts from commit ``58599d6``
   (README, Timing), because the whole large build would need about 20 GB. The
