@@ -143,6 +143,18 @@ The tests that run in ``make test`` but do not fail it are listed in
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass.
+- ``make test`` has not run whole on the lane registers (commit ``a6236ec``).
+  The unit suite, with the new ``unit/enc_lane``, and 12 tests of the small
+  suite passed, among them ``throughput`` and ``throughput_tcq``. The first
+  three tests of the large suite (``throughput``, ``throughput_tcq`` and
+  ``rate_random``) stopped at the runner's time-out of 1,800 s on a machine
+  loaded by other jobs, which is no verdict, and the run was stopped there
+  with the rest of the large, macro and random-start suites not run. The
+  large build's throughput with the lane registers is therefore not measured.
+  Separately, ``tile_start_read_error``, ``smoke``, ``dec_axi_errors``,
+  ``axi_errors``, ``escape_read_error``, ``dec_tile_start``, ``enc_frames``,
+  ``dec_frames``, ``enc_dec``, ``ring`` and ``reg_w1c_race`` (seed 1) passed on
+  the small build.
 - Tests that fail with ``$fatal`` write no coverage data. No test failed in
   the run behind the figures above.
 - CI misses its half-hour aim. The last ``.ci/run`` took 2,600 s on an 8-core
@@ -158,45 +170,46 @@ Timing and sign-off
 -------------------
 
 - The small build synthesized whole (``make synth-small``, one of the two
-  builds of ``make synth``, commit ``c7676a9``) meets 2.78 ns with 39 ps to
-  spare by the layout estimate, with 1,030,787 cells. Its worst path runs in
-  the trellis front of an encoder lane (``s6_token_q`` to ``step_o``). By ideal
-  clocks and wires counted by fan-out alone the worst slack is -322 ps, which
-  is the figure before any repair and is not the target's measure.
-- The large build misses 2.78 ns by 23 ps by the layout estimate, in its top
-  part. It was synthesized in parts from commit ``dc65f8f``
-  (``make synth-large-parts``, README, Timing), because the whole large build
-  would need about 20 GB. The top with the sixteen lanes as black boxes
-  (``make synth-large-top``, 332,713 cells) misses by 23 ps, one encoder lane
-  alone (``make synth-large-scp_enc_lane``, 363,303 cells, commit ``e6a4afd``
-  with the new rate controller) meets with 29 ps to spare, and one decoder lane alone (``make synth-large-scp_dec_lane``, 88,751
-  cells) with 80 ps. In the top, every lane output counts as ready at 40% of
-  the cycle and every lane input as due at 60%, the port budgets of
-  ``syn/constraints.sdc``. The worst path runs from the ``rd_req_o`` pin of an
-  encoder lane into the DMA's read issue (``u_dma.u_rd_issue.last_q``), and the
-  next from one lane's ``rpt_valid_o`` through the scheduler to another lane's
-  ``rpt_ready_i`` (-3 ps), for which these budgets leave the top only a fifth
-  of the cycle. With the lanes timed by models of their own netlists
-  instead (``make synth-large-crossing``), the top meets 2.78 ns with 20 ps to
-  spare, its worst paths lie in the packer (``u_pack.u_ctl.dir_off_q``) and the
-  DMA's read issue, and no path across a lane boundary is among them. In the
-  models, the encoder lane's ``rd_req_o`` and ``rpt_valid_o`` are ready within
-  about 660 ps, as from a register, so the miss above is in the budgets rather than
-  in the design as built. The large
-  build's figure is still that of its worst part, -23 ps, because the lane
-  models are made without wires and so are slightly optimistic at the lane
-  ports. Registering the lane request in the DMA ahead of the adder of
-  ``last_q`` could meet the budgets too, at the cost of a cycle on each
-  request.
+  builds of ``make synth``, commit ``c0f4d67`` with the lane registers) meets
+  2.78 ns with 1 ps to spare by the layout estimate, with 1,019,908 cells
+  (39 ps and 1,030,787 cells on commit ``c7676a9``). Its worst path runs in
+  the trellis front of an encoder lane (``s6_token_q`` to ``step_o``), the
+  next (37 ps) in the trellis's add-compare-select stage (``a_valid_q`` to
+  ``a_second_q``). By ideal clocks and wires counted by fan-out alone the
+  worst slack is -337 ps, which is the figure before any repair and is not
+  the target's measure.
+- The large build meets 2.78 ns by the layout estimate, with 0 ps to spare in
+  its top part. It was synthesized in parts from commit ``58599d6``
+  (README, Timing), because the whole large build would need about 20 GB. The
+  top with the sixteen lanes as black boxes (``make synth-large-top``, 345,456
+  cells) meets with 0 ps to spare, one encoder lane alone
+  (``make synth-large-scp_enc_lane``, 359,805 cells) with 30 ps and one
+  decoder lane alone (``make synth-large-scp_dec_lane``, 90,521 cells) with
+  54 ps. In the top, every lane output counts as ready at 40% of the cycle and
+  every lane input as due at 60%, the port budgets of ``syn/constraints.sdc``.
+  Without these registers (commit ``dc65f8f``) the top missed by 23 ps, from an encoder lane's
+  ``rd_req_o`` into the DMA's read issue (``u_dma.u_rd_issue.last_q``) and
+  from one lane's ``rpt_valid_o`` through the scheduler to another lane's
+  ``rpt_ready_i`` (-3 ps). The top now registers every lane's read request and
+  report (Microarchitecture, Lane boundary), at a cycle per tile on each. Its
+  worst path now runs from the scheduler's own read request
+  (``u_sched.u_setup.phase_q``) into the same ``last_q`` adder, the next in the
+  packer (``u_pack.u_ctl.dir_off_q``, 4 ps) and the next from an encoder
+  lane's ``sub_o`` into the packer's ``len_q`` (8 ps). These margins are thin
+  against the 50 ps by which figures moved between runs. With the lanes timed
+  by models of their own netlists (``make synth-large-crossing``, 347,083
+  cells) the top meets with 104 ps to spare, and its worst paths lie in the
+  scheduler's setup (``u_sched.u_setup.decoded_sum_q``).
 - The lane boundary is not registered at every port. By OpenSTA on the lanes'
-  netlists without wires (``make lane-models``), the encoder lane's ``sub_o``
-  is ready 971 ps after the clock and ``perf_q_eligible_o`` 1,006 ps, its
-  ``perf_c_counted_o`` follows ``sub_ready_i`` through 74 ps of logic, and its
-  ``cfg_i`` bits need up to 1,345 ps inside the lane (to the trellis's
-  ``token_q``). The decoder lane's outputs are ready by 689 ps
-  (``rpt_valid_o``) and its ``cfg_i`` bits need up to 1,224 ps. The other
-  outputs of both lanes are ready within about 670 ps, as from a register. These paths are timed
-  whole only by ``make synth-large-crossing``. The reset input is left out of
+  netlists without wires (``make lane-models``, commit ``58599d6``), the
+  encoder lane's ``sub_o`` is ready 997 ps after the clock and
+  ``perf_q_eligible_o`` 1,008 ps, its ``perf_c_counted_o`` follows
+  ``sub_ready_i`` through 74 ps of logic, and its ``cfg_i`` bits need up to
+  1,321 ps inside the lane (to the trellis's ``token_q``). The decoder lane's
+  outputs are ready by 504 ps and its ``cfg_i`` bits need up to 1,225 ps (to
+  ``u_bacd.status_q``). Every part meets with these paths as they are, so they
+  are left unregistered. The ``perf_*`` outputs are read only by the
+  testbench and drive no logic of the top. The reset input is left out of
   the models, because its tree is built after placement, so the reset into
   the lanes is not timed across the boundary.
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
@@ -337,16 +350,23 @@ Review weaknesses
   reached it at the top level and the ``CutReadError`` case of the decoder unit
   testbench in its unit variant. The decoder now holds such a tile's report
   until its copy ends, and both pass (``unit/bacd`` seed 1, which
-  ``make test`` runs). The encoder lane has no such guard. The
-  ``copy_not_restarted`` assertion of ``scp_ctx`` now fails if an encoder
-  tile's copy starts while the one before is still streaming. It has not fired
-  in ``tile_start_read_error``, which puts read errors on the first bytes of
-  encoder tiles, nor in the encoder tests run with it. ``enc_copy_read_error``
+  ``make test`` runs). The encoder lane now holds its report in the same way.
+  Its report could not overtake the copy before either, because ``scp_bin``
+  takes no metadata of a tile, the closing one of a cut tile included, until
+  the copy is done, and ``scp_ctx`` takes no packet before then. The encoder
+  lane's unit testbench (``unit/enc_lane`` seed 1, in ``make test``) puts read
+  errors on the first words of tiles of one to three 4x4 blocks while the copy
+  waits up to 500 cycles for its grant or streams on a few of the cycles, and
+  offers the next job as soon as the report leaves. It passes, and no
+  substream ends there before its copy. It fails on a copy of the RTL without
+  the guard and without those two holds, and passes on one with the guard
+  alone (Mutants, Copy guard of the encoder lane). The ``copy_not_restarted``
+  assertion of ``scp_ctx`` has not fired in ``tile_start_read_error`` or in
+  any other encoder test run with it. At the top level, ``enc_copy_read_error``
   gives tiles of two 4x4 blocks a read error on their first beat from fast
-  memory, with the next tile queued for the same lane, and passes on the design
-  without the guard, because each such tile reports 25 cycles after its copy
-  ends (Mutants, Runs on the design before a fix). The fault is not reached at
-  the top level.
+  memory, with the next tile queued for the same lane, and each such tile
+  reports 25 cycles after its copy ends, so the case is not reached there
+  (Mutants, Runs on the design before a fix).
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.
