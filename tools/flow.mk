@@ -4,7 +4,7 @@ GATESYN ?= gatesyn
 LAYPNR ?= laypnr
 # FLOW_HOME names the OpenROAD-flow-scripts flow folder of the machine
 ifndef FLOW_HOME
-$(if $(filter synth pnr synth-%,$(MAKECMDGOALS)),$(error FLOW_HOME is not set))
+$(if $(filter synth pnr pnr-% synth-%,$(MAKECMDGOALS)),$(error FLOW_HOME is not set))
 endif
 PNR_UNIT ?= scp_ctx
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr/$(PNR_UNIT)
@@ -84,19 +84,30 @@ synth-unit:
 	@grep -h "FLOW-04[0-6]" $(UNIT_DIR)/synth.log
 	@grep -v "^#" $(UNIT_DIR)/results.txt
 
-# One unit through the stock flow, from its own netlist
+# Layouts listed in syn/pnr_units.txt, each synthesized alone and taken through the stock flow
+# (make pnr for all of them, make pnr-unit PNR_UNIT=name for one)
+PNR_LIST := syn/pnr_units.txt
+PNR_LAYOUTS := $(shell awk '!/^\#/ && NF {print $$1}' $(PNR_LIST))
+PNR_UNIT ?= scp_ctx
+PNR_CORES ?= 1
+PNR_PARALLEL ?= 2
+PNR_ROOT = $(abspath $(BUILD_DIR))/pnr
+
+.PHONY: pnr pnr-unit pnr-table $(addprefix pnr-layout-,$(PNR_LAYOUTS))
+
 pnr:
 	@command -v $(LAYPNR) > /dev/null || (echo "pnr: $(LAYPNR) not found"; exit 1)
-	@echo "== pnr $(PNR_UNIT): synthesis"
-	@mkdir -p $(PNR_DIR)/synth
-	$(GATESYN) tools/synth_full.tcl $(PNR_DIR)/synth $(JOBS) $(PNR_UNIT) \
-		> $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
-	@grep -h "FLOW-040" $(PNR_DIR)/synth/synth.log
-	@echo "== pnr $(PNR_UNIT): layout"
-	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-		DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(PNR_UNIT).v \
-		OPENROAD_EXE=$$(command -v $(LAYPNR)) PNR_TOOL=laypnr NUM_CORES=$(JOBS) WORK_HOME=$(PNR_DIR) \
-		> $(PNR_DIR)/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow.log; exit 1)
-	@echo "== pnr $(PNR_UNIT): results"
-	@grep -h -E "^(tns|wns|worst slack|clk period_min|.*violation count)" $(PNR_REPORT)
-	@grep -h "Number of violations" $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
+	-@$(MAKE) -k -j$(PNR_PARALLEL) $(addprefix pnr-layout-,$(PNR_LAYOUTS))
+	@python3 scripts/pnr_table.py --list $(PNR_LIST) --dir $(PNR_ROOT)
+
+pnr-unit:
+	@$(if $(filter $(PNR_UNIT),$(PNR_LAYOUTS)),,echo "pnr-unit: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1)
+	@$(MAKE) pnr-layout-$(PNR_UNIT)
+	@python3 scripts/pnr_table.py --list $(PNR_LIST) --dir $(PNR_ROOT) --only $(PNR_UNIT)
+
+pnr-table:
+	@python3 scripts/pnr_table.py --list $(PNR_LIST) --dir $(PNR_ROOT)
+
+$(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
+	@command -v $(LAYPNR) > /dev/null || (echo "pnr: $(LAYPNR) not found"; exit 1)
+	@bash tools/pnr_unit.sh $(PNR_LIST) $* $(PNR_ROOT)/$* $(PNR_CORES)
