@@ -33,3 +33,11 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# Pins
+# A unit laid out alone has far more pins than its area gives room for at the default spacing,
+# so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Per-corner timing and net counts after the final report
+export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/final_checks.tcl

@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Layout results table"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+STEPS = ("synthesis", "layout", "collect")
+CORNER_REPORTS = [
+    ("WC", "max"),
+    ("BC", "min"),
+    ("BC", "max"),
+    ("WC", "min"),
+]
+GROUP_LINE = re.compile(r"^(max_delay/setup|min_delay/hold) group \S+$")
+PATH_LINE = re.compile(
+    r"^\S.*\s(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$"
+)
+HEADER_LINES = (
+    re.compile(r"^Required\s+Actual$"),
+    re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
+    re.compile(r"^-+$"),
+)
+COUNT_KEYS = ("cells", "registers", "macros", "routed_nets", "unrouted_nets")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_list(path):
+    layouts = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) < 4 or not fields[2].isdigit():
+            raise ReportError(f"{path}:{number}: cannot read the line")
+        layouts.append(
+            {"name": fields[0], "unit": fields[1], "instances": int(fields[2]), "top": fields[3]}
+        )
+    return layouts
+
+
+def read_steps(path):
+    if not path.exists():
+        raise ReportError("not run")
+    done = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\w+) (ok|failed) (\d+)", line)
+        if not match:
+            raise ReportError(f"{path.name}: cannot read '{line}'")
+        done[match.group(1)] = (match.group(2), int(match.group(3)))
+    for step in STEPS:
+        if step not in done:
+            raise ReportError(f"{step} did not finish")
+        if done[step][0] != "ok":
+            raise ReportError(f"{step} failed")
+    return sum(seconds for _, seconds in done.values())
+
+
+def read_counts(path):
+    if not path.exists():
+        raise ReportError(f"{path.name} is missing")
+    counts = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\w+) (\d+)", line)
+        if not match or match.group(1) not in COUNT_KEYS:
+            raise ReportError(f"{path.name}: cannot read '{line}'")
+        counts[match.group(1)] = int(match.group(2))
+    missing = [key for key in COUNT_KEYS if key not in counts]
+    if missing:
+        raise ReportError(f"{path.name}: no {', '.join(missing)}")
+    return counts
+
+
+def read_slacks(path):
+    """Return the slacks of a path report by endpoints, or raise on anything unexpected"""
+    if not path.exists():
+        raise ReportError(f"{path.name} is missing")
+    slacks = []
+    sections = 0
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith("[WARNING") or any(h.match(text) for h in HEADER_LINES):
+            continue
+        if text == "No paths found.":
+            sections += 1
+            continue
+        if GROUP_LINE.match(text):
+            sections += 1
+            continue
+        match = PATH_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path.name}: cannot read '{text}'")
+        slacks.append(float(match.group(3)))
+    if sections == 0:
+        raise ReportError(f"{path.name} has no section")
+    return slacks
+
+
+def read_timing(final, corner, delay):
+    worst = read_slacks(final / f"6_corner_{corner}_{delay}_worst.rpt")
+    failing = read_slacks(final / f"6_corner_{corner}_{delay}_failing.rpt")
+    if not worst:
+        raise ReportError(f"no timed path at {corner} ({delay})")
+    return min(worst), sum(slack for slack in failing if slack < 0)
+
+
+def read_drc(path):
+    if not path.exists():
+        raise ReportError(f"{path.name} is missing")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def read_layout(final):
+    seconds = read_steps(final / "steps.txt")
+    counts = read_counts(final / "6_design_counts.rpt")
+    timing = {key: read_timing(final, *key) for key in CORNER_REPORTS}
+    drc = read_drc(final / "5_route_drc.rpt")
+    return {"seconds": seconds, "counts": counts, "timing": timing, "drc": drc}
+
+
+def meets(result):
+    slacks_ok = all(worst >= 0 for worst, _ in result["timing"].values())
+    return slacks_ok and result["counts"]["unrouted_nets"] == 0 and result["drc"] == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", type=Path, required=True)
+    parser.add_argument("--dir", type=Path, required=True)
+    parser.add_argument("--only", nargs="*", help="layouts to read, all by default")
+    args = parser.parse_args()
+
+    layouts = read_list(args.list)
+    if args.only:
+        layouts = [layout for layout in layouts if layout["name"] in args.only]
+        if not layouts:
+            sys.exit(f"pnr table: none of {' '.join(args.only)} is in {args.list}")
+
+    heads = (
+        "layout", "unit", "how", "cells", "registers", "macros",
+        "WC setup", "WC TNS", "BC hold", "BC TNS", "BC setup", "WC hold",
+        "unrouted", "DRC", "minutes", "result",
+    )
+    rows = []
+    units = {}
+    failures = 0
+    for layout in layouts:
+        print(f"pnr table: reading {layout['name']}", file=sys.stderr)
+        whole = layout["top"] == layout["unit"]
+        how = "whole" if whole else f"part x{layout['instances']}"
+        try:
+            result = read_layout(args.dir / layout["name"] / "final")
+        except ReportError as error:
+            failures += 1
+            rows.append([layout["name"], layout["unit"], how] + ["-"] * 12 + [f"FAIL: {error}"])
+            continue
+        counts = result["counts"]
+        timing = result["timing"]
+        verdict = "meets" if meets(result) else "misses"
+        if verdict == "misses":
+            failures += 1
+        rows.append([
+            layout["name"], layout["unit"], how,
+            f"{counts['cells']:,}", f"{counts['registers']:,}", str(counts["macros"]),
+            f"{timing[('WC', 'max')][0]:.0f}", f"{timing[('WC', 'max')][1]:.0f}",
+            f"{timing[('BC', 'min')][0]:.0f}", f"{timing[('BC', 'min')][1]:.0f}",
+            f"{timing[('BC', 'max')][0]:.0f}", f"{timing[('WC', 'min')][0]:.0f}",
+            str(counts["unrouted_nets"]), str(result["drc"]),
+            f"{result['seconds'] / 60:.0f}", verdict,
+        ])
+        total = units.setdefault(layout["unit"], [0, 0])
+        total[0] += layout["instances"] * counts["cells"]
+        total[1] += layout["instances"] * counts["registers"]
+
+    widths = [max(len(str(row[i])) for row in rows + [heads]) for i in range(len(heads))]
+    for row in [heads] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+    print("\nCells and registers of each unit, parts times their instances (slack in ps)")
+    for unit, (cells, registers) in units.items():
+        print(f"  {unit:<10} {cells:>9,} cells {registers:>8,} registers")
+
+    print(f"\npnr table: {len(rows) - failures} of {len(rows)} layouts meet")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
