@@ -23,6 +23,9 @@ HEADER_LINES = (
     re.compile(r"^-+$"),
 )
 COUNT_KEYS = ("cells", "registers", "macros", "routed_nets", "unrouted_nets")
+SYNTH_LINE = re.compile(
+    r"(cells|registers) (\d+)|(area|worst slack|total negative slack) -?[\d.]+|cpu [\d.]+ s|peak memory \d+ MB"
+)
 
 
 class ReportError(Exception):
@@ -75,6 +78,23 @@ def read_counts(path):
     return counts
 
 
+def read_synth_counts(path):
+    if not path.exists():
+        raise ReportError(f"{path.name} is missing")
+    counts = {}
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        match = SYNTH_LINE.fullmatch(line)
+        if not match:
+            raise ReportError(f"{path.name}: cannot read '{line}'")
+        if match.group(1):
+            counts[match.group(1)] = int(match.group(2))
+    if "cells" not in counts or "registers" not in counts:
+        raise ReportError(f"{path.name}: no cell or register count")
+    return counts
+
+
 def read_slacks(path):
     """Return the slacks of a path report by endpoints, or raise on anything unexpected"""
     if not path.exists():
@@ -117,9 +137,10 @@ def read_drc(path):
 def read_layout(final):
     seconds = read_steps(final / "steps.txt")
     counts = read_counts(final / "6_design_counts.rpt")
+    synth = read_synth_counts(final / "synth_results.txt")
     timing = {key: read_timing(final, *key) for key in CORNER_REPORTS}
     drc = read_drc(final / "5_route_drc.rpt")
-    return {"seconds": seconds, "counts": counts, "timing": timing, "drc": drc}
+    return {"seconds": seconds, "counts": counts, "synth": synth, "timing": timing, "drc": drc}
 
 
 def meets(result):
@@ -141,7 +162,7 @@ def main():
             sys.exit(f"pnr table: none of {' '.join(args.only)} is in {args.list}")
 
     heads = (
-        "layout", "unit", "how", "cells", "registers", "macros",
+        "layout", "unit", "how", "synth cells", "routed cells", "registers", "macros",
         "WC setup", "WC TNS", "BC hold", "BC TNS", "BC setup", "WC hold",
         "unrouted", "DRC", "minutes", "result",
     )
@@ -156,7 +177,7 @@ def main():
             result = read_layout(args.dir / layout["name"] / "final")
         except ReportError as error:
             failures += 1
-            rows.append([layout["name"], layout["unit"], how] + ["-"] * 12 + [f"FAIL: {error}"])
+            rows.append([layout["name"], layout["unit"], how] + ["-"] * 13 + [f"FAIL: {error}"])
             continue
         counts = result["counts"]
         timing = result["timing"]
@@ -165,24 +186,34 @@ def main():
             failures += 1
         rows.append([
             layout["name"], layout["unit"], how,
-            f"{counts['cells']:,}", f"{counts['registers']:,}", str(counts["macros"]),
+            f"{result['synth']['cells']:,}", f"{counts['cells']:,}", f"{counts['registers']:,}",
+            str(counts["macros"]),
             f"{timing[('WC', 'max')][0]:.0f}", f"{timing[('WC', 'max')][1]:.0f}",
             f"{timing[('BC', 'min')][0]:.0f}", f"{timing[('BC', 'min')][1]:.0f}",
             f"{timing[('BC', 'max')][0]:.0f}", f"{timing[('WC', 'min')][0]:.0f}",
             str(counts["unrouted_nets"]), str(result["drc"]),
             f"{result['seconds'] / 60:.0f}", verdict,
         ])
-        total = units.setdefault(layout["unit"], [0, 0])
-        total[0] += layout["instances"] * counts["cells"]
-        total[1] += layout["instances"] * counts["registers"]
+        total = units.setdefault(layout["unit"], [0, 0, 0])
+        total[0] += layout["instances"] * result["synth"]["cells"]
+        total[1] += layout["instances"] * counts["cells"]
+        total[2] += layout["instances"] * counts["registers"]
 
     widths = [max(len(str(row[i])) for row in rows + [heads]) for i in range(len(heads))]
     for row in [heads] + rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
 
-    print("\nCells and registers of each unit, parts times their instances (slack in ps)")
-    for unit, (cells, registers) in units.items():
-        print(f"  {unit:<10} {cells:>9,} cells {registers:>8,} registers")
+    print("\nSlacks in ps. Units laid out in parts sum each part times its instances,")
+    print("without the logic between the parts.")
+    unit_heads = ("unit", "synth cells", "routed cells", "registers", "layouts")
+    unit_rows = [unit_heads]
+    for unit, (synth_cells, cells, registers) in units.items():
+        expected = sum(1 for layout in layouts if layout["unit"] == unit)
+        read = sum(1 for row in rows if row[1] == unit and not row[-1].startswith("FAIL"))
+        unit_rows.append((unit, f"{synth_cells:,}", f"{cells:,}", f"{registers:,}", f"{read} of {expected}"))
+    unit_widths = [max(len(row[i]) for row in unit_rows) for i in range(len(unit_heads))]
+    for row in unit_rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, unit_widths)).rstrip())
 
     print(f"\npnr table: {len(rows) - failures} of {len(rows)} layouts meet")
     sys.exit(1 if failures else 0)
