@@ -79,7 +79,8 @@ collect() {
     cp "$out_dir/synth/results.txt" "$final_dir/synth_results.txt" &&
     cp "$reports/6_finish.rpt" "$reports/5_route_drc.rpt" "$final_dir/" &&
     cp "$reports"/6_corner_*.rpt "$reports/6_design_counts.rpt" "$final_dir/" &&
-    cp "$logs/5_2_route.log" "$final_dir/route.log"
+    cp "$logs/5_2_route.log" "$final_dir/route.log" &&
+    cp "$logs/5_2_route.json" "$final_dir/route_metrics.json"
 }
 
 echo "pnr $layout: top $top ${params[*]} ${settings[*]}, $cores cores"
