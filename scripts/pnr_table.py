@@ -2,6 +2,7 @@
 """Layout results table"""
 
 import argparse
+import json
 import re
 import sys
 from pathlib import Path
@@ -128,10 +129,19 @@ def read_timing(final, corner, delay):
     return min(worst), sum(slack for slack in failing if slack < 0)
 
 
-def read_drc(path):
-    if not path.exists():
-        raise ReportError(f"{path.name} is missing")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+def read_drc(final):
+    report = final / "5_route_drc.rpt"
+    metrics = final / "route_metrics.json"
+    for path in (report, metrics):
+        if not path.exists():
+            raise ReportError(f"{path.name} is missing")
+    try:
+        count = int(json.loads(metrics.read_text())["detailedroute__route__drc_errors"])
+    except (ValueError, KeyError) as error:
+        raise ReportError(f"{metrics.name}: no DRC count ({error})") from error
+    if count == 0 and report.read_text().strip():
+        raise ReportError(f"{report.name} lists violations that the metrics do not count")
+    return count
 
 
 def read_layout(final):
@@ -139,7 +149,7 @@ def read_layout(final):
     counts = read_counts(final / "6_design_counts.rpt")
     synth = read_synth_counts(final / "synth_results.txt")
     timing = {key: read_timing(final, *key) for key in CORNER_REPORTS}
-    drc = read_drc(final / "5_route_drc.rpt")
+    drc = read_drc(final)
     return {"seconds": seconds, "counts": counts, "synth": synth, "timing": timing, "drc": drc}
 
 
