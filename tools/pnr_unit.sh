@@ -77,6 +77,7 @@ collect() {
   cp "$results/6_final.v" "$final_dir/routed.v" &&
     cp "$results/6_final.sdc" "$final_dir/final.sdc" &&
     cp "$out_dir/synth/results.txt" "$final_dir/synth_results.txt" &&
+    grep -E "^(cells|registers) [0-9]+$" "$out_dir/synth/results.txt" > "$final_dir/synth_counts.txt" &&
     cp "$reports/6_finish.rpt" "$reports/5_route_drc.rpt" "$final_dir/" &&
     cp "$reports"/6_corner_*.rpt "$reports/6_design_counts.rpt" "$final_dir/" &&
     cp "$logs/5_2_route.log" "$final_dir/route.log" &&
