@@ -24,9 +24,6 @@ HEADER_LINES = (
     re.compile(r"^-+$"),
 )
 COUNT_KEYS = ("cells", "registers", "macros", "routed_nets", "unrouted_nets")
-SYNTH_LINE = re.compile(
-    r"(cells|registers) (\d+)|(area|worst slack|total negative slack) -?[\d.]+|cpu [\d.]+ s|peak memory \d+ MB"
-)
 
 
 class ReportError(Exception):
@@ -84,13 +81,10 @@ def read_synth_counts(path):
         raise ReportError(f"{path.name} is missing")
     counts = {}
     for line in path.read_text().splitlines():
-        if line.startswith("#"):
-            continue
-        match = SYNTH_LINE.fullmatch(line)
+        match = re.fullmatch(r"(cells|registers) (\d+)", line)
         if not match:
             raise ReportError(f"{path.name}: cannot read '{line}'")
-        if match.group(1):
-            counts[match.group(1)] = int(match.group(2))
+        counts[match.group(1)] = int(match.group(2))
     if "cells" not in counts or "registers" not in counts:
         raise ReportError(f"{path.name}: no cell or register count")
     return counts
@@ -147,7 +141,7 @@ def read_drc(final):
 def read_layout(final):
     seconds = read_steps(final / "steps.txt")
     counts = read_counts(final / "6_design_counts.rpt")
-    synth = read_synth_counts(final / "synth_results.txt")
+    synth = read_synth_counts(final / "synth_counts.txt")
     timing = {key: read_timing(final, *key) for key in CORNER_REPORTS}
     drc = read_drc(final)
     return {"seconds": seconds, "counts": counts, "synth": synth, "timing": timing, "drc": drc}
