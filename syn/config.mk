@@ -17,7 +17,8 @@ SCP_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_204
 	fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+SCP_MACRO_HALO ?= 2
+export MACRO_PLACE_HALO = $(SCP_MACRO_HALO) $(SCP_MACRO_HALO)
 
 # The macros have no GDS of their own, so their cells stay empty in the merged layout.
 export GDS_ALLOW_EMPTY = fake.*
