@@ -152,11 +152,22 @@ def meets(result):
     return slacks_ok and result["counts"]["unrouted_nets"] == 0 and result["drc"] == 0
 
 
+def print_table(heads, rows, rst):
+    widths = [max(len(str(row[i])) for row in [heads] + rows) for i in range(len(heads))]
+    rule = " ".join("=" * width for width in widths)
+    lines = [" ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
+             for row in [heads] + rows]
+    if rst:
+        lines = [rule, lines[0], rule] + lines[1:] + [rule]
+    print("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", type=Path, required=True)
     parser.add_argument("--dir", type=Path, required=True)
     parser.add_argument("--only", nargs="*", help="layouts to read, all by default")
+    parser.add_argument("--rst", action="store_true", help="print reStructuredText tables")
     args = parser.parse_args()
 
     layouts = read_list(args.list)
@@ -203,9 +214,7 @@ def main():
         total[1] += layout["instances"] * counts["cells"]
         total[2] += layout["instances"] * counts["registers"]
 
-    widths = [max(len(str(row[i])) for row in rows + [heads]) for i in range(len(heads))]
-    for row in [heads] + rows:
-        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print_table(heads, rows, args.rst)
 
     print("\nSlacks in ps. Units laid out in parts sum each part times its instances,")
     print("without the logic between the parts.")
@@ -215,9 +224,7 @@ def main():
         expected = sum(1 for layout in layouts if layout["unit"] == unit)
         read = sum(1 for row in rows if row[1] == unit and not row[-1].startswith("FAIL"))
         unit_rows.append((unit, f"{synth_cells:,}", f"{cells:,}", f"{registers:,}", f"{read} of {expected}"))
-    unit_widths = [max(len(row[i]) for row in unit_rows) for i in range(len(unit_heads))]
-    for row in unit_rows:
-        print("  ".join(cell.ljust(width) for cell, width in zip(row, unit_widths)).rstrip())
+    print_table(unit_heads, unit_rows[1:], args.rst)
 
     print(f"\npnr table: {len(rows) - failures} of {len(rows)} layouts meet")
     sys.exit(1 if failures else 0)
