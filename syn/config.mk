@@ -20,12 +20,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 SCP_MACRO_HALO ?= 2
 export MACRO_PLACE_HALO = $(SCP_MACRO_HALO) $(SCP_MACRO_HALO)
 
-# Hard keep-out beside the macro pin edges, for the layouts that set SCP_PIN_KEEPOUT (um)
-ifneq ($(SCP_PIN_KEEPOUT),)
-export SCP_PIN_KEEPOUT
-export POST_MACRO_PLACE_TCL = $(SCP_ROOT)/syn/macro_keepout.tcl
-endif
-
 # The macros have no GDS of their own, so their cells stay empty in the merged layout.
 export GDS_ALLOW_EMPTY = fake.*
 
