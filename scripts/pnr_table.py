@@ -220,7 +220,8 @@ def main():
     print("without the logic between the parts.")
     unit_heads = ("unit", "synth cells", "routed cells", "registers", "layouts")
     unit_rows = [unit_heads]
-    for unit, (synth_cells, cells, registers) in units.items():
+    for unit in dict.fromkeys(layout["unit"] for layout in layouts):
+        synth_cells, cells, registers = units.get(unit, (0, 0, 0))
         expected = sum(1 for layout in layouts if layout["unit"] == unit)
         read = sum(1 for row in rows if row[1] == unit and not row[-1].startswith("FAIL"))
         unit_rows.append((unit, f"{synth_cells:,}", f"{cells:,}", f"{registers:,}", f"{read} of {expected}"))
