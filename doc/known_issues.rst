@@ -147,10 +147,70 @@ Timing and sign-off
   ``s6_token_q`` to ``step_o``. By ideal clocks and wires counted by fan-out
   (``results.txt``) the worst slack is -203 ps. The run took 2.5 minutes and
   1.8 GB on a lightly loaded machine.
-- Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
-  which met timing at both corners with no router DRC violation. The whole
-  design has not been laid out, and no routed netlist has been checked for
-  equivalence.
+- ``make pnr`` lays out the design unit by unit, and by parts for ``scp_dma``,
+  ``scp_tcq`` and ``scp_pack`` (README, Layout). The last run, from the RTL of
+  commit ``5daee14``, left these layouts short of the sign-off rule:
+
+  ========================= ==================================================
+  Layout                    Best figure
+  ========================= ==================================================
+  ``scp_tcq_trellis_trace`` setup at WC -360 ps, TNS -45,569 ps over 336
+                            endpoints, from ``surv_rdata_i[13]`` to
+                            ``done_o[33]``
+  ``scp_dma_rd_issue``      setup at WC -25 ps, TNS -302 ps over 16 endpoints,
+                            from ``land_free_i`` to ``alloc_base_o[3]``
+  ``scp_dma_landing``       hold at BC -80 ps (TNS -2,372 ps) and at WC -132 ps
+                            over 45 endpoints, from the write data inputs to
+                            ``u_ram.g_macro.wr_data_q``
+  ``scp_deq``               the router left 327 DRC violations along the pin
+                            edge of one register file (369 with the halo and
+                            utilization alone), and timing was not extracted
+  ``scp_bin``               the router had 15 DRC violations left after 12
+                            rounds with the default settings and was stopped
+                            after 20 minutes, and it left 135 with the present
+                            settings
+  ``scp_tcq_pool``          the router left 348 DRC violations at one register
+                            file's pin edge with the halo and utilization
+                            alone, and it has not run with the present
+                            settings
+  ``scp_tcq_trellis_acs``   not laid out; synthesized alone (96,067 cells) it
+                            misses by 318 ps by the layout estimate, from
+                            ``step_i[2289]`` to ``a_second_q[453]``
+  ``scp_tcq_trellis_out``,  not laid out by the deadline
+  ``scp_dma_block_writer``,
+  ``scp_ctx_dec``
+  ========================= ==================================================
+
+  The units whose layouts miss timing have had no RTL change for timing yet.
+  ``scp_tcq_trellis_trace`` and ``scp_dma_rd_issue`` miss on paths from input
+  ports to output ports, which alone get the 20% of the cycle that the two
+  port budgets leave. In the design these ports meet the survivor RAM and the
+  done FIFO of the trellis, and the landing buffers and the read slots, so
+  the miss in place is not known. Registering ``done_o`` of the traceback and
+  ``alloc_base_o`` and ``alloc_beats_o`` of the read issue would remove the
+  paths. The input ports of ``scp_dma_landing`` feed the write registers of
+  its RAM wrapper directly, and hold repair stopped at its buffer limit (1,099
+  buffers). The miss of ``scp_tcq_trellis_acs`` starts at an input port,
+  which in the design is a register of the trellis front.
+- The router left spacing faults along the pin edge of some 128x64 register
+  files (``fakeregfile_128x64``) with the default 2 um halo at 40%
+  utilization, where ``scp_regs`` ended with 394. The layouts that hold these
+  files take a 5 um halo and 30% utilization (``syn/pnr_units.txt``), with
+  which ``scp_regs`` closed. ``scp_tcq_pool`` and ``scp_deq`` still failed
+  there. A hard keep-out beside the pin edges covered the end caps of the cut
+  rows and failed the placement check of ``scp_tcq_pool``, ``scp_deq`` and
+  ``scp_bin``, and was taken out again. The list now starts the rows 5 um
+  from every macro in these three layouts (``MACRO_ROWS_HALO_X``), with which
+  ``scp_deq`` and ``scp_bin`` have run. The faults in ``scp_deq`` stay at the
+  same place, so the cause is more likely the position of that file's pins
+  against the routing grid than cells near them. ``scp_dma_wr`` has 6,136
+  port bits and is laid out at 15% utilization to give them room.
+- The logic of the top modules of ``scp_dma``, ``scp_tcq``,
+  ``scp_tcq_trellis`` and ``scp_pack``, between their laid-out parts, is not
+  laid out. ``scp_ctx`` (99,201 cells) and ``scp_tcq_trellis_acs`` (96,067)
+  are past 40,000 cells but have no submodules of their own beyond RAM
+  wrappers, so they are laid out whole.
+- No routed netlist has been checked for equivalence with its RTL.
 - ``scp_bacd`` (818 lines, about 240 of logic) and ``scp_tcq_trellis_front``
   (684 lines, about 460 of logic) are longer than the house guide of about 600
   lines. The stages of ``scp_bacd`` are already submodules, and most of its
