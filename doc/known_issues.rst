@@ -176,9 +176,7 @@ Timing and sign-off
   ``scp_tcq_trellis_acs``   not laid out; synthesized alone (96,067 cells) it
                             misses by 318 ps by the layout estimate, from
                             ``step_i[2289]`` to ``a_second_q[453]``
-  ``scp_tcq_trellis_out``,  not laid out by the deadline
-  ``scp_dma_block_writer``,
-  ``scp_ctx_dec``
+  ``scp_ctx_dec``           not laid out by the deadline
   ========================= ==================================================
 
   The units whose layouts miss timing have had no RTL change for timing yet.
