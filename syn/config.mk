@@ -17,7 +17,8 @@ SCP_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_204
 	fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+SCP_MACRO_HALO ?= 2
+export MACRO_PLACE_HALO = $(SCP_MACRO_HALO) $(SCP_MACRO_HALO)
 
 # The macros have no GDS of their own, so their cells stay empty in the merged layout.
 export GDS_ALLOW_EMPTY = fake.*
@@ -33,3 +34,11 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# Pins
+# A unit laid out alone has far more pins than its area gives room for at the default spacing,
+# so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Per-corner timing and net counts after the final report
+export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/final_checks.tcl
