@@ -12,6 +12,23 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
+- ``enc_tcq_dec`` seed 106 fails on the small build. The large build has not
+  run it. Its second round trip encodes a TCQ frame of 64x128 samples in two
+  tiles of 4x16 blocks (``ctrl`` 0x00351066, budget 413,184 bits). The model
+  expects block 3 of tile 1 to be all zero and level 32 of block 4 to be 1.
+  The level check sees level 0 of block 3 as 1 and level 32 of block 4 as 0.
+  The stream (3,630 bytes), index and record match the model byte for byte,
+  and the decode of that stream gives the model's levels, so the design codes
+  the right levels and the fault lies in the testbench's encoder level
+  monitor. At 241,639 ns lane 1 hands ``scp_bin`` the metadata of block 3
+  (``cbf`` 0, ``base`` 57, ``last_group`` 0) in the same cycle as it writes
+  pool word 57, which is group 2 of block 4 (``base`` 57, ``last_group`` 2,
+  words 57 to 59). A block with ``cbf`` 0 takes no pool word, although the
+  microarchitecture document (Encoder lane) says that every group from
+  ``last_group`` down to 0 is written. The monitor stores the write before it
+  closes block 3, so it reads word 57 into block 3, and block 4 then finds
+  that word already taken. A monitor that reads no pool word for a block with
+  ``cbf`` 0 passes this seed.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
