@@ -29,6 +29,16 @@ The tests that run in ``make test`` but do not fail it are listed in
   closes block 3, so it reads word 57 into block 3, and block 4 then finds
   that word already taken. A monitor that reads no pool word for a block with
   ``cbf`` 0 passes this seed.
+- ``tile_start_read_error`` seed 101 fails on the small build, in the test
+  itself. Its first frame, a decode frame, passes. For its second frame, an
+  encode frame of two by three tiles, the test should place a read error on
+  the first bytes of one or two of tiles 1 to 3. It picks none, and stops at
+  20,861 ns with "no tile start lies clear of the others" before it submits
+  the frame, so the design takes no part in the failure. Each candidate tile
+  must pass a draw of one in two before its window is checked, so on the
+  two-lane build, with three candidates, no tile is picked in about one frame
+  of eight whatever the windows are. The large build has fifteen candidates
+  per frame.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
