@@ -39,6 +39,16 @@ The tests that run in ``make test`` but do not fail it are listed in
   two-lane build, with three candidates, no tile is picked in about one frame
   of eight whatever the windows are. The large build has fifteen candidates
   per frame.
+- ``enc_tcq_frames`` seed 109 fails on the small build in the same way as
+  ``enc_tcq_dec`` seed 106 above. The large build has not run it. Its second
+  frame is a TCQ frame of 256x128 samples at depth 16 and QP 36 in eight
+  tiles (``ctrl`` 0x00241062). At 13,807 ns lane 0 hands over block 2 of
+  tile 0 (8x8, ``cbf`` 0, ``base`` 44) in the same cycle as it writes pool
+  word 44, which is group 3 of block 3 (16x4, ``base`` 44, ``last_group`` 3).
+  The model expects level 60 of block 3 to be 14. The level check sees
+  level 24 of block 2 as 14 and level 60 of block 3 as 0. The stream (11,842
+  bytes) matches the model, and a monitor that reads no pool word for a block
+  with ``cbf`` 0 passes this seed.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
