@@ -49,6 +49,15 @@ The tests that run in ``make test`` but do not fail it are listed in
   level 24 of block 2 as 14 and level 60 of block 3 as 0. The stream (11,842
   bytes) matches the model, and a monitor that reads no pool word for a block
   with ``cbf`` 0 passes this seed.
+- ``enc_tcq_frames`` seed 110 fails on the small build through the same
+  monitor fault. The large build has not run it. Its sixth frame is a TCQ
+  frame of 128x128 samples at depth 13 and QP 41 in four tiles (``ctrl``
+  0x00290d24). At 279,941 ns lane 1 hands over block 1 of tile 1 (64x4,
+  ``cbf`` 0, ``base`` 15) in the same cycle as it writes pool word 15,
+  which is group 3 of block 2 (8x8, ``base`` 15, ``last_group`` 3). The
+  model expects level 52 of block 2 to be -5. The level check sees level 64
+  of block 1 as -5 and level 52 of block 2 as 0. The stream (7,975 bytes)
+  matches the model, and the corrected monitor passes this seed.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
