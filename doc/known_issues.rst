@@ -57,7 +57,8 @@ The tests that run in ``make test`` but do not fail it are listed in
   which is group 3 of block 2 (8x8, ``base`` 15, ``last_group`` 3). The
   model expects level 52 of block 2 to be -5. The level check sees level 64
   of block 1 as -5 and level 52 of block 2 as 0. The stream (7,975 bytes)
-  matches the model, and the corrected monitor passes this seed.
+  matches the model, and a monitor that reads no pool word for a block with
+  ``cbf`` 0 passes this seed.
 - ``enc_tcq_dec`` seed 110 fails on the small build through the same
   monitor fault. The large build has not run it. Its third round trip encodes
   a TCQ frame of 64x64 samples in one tile (``ctrl`` 0x00280f2c, budget
@@ -66,8 +67,8 @@ The tests that run in ``make test`` but do not fail it are listed in
   15 of block 9 (64x8, ``base`` 20, ``last_group`` 15). The model expects
   level 156 of block 9 to be -2. The level check sees level 0 of block 8 as
   -2 and level 156 of block 9 as 0. The stream (9,994 bytes) matches the
-  model, its decode gives the model's levels, and the corrected monitor
-  passes this seed.
+  model, its decode gives the model's levels, and a monitor that reads no
+  pool word for a block with ``cbf`` 0 passes this seed.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below
