@@ -235,7 +235,9 @@ module scp_tcq_trellis
   logic [2:0]           open_q;
 
   assign take_steps = (SURV_ADDR_W + 1)'({take_group_i, 3'b000}) + (SURV_ADDR_W + 1)'(8);
-  assign take_ok_o = (surv_free_q >= take_steps) && (open_q < 3'(BlocksInFlight));
+  // Compare whole groups of free words, which needs no adder on the port path
+  assign take_ok_o = (surv_free_q[SURV_ADDR_W:3] > (SURV_ADDR_W - 2)'(take_group_i))
+      && (open_q < 3'(BlocksInFlight));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -56,6 +56,7 @@ module scp_tcq_trellis_acs
 
   // Rate stage
   logic                              a_valid_q;
+  logic                              a_lag_q;
   // The add-compare-select reads only some of the step fields
   /* verilator lint_off UNUSEDSIGNAL */
   step_t                             a_step_q;
@@ -164,13 +165,12 @@ module scp_tcq_trellis_acs
   logic [States-1:0][1:0] second_even;
   logic lag_from_current;
 
-  assign lag_from_current = a_valid_q;
+  assign lag_from_current = a_lag_q;
 
   always_comb begin
     for (int s = 0; s < States; s++) begin
       sums_t sums;
       logic [REM_W-1:0] rem;
-      logic lag_live;
       logic pass3_first;
       logic pass3_second;
       logic [1:0] fs;
@@ -182,13 +182,20 @@ module scp_tcq_trellis_acs
       logic [COST_W-1:0] zero_charge;
       logic [COST_W-1:0] even_charge;
 
-      lag_live = lag_from_current ? live_q[s] : lag_live_q[s];
-      sums = lag_from_current ? sums_q[s] : lag_sums_q[s];
-      rem = lag_from_current ? rem_q[s] : lag_rem_q[s];
-      if (!lag_live || step_i.step < STEP_W'(2)) begin
-        sums = '0;
-        rem = step_i.rem0;
-      end
+      logic early;
+      sums_t current_sums;
+      sums_t lag_sums;
+      logic [REM_W-1:0] current_rem;
+      logic [REM_W-1:0] lag_rem;
+
+      // Clear both sources before the lag select, which then comes last on the path
+      early = step_i.step < STEP_W'(2);
+      current_sums = (live_q[s] && !early) ? sums_q[s] : '0;
+      current_rem = (live_q[s] && !early) ? rem_q[s] : step_i.rem0;
+      lag_sums = (lag_live_q[s] && !early) ? lag_sums_q[s] : '0;
+      lag_rem = (lag_live_q[s] && !early) ? lag_rem_q[s] : step_i.rem0;
+      sums = lag_from_current ? current_sums : lag_sums;
+      rem = lag_from_current ? current_rem : lag_rem;
       // Compare the budget itself: base = rem - 8 goes negative, and base < 4 holds there
       pass3_first = (rem < REM_W'(12));
       pass3_second = (rem < REM_W'(16));
@@ -238,11 +245,16 @@ module scp_tcq_trellis_acs
   end
 
 
+  // Drive the lag select from a flop of its own, away from the enables of the survivor
+  // registers. It may differ from a_valid_q only after a tile start, when both lag sources are
+  // cleared, and it is not a copy of a_valid_q, which synthesis would merge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
+      a_lag_q   <= 1'b0;
     end else begin
       a_valid_q <= step_valid_i && !tile_start_i;
+      a_lag_q   <= step_valid_i;
     end
   end
 
@@ -533,6 +545,7 @@ module scp_tcq_trellis_acs
   assign done_valid_o = end_valid_q;
 
   `SCP_ASSERT(step_in_block, a_valid_q |-> a_step_q.step <= STEP_W'({a_step_q.start_group, 3'b111}))
+  `SCP_ASSERT(lag_select, a_lag_q != a_valid_q |-> live_q == '0 && lag_live_q == '0)
   `SCP_ASSERT(start_first, step_valid_i && step_i.block_start |-> step_i.group_first)
   `SCP_ASSERT(one_winner, a_valid_q |-> ($countones(win[0]) <= 1 && $countones(win[1]) <= 1
       && $countones(win[2]) <= 1 && $countones(win[3]) <= 1))
