@@ -221,13 +221,16 @@ Timing and sign-off
   that array needs a change to the wrapper, which is shared by other units.
   Neither build and no encoder lane has been synthesized again with these
   changes. ``scp_tcq_trellis`` synthesized alone (``make synth-unit
-  UNIT=scp_tcq_trellis``, commit ``fbfd7ed``) misses 2.78 ns by 33 ps, where
-  it met with 18 ps before (commit ``5daee14``). Its worst path runs inside
-  the rate stage, from ``u_acs.a_valid_q`` to ``u_acs.a_first_q``, so the
-  port budgets are not the cause. The rate stage now also looks up the bit
-  costs, and synthesis may place that lookup after the context select. If a
-  lane misses there, the lookup can move back ahead of the step register,
-  which would give back about 540 of the registers saved.
+  UNIT=scp_tcq_trellis``, commit ``c20286d``) meets 2.78 ns with 16 ps to spare,
+  with 150,890 cells and 12,252 registers. At commit ``fbfd7ed`` it missed by
+  33 ps inside the rate stage, from ``u_acs.a_valid_q`` to ``u_acs.a_first_q``,
+  where it had met with 18 ps before (commit ``5daee14``). The rate stage's
+  lag select now has a register of its own and follows the clearing of both
+  sources, and ``take_ok_o`` compares whole groups of free survivor words.
+  The bit costs are still looked up in the rate stage, and the worst path
+  still starts at the lag select. If a lane misses there, the lookup can move
+  back ahead of the step register, which would give back about 540 of the
+  registers saved.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
   which met timing at both corners with no router DRC violation. The whole
   design has not been laid out, and no routed netlist has been checked for

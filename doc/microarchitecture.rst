@@ -338,7 +338,12 @@ them for the step two ahead: for every end state and every candidate it adds
 the two levels of the candidate to the sums of its predecessor's window,
 turns them into the context indices (``fs``, ``fg`` and both Rice
 parameters), and keeps the winner's indices with the survivor. The rate stage
-then starts from registered indices.
+then starts from registered indices. Its select between the survivor
+registers and their lagged copies is driven by a register of its own
+(``a_lag_q``), loaded from the step valid alone, because ``a_valid_q`` also
+enables every survivor register. The two differ only in the cycle after a
+tile start, when both sources are cleared. With this, ``make synth-unit
+UNIT=scp_tcq_trellis`` (commit ``c20286d``) meets 2.78 ns with 16 ps to spare.
 
 Decoder lane
 ------------
