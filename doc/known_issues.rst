@@ -228,7 +228,9 @@ Timing and sign-off
   lag select now has a register of its own and follows the clearing of both
   sources, and ``take_ok_o`` compares whole groups of free survivor words.
   The bit costs are still looked up in the rate stage, and the worst path
-  still starts at the lag select. If a lane misses there, the lookup can move
+  still starts at the lag select. At the same commit ``scp_tcq`` alone (``make
+  synth-unit UNIT=scp_tcq``) meets 2.78 ns with 35 ps to spare, with 207,969
+  cells and 27,859 registers. If a lane misses there, the lookup can move
   back ahead of the step register, which would give back about 540 of the
   registers saved.
 - Layout has been run on ``scp_ctx`` and ``scp_pack_ctl`` alone (``make pnr``),
