@@ -456,8 +456,7 @@ Rate control
 The QP of a block is the previous block's QP, changed only at blocks with
 ``row_start`` set, and then by one step at most. At such a block ``k >= 4``, with
 ``D`` the stored coefficients of blocks 0 to ``k - 4``, ``Ctile`` those of the
-tile, ``Wmax`` the largest ``W`` so far in the tile and
-``T = C - 32 - 4 Wmax``:
+tile, ``R`` the reserve and ``T = C - 32 - R``:
 
 - when ``P(k-4) * Ctile > T * D``, the QP rises by one;
 - when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
@@ -465,12 +464,20 @@ tile, ``Wmax`` the largest ``W`` so far in the tile and
   the QP rose at none of blocks ``k - 3`` to ``k - 1`` (the high-water mark),
   the QP rises by one at every block from block 4 on, not only at row starts.
 
-``Wmax`` covers blocks 0 to ``k - 4``, so every input of the decision is known
-when block ``k - 4`` retires. A block's QP moves one step at most, and a rise
-takes precedence over a fall. ``Ctile`` is the directory's coefficient count of
-the tile. A rise of any cause, at a row start or at the high-water mark, counts
-as a rise of its block. A block rose when its QP is above the QP of the block
-before, so a decision to rise at QP 63 is no rise.
+The reserve ``R`` is four times the largest ``W`` of blocks ``k - 7`` to ``k - 4``,
+leaving out blocks below 0. These are the four bounds that the cap check of
+block ``k - 4`` added to ``P(k-8)``, so the target follows the blocks in flight
+and not the largest block of the whole tile. Every input of the decision is
+known when block ``k - 4`` retires. ``R`` is below ``2^26``, and ``T`` can be
+negative. The reserve is no guarantee. A tile that runs at its target when
+larger blocks enter the window can still fail the cap check, and the cap check
+alone keeps a tile inside its slot.
+
+A block's QP moves one step at most, and a rise takes precedence over a fall.
+``Ctile`` is the directory's coefficient count of the tile. A rise of any
+cause, at a row start or at the high-water mark, counts as a rise of its block.
+A block rose when its QP is above the QP of the block before, so a decision to
+rise at QP 63 is no rise.
 
 The high-water mark lies one eighth above the trajectory plus one eighth of
 the target, and at the target itself once the tile has used it up. A tile that
