@@ -129,7 +129,7 @@ int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t targe
 
   /*
    * Keep the products exact. P * Ctile * 8 reaches 67 bits and T * (9 D + Ctile) 72 bits with
-   * its sign, because T is negative once 4 Wmax passes the capacity.
+   * its sign, because T is negative once the reserve passes the capacity.
    */
   scp_wide spent = (scp_wide)bits * coef_count;
   scp_wide planned = (scp_wide)target * done;
@@ -234,18 +234,22 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     /* Step the QP from the bits at block k - 4 */
     if (scp_opt_rate_control && k >= 4) {
       int64_t done = 0;
-      int64_t wmax = 0;
+      int64_t reserve = 0;
       int recent = 0;
-      for (j = 0; j <= k - 4; j++) {
-        done += tile->blocks_data[j].stored;
-        if ((int64_t)tile->blocks_data[j].wbound > wmax) wmax = tile->blocks_data[j].wbound;
+      for (j = 0; j <= k - 4; j++) done += tile->blocks_data[j].stored;
+
+      /* Hold back four times the largest bound that the cap check of block k - 4 summed */
+      for (j = k - 7; j <= k - 4; j++) {
+        if (j >= 0 && 4 * (int64_t)tile->blocks_data[j].wbound > reserve) {
+          reserve = 4 * (int64_t)tile->blocks_data[j].wbound;
+        }
       }
 
       /* A rise is a QP above the block before, whatever its cause, so a decision held at 63 is none */
       for (j = k - 3; j < k; j++) {
         if (tile->blocks_data[j].qp > tile->blocks_data[j - 1].qp) recent = 1;
       }
-      qp = scp_rate_step(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - 4 * wmax, done,
+      qp = scp_rate_step(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - reserve, done,
                          (int64_t)coef_count);
     }
     /* Random QP walk for decoder tests, which the encoder never makes */
