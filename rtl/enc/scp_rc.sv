@@ -75,16 +75,21 @@ module scp_rc
   verdict_t [RETIRE_LAG-1:0] verdict_q;
   logic [RETIRE_LAG-1:0] verdict_valid_q;
 
-  // Bound side: Wmax and D over blocks 0 to j as the bound of block j arrives
-  logic [WBOUND_W-1:0] wmax_q;
-  logic [WBOUND_W-1:0] wmax_next;
+  // Bound side: the largest bound of blocks j - 3 to j and D over blocks 0 to j
+  // as the bound of block j arrives
+  logic [RETIRE_LAG-2:0][WBOUND_W-1:0] recent_q;
+  logic [WBOUND_W-1:0] newer_max;
+  logic [WBOUND_W-1:0] older_max;
+  logic [WBOUND_W-1:0] window_max;
   logic [CountW-1:0] done_q;
   logic [CountW-1:0] done_next;
   logic signed [TargetW-1:0] target_next;
 
-  assign wmax_next   = (wbound_i > wmax_q) ? wbound_i : wmax_q;
+  assign newer_max   = (wbound_i > recent_q[0]) ? wbound_i : recent_q[0];
+  assign older_max   = (recent_q[1] > recent_q[2]) ? recent_q[1] : recent_q[2];
+  assign window_max  = (newer_max > older_max) ? newer_max : older_max;
   assign done_next   = done_q + CountW'(stored_q[bound_slot]);
-  assign target_next = reserve_cap_q - TargetW'({wmax_next, 2'b00});
+  assign target_next = reserve_cap_q - TargetW'({window_max, 2'b00});
 
   // Thresholds of block j, two stages after its bound. Only P(j) is missing
   // then, and the bound always comes before the retirement.
@@ -240,7 +245,7 @@ module scp_rc
       lag_q <= '0;
       qp_q <= '0;
       rose_q <= '0;
-      wmax_q <= '0;
+      recent_q <= '0;
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
@@ -255,7 +260,7 @@ module scp_rc
       lag_q <= '0;
       qp_q <= tile_job_i.qp;
       rose_q <= '0;
-      wmax_q <= '0;
+      recent_q <= '0;
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
@@ -268,7 +273,7 @@ module scp_rc
       end
       if (wbound_valid_i) begin
         wbounds_q <= wbounds_q + 1'b1;
-        wmax_q <= wmax_next;
+        recent_q <= {recent_q[RETIRE_LAG-3:0], wbound_i};
         done_q <= done_next;
       end
       if (retire_valid_i) begin
@@ -333,7 +338,7 @@ module scp_rc
       over_target_rises,
       block_take_i && past_lag && verdict_q[block_slot].over_target && (qp_q != QP_W'(QP_MAX)) |-> (qp_o != qp_q))
   `SCP_ASSERT(no_bound_ahead, wbound_valid_i |-> (wbounds_q < block_q))
-  // The bound of block j is in before block j retires, so Wmax over 0 to j is known
+  // The bound of block j is in before block j retires, so the reserve of block j + 4 is known
   `SCP_ASSERT(bound_before_retire, retire_valid_i |-> (wbounds_q > retired_q))
   `SCP_ASSERT(decide_in_order, decide |-> (decided_q < wbounds_q) && (decided_q <= retired_q))
   `SCP_ASSERT(lag_counts, lag_q == LagW'(retired_q - decided_q))

@@ -56,6 +56,17 @@ module tb_scp_rc;
   int latency_max;
   int latency_checked;
 
+  // Late thresholds and queued decisions, which the lane's own timing never makes
+  int late_seen;
+  int queued_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && retire_valid && u_dut.lag_q == 0 && !u_dut.threshold_valid_q[u_dut.retire_slot]) begin
+      late_seen++;
+    end
+    if (rst_n && u_dut.lag_q > 1) queued_seen++;
+  end
+
   // Tile under test
   int block_count;
   longint unsigned cap_bytes;
@@ -96,11 +107,20 @@ module tb_scp_rc;
     return value % limit;
   endfunction
 
+  // Target of block k: C - 32 less four times the largest bound of blocks k - 7 to k - 4
+  function automatic wide_t target_of(int k);
+    wide_t reserve;
+    reserve = 0;
+    for (int j = k - 7; j <= k - 4; j++) begin
+      if (j >= 0 && 4 * wide_t'(bound[j]) > reserve) reserve = 4 * wide_t'(bound[j]);
+    end
+    return wide_t'(8 * (cap_bytes - 4)) - 32 - reserve;
+  endfunction
+
   // Reference QP of block k from the rate-control rule, with the QPs of blocks 0 to k - 1 in
   // expect_qp. A rise is a QP above the block before, whatever its cause.
   function automatic int reference_qp(int k, int previous);
     wide_t done;
-    wide_t wmax;
     wide_t target;
     wide_t load;
     wide_t plan;
@@ -111,12 +131,8 @@ module tb_scp_rc;
     bit down;
     if (k < 4) return start_qp;
     done = 0;
-    wmax = 0;
-    for (int j = 0; j <= k - 4; j++) begin
-      done += wide_t'(stored[j]);
-      if (wide_t'(bound[j]) > wmax) wmax = wide_t'(bound[j]);
-    end
-    target = wide_t'(8 * (cap_bytes - 4)) - 32 - 4 * wmax;
+    for (int j = 0; j <= k - 4; j++) done += wide_t'(stored[j]);
+    target = target_of(k);
     bits = wide_t'(position[k-4]);
     load = bits * wide_t'(coef_count);
     plan = target * done;
@@ -487,11 +503,15 @@ module tb_scp_rc;
     water_held = 0;
     at_max = 0;
     at_min = 0;
+    late_seen = 0;
+    queued_seen = 0;
     for (int t = 0; t < 600; t++) run_tile(0);
     $display("[tb] random timing: %0d rises (%0d high-water, %0d held by a recent rise), %0d falls, %0d blocks at 63, %0d at 0",
              rises, water_rises, water_held, falls, at_max, at_min);
+    $display("[tb] random timing: %0d retirements before their thresholds, %0d cycles with two or more decisions queued",
+             late_seen, queued_seen);
     report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
-           at_max > 0 && at_min > 0);
+           at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0);
 
     // Tiles cut short by the next tile's start
     errors = 0;
