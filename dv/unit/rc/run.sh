@@ -8,7 +8,7 @@ seed=${SEED:-1}
 
 mkdir -p "$build"
 echo "building scp_rc testbench in $build"
-verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j 0 \
+verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-2}" \
   -I"$root/rtl/common" \
   "$root/rtl/pkg/scp_pkg.sv" \
   "$root/rtl/enc/scp_rc.sv" \
