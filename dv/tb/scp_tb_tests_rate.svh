@@ -184,7 +184,7 @@
     longint unsigned done;
     longint capacity;
     longint target;
-    longint wmax;
+    longint reserve;
     logic signed [95:0] spent;
     logic signed [95:0] planned;
     logic signed [95:0] mark;
@@ -207,7 +207,6 @@
       ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
       qp = desc_qp(desc);
       done = 0;
-      wmax = 0;
       stored.delete();
       qps.delete();
       bitpos.delete();
@@ -222,8 +221,9 @@
         // Step from the state at block b - 4 and the rises of blocks b - 3 to b - 1
         if (b >= 4) begin
           done += longint'(stored[b-4]);
-          if (wbound[b-4] > wmax) wmax = wbound[b-4];
-          target  = capacity - 32 - 4 * wmax;
+          reserve = 0;
+          for (int j = b - 7; j <= b - 4; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+          target  = capacity - 32 - reserve;
           spent   = $signed(96'(bitpos[b-4])) * $signed(96'(ctile));
           planned = $signed(96'(target)) * $signed(96'(done));
           mark    = $signed(96'(target)) * ($signed(96'(done)) * 9 + $signed(96'(ctile)));
@@ -286,7 +286,7 @@
     longint unsigned done;
     longint capacity;
     longint target;
-    longint wmax;
+    longint reserve;
     longint trajectory;
     longint mark;
     string cause;
@@ -301,7 +301,6 @@
       stored.delete();
       qps.delete();
       done = 0;
-      wmax = 0;
       for (int b = 0; ; b++) begin
         int count;
         count = scp_model_block_info(t, b, info);
@@ -312,8 +311,9 @@
         qps.push_back(info[B_QP]);
         if (b < 4) continue;
         done += longint'(stored[b-4]);
-        if (wbound[b-4] > wmax) wmax = wbound[b-4];
-        target = capacity - 32 - 4 * wmax;
+        reserve = 0;
+        for (int j = b - 7; j <= b - 4; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+        target = capacity - 32 - reserve;
         trajectory = longint'(real'(target) * real'(done) / real'(ctile));
         mark = longint'(real'(target) * real'(9 * done + ctile) / real'(8 * ctile));
         cause = "";
@@ -325,9 +325,9 @@
           cause = "fall";
         end
         if (cause != "" || info[B_ROW_START] != 0) begin
-          $display("[tb] log tile %0d block %0d: QP %0d, %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, Wmax %0d, W %0d",
+          $display("[tb] log tile %0d block %0d: QP %0d, %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, R %0d, W %0d",
                    t, b, qps[b], (cause == "") ? "held at the row start" : cause, bitpos[b-4], trajectory, mark,
-                   target, wmax, wbound[b]);
+                   target, reserve, wbound[b]);
         end
       end
       $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d", t, bitpos.size(),
@@ -725,7 +725,7 @@
         end
       end
 
-      // Cap whose target T = C - 32 - 4 Wmax is 17/16 of the largest tile's bits
+      // Cap whose lowest possible target, C - 32 - 4 Wmax, is 17/16 of the largest tile's bits
       target_bits = (8 * most_bytes * 17 + 15) / 16;
       cap = int'(((target_bits + 32 + 4 * wmax + 7) / 8 + 4 + 31) / 32 * 32);
       desc_set_budget(desc, budget_for_cap(desc, cap));
