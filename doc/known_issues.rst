@@ -61,13 +61,16 @@ The tests that run in ``make test`` but do not fail it are listed in
   directory range check code, which the specification does not define, and an
   encoder tile's write error in the lane's report, because ``scp_pack`` sets
   it after the report (``tile_write_error`` checks the bit in the record and
-  the index). Three are reachable but not reached: a decoded byte count that
+  the index). Two are reachable but not reached: a decoded byte count that
   differs from the index (the five such tiles of ``dec_stream_errors`` all stop through the decoder's header checks, which the model agrees with),
-  two retirements waiting for one rate decision in ``scp_rc``, and a trellis
-  traceback that is ready while the levels of the block before leave. The rate
-  controller's rewrite added a fourth, a retirement that comes before its
-  block's thresholds are formed (``scp_rc.thresholds_late``), which needs a
-  block to retire within two cycles of leaving the quantizer. It also had a
+  and a trellis traceback that is ready while the levels of the block before
+  leave. The last two, in ``scp_rc``, cannot be reached in the lane: a
+  retirement that comes before its block's thresholds are formed
+  (``scp_rc.thresholds_late``) and two retirements waiting for one rate
+  decision (``scp_rc.decision_queued``). The lane retires a block three cycles
+  after its bound at the earliest, when its thresholds are in, and a decision
+  waits only for late thresholds. The rate controller's unit testbench reaches
+  both with its own timing. The rate controller also had a
   cover point for a high-water rise held back by a recent rise that could
   never be hit, because it asked for the tile to be below its trajectory while
   above the mark. It now asks for a block that is not a row start, and
