@@ -202,9 +202,10 @@ Every input of block ``k``'s decision except ``P(k-4)`` and the row start of
 block ``k`` is known when the bound of block ``k - 4`` arrives from
 ``scp_sdh``, which is always before that block retires. The controller
 therefore prepares the decision at the bound and finishes it at the
-retirement. When the bound of block ``j`` arrives, it forms ``T`` from
-``Wmax`` over blocks 0 to ``j`` and ``D`` from the stored coefficient counts
-of the same blocks. The next cycle forms ``T D`` and ``T Ctile`` in two
+retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
+largest bound of blocks ``j - 3`` to ``j``, which it keeps in a three-entry
+shift register beside the arriving bound, and ``D`` from the stored
+coefficient counts of blocks 0 to ``j``. The next cycle forms ``T D`` and ``T Ctile`` in two
 parallel multipliers (36 by 33 bits), and the cycle after that writes the
 three thresholds ``T D``, ``7 T D`` and ``9 T D + T Ctile``, with ``T``
 itself, into a four-entry ring indexed by the block number modulo 4.
@@ -230,6 +231,12 @@ verdict of block ``j``                          the later of ``r`` and ``b + 3``
 QP of block ``j + 4`` valid, the block waiting  one cycle after the verdict
 =============================================== ==============================
 
+In the encoder lane a block retires no sooner than ``b + 3``. A coded block
+waits in the block queue of ``scp_bin`` for the three cycles of the cap check,
+and an escaped block sends its raw header after it leaves that queue. The
+verdict therefore always comes in the cycle of the retirement there, and
+only the unit testbench makes a retirement wait for its thresholds.
+
 The high-water mark raises the QP only if it rose at none of the three blocks
 before. A three-bit record, shifted at each take, holds whether the QP of each
 of those blocks was above that of the block before it. A rise of any cause
@@ -238,8 +245,8 @@ sets its bit, and a block held at QP 63 does not.
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
 32 bits, ``P Ctile`` is below ``2^64`` and the thresholds are kept as signed
-73-bit numbers. The product and compares of the retirement cycle are the
-controller's longest path.
+73-bit numbers. The two multipliers of the threshold stage and the product
+and compares of the retirement cycle are the controller's longest paths.
 
 ``dv/unit/rc`` tests the controller on its own against a reference written
 from the coding specification, with exact wide products, under random lane
