@@ -142,8 +142,11 @@ Second review
        blocks fails the cap check 17 blocks before its end, because the
        trajectory aims at the full cap.
      - Rate control steers to the cap less the escape cost and four times the
-       largest bound up to block ``k - 4``. The high-water mark lies one eighth
-       above the trajectory plus one eighth of that target, or at the target
+       largest bound of blocks ``k - 7`` to ``k - 4``, the four that the cap
+       check of block ``k - 4`` summed. A tile whose blocks grow at its end can
+       still escape, so the example frames are checked for escapes. The
+       high-water mark lies one eighth above the trajectory plus one eighth of
+       that target, or at the target
        once it is passed. Below the target the mark raises the QP only when it
        rose at none of the three blocks before, so a tile on its trajectory
        keeps its QP and a costly first block does not lift a whole tile
