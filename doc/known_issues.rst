@@ -136,9 +136,9 @@ Timing and sign-off
   the models, because its tree is built after placement, so the reset into
   the lanes is not timed across the boundary.
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
-  by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 39 ps (from the retire port
-  through the product and compares of the retirement cycle, with about 0.6 ns
-  to spare in a build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
+  by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 46 ps (through the ``T D``
+  multiplier of its threshold stage, with about 0.6 ns to spare in a build for
+  speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
   ps (after its split into stages, 136 ps before). Figures
   moved by about 50 ps between runs after small RTL changes.
 - ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``dc65f8f``)
