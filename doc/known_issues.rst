@@ -191,21 +191,34 @@ proved row needs ``make mutants-equiv`` again.
 Review weaknesses
 -----------------
 
-- A rate-controlled tile writes at most about ``T / C`` of its cap, because
-  the target ``T = C - 32 - 4 Wmax`` keeps four times the largest block bound
-  aside for the cap check. With 64x64 blocks in a dense tile ``Wmax`` is about
-  19,900 bits. On the scaled example frame (``rate_example`` seed 1) ``T`` is
-  177,336 of 256,992 bits (69%), and both tiles rise from QP 24 to 31 at row
-  starts and write 44,014 of the 66,585 budget bytes (66.1%, against 56% under
-  the rule before the present one). Neither tile meets the high-water mark.
-  The full-size example writes 80.0% of its budget with sign hiding and 82.2%
-  with TCQ, and no tile ends at QP 63 (7 of 64 with sign hiding under the rule
-  before). Those 7 tiles were not examined, because their rule is gone. Under
-  the present rule every QP step of both full-size runs is at a row start (123
-  rises and 18 falls with sign hiding, 103 and 1 with TCQ), by the rule
-  check's counts. ``+rate_log`` prints the model's per-block decisions of the
-  tiles that end at QP 63 in any rate test, and ``+rate_log_all`` those of
-  every tile.
+- A rate-controlled tile writes at most about ``T / C`` of its cap. The
+  target ``T = C - 32 - R`` keeps ``R``, four times the largest bound of the
+  four blocks in flight, aside for the cap check. On the dense example frames
+  a block of 1,024 stored coefficients is drawn one time in four, so about two
+  windows in three hold one and ``R`` is then four times its bound. The
+  full-size example writes 85.9% of its budget with sign hiding and 86.5% with
+  TCQ (model alone), against 80.0% and 82.2% under the earlier rule, which
+  kept four times the largest bound of the whole tile aside. The scaled
+  example (``rate_example`` seed 1, on the design) writes 73.3%, against
+  66.1%. The row starts also hold the QP while the bits lie between seven
+  eighths of the trajectory and the trajectory, so a tile can end up to an
+  eighth below its target.
+- A tile whose bits pass ``T`` rises at every block from there. Tile 0 of
+  ``rate_example`` seed 1 passes it near its end and rises from QP 27 to 33
+  over its last six blocks. The full-size frames have 42 rises past the target
+  with sign hiding and 28 with TCQ, by the rule check's counts, and final QPs
+  up to 34 and 32. The earlier rule had none on these frames. The rule check confirms every QP
+  step of these runs, and no tile meets the high-water mark below its
+  target. ``+rate_log`` prints the model's per-block decisions of the tiles
+  that end at QP 63 in any rate test, and ``+rate_log_all`` those of every
+  tile.
+- The reserve covers four blocks as large as the largest in flight, where the
+  earlier one covered four as large as the largest coded so far. A tile that
+  runs at its target while larger blocks enter the window can therefore fail
+  the cap check and escape its last blocks, although the cap check still keeps
+  it inside its slot. No block escaped in the full-size example frames or in
+  ``rate_example`` seed 1, and other seeds of the example frames were not run
+  through the make targets.
 - A tile that needs 16/17 of its target at the initial QP does not always
   follow its trajectory. In ``rate_on_track`` seed 3 (model alone, not in the
   regression) tile 0 of the first frame falls below seven eighths of its
