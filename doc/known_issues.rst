@@ -33,13 +33,14 @@ The tests that run in ``make test`` but do not fail it are listed in
   23 of the 129 blocks that both quantizers leave all zero count against the
   trellis, because the coder's integer bit position splits a fractional bit
   differently in the two runs.
-- The full-size example frame (``make example``) was encoded by the design
-  with sign hiding under the present rate rule, byte-exact against the model
-  (README, Example frame). The design's TCQ run of the full frame, also
-  byte-exact, was made under the rate rule before the present one and has not
-  been repeated, so TCQ has only the model's figures for the full frame under
-  the present rule. The scaled example (``rate_example``) and the other rate
-  tests run on the design, ``enc_tcq_rate`` with TCQ.
+- The full-size example frame (``make example``) has no finished design run
+  under the present rate rule. The design's TCQ run under it had not finished
+  at this commit, so both quantizers have only the model's figures for the
+  full frame under this rule (README, Example frame). The earlier design runs,
+  sign hiding under the rule before this one and TCQ under the rule before
+  that, were byte-exact against the model. The scaled example
+  (``rate_example``) and the other rate tests run on the design,
+  ``enc_tcq_rate`` with TCQ.
 - ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
   a frame's end sets the bit. It first failed on a W1C that completed one edge
   after the set, which left the bit set. The register block applies a write at
