@@ -147,13 +147,14 @@ The tests that run in ``make test`` but do not fail it are listed in
 - The transform set applies no prediction, so every block carries the DC of
   its samples. Blocks of a prediction residual, as an intra codec with
   prediction would deliver, have not been measured.
-- The full-size example frame (``make example``) was encoded by the design
-  with sign hiding under the present rate rule, byte-exact against the model
-  (README, Example frame). The design's TCQ run of the full frame, also
-  byte-exact, was made under the rate rule before the present one and has not
-  been repeated, so TCQ has only the model's figures for the full frame under
-  the present rule. The scaled example (``rate_example``) and the other rate
-  tests run on the design, ``enc_tcq_rate`` with TCQ.
+- The full-size example frame (``make example``) has no finished design run
+  under the present rate rule. The design's TCQ run under it had not finished
+  at this commit, so both quantizers have only the model's figures for the
+  full frame under this rule (README, Example frame). The earlier design runs,
+  sign hiding under the rule before this one and TCQ under the rule before
+  that, were byte-exact against the model. The scaled example
+  (``rate_example``) and the other rate tests run on the design,
+  ``enc_tcq_rate`` with TCQ.
 - ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
   a frame's end sets the bit. It first failed on a W1C that completed one edge
   after the set, which left the bit set. The register block applies a write at
@@ -184,14 +185,17 @@ The tests that run in ``make test`` but do not fail it are listed in
   the decoder's header error first. ``dec_escape_byte_count`` now decodes a
   tile that ends through the tail escape with 8 decoded bytes too many in its
   index, and hits the point in a run of the small build with coverage, which
-  the figures above do not include yet. The other two are
-  two retirements waiting for one rate decision in ``scp_rc``, and a trellis
-  traceback that is ready while the levels of the block before leave. The
-  trellis unit testbench reaches the last with a directed tile (11 times with
-  seed 1), but the coverage report reads only the top-level runs. The rate
-  controller's rewrite added a fourth, a retirement that comes before its
-  block's thresholds are formed (``scp_rc.thresholds_late``), which needs a
-  block to retire within two cycles of leaving the quantizer. It also had a
+  the figures above do not include yet. The second, a trellis traceback that
+  is ready while the levels of the block before leave, is reached by the
+  trellis unit testbench with a directed tile (11 times with seed 1), but the
+  coverage report reads only the top-level runs. The third and a fourth, in
+  ``scp_rc``, cannot be reached in the lane: a retirement that comes before
+  its block's thresholds are formed (``scp_rc.thresholds_late``) and two
+  retirements waiting for one rate decision (``scp_rc.decision_queued``). The
+  lane retires a block three cycles after its bound at the earliest, when its
+  thresholds are in, and a decision waits only for late thresholds. The rate
+  controller's unit testbench reaches both with its own timing. The rate
+  controller also had a
   cover point for a high-water rise held back by a recent rise that could
   never be hit, because it asked for the tile to be below its trajectory while
   above the mark. It now asks for a block that is not a row start, and
@@ -270,9 +274,9 @@ Timing and sign-off
   the models, because its tree is built after placement, so the reset into
   the lanes is not timed across the boundary.
 - Other units synthesized alone (``make synth-unit UNIT=name``) meet 2.78 ns
-  by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 39 ps (from the retire port
-  through the product and compares of the retirement cycle, with about 0.6 ns
-  to spare in a build for speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
+  by the layout estimate with thin margins: ``scp_bacd`` by 16 ps, ``scp_dec_lane`` by 129 ps, ``scp_rc`` by 46 ps (through the ``T D``
+  multiplier of its threshold stage, with about 0.6 ns to spare in a build for
+  speed), ``scp_ctx`` by 30 ps and ``scp_deq`` by 159
   ps (after its split into stages, 136 ps before). Figures
   moved by about 50 ps between runs after small RTL changes.
 - ``scp_tcq`` alone (``make synth-unit UNIT=scp_tcq``, commit ``d055636``)
@@ -435,21 +439,34 @@ proved row needs ``make mutants-equiv`` again.
 Review weaknesses
 -----------------
 
-- A rate-controlled tile writes at most about ``T / C`` of its cap, because
-  the target ``T = C - 32 - 4 Wmax`` keeps four times the largest block bound
-  aside for the cap check. With 64x64 blocks in a dense tile ``Wmax`` is about
-  19,900 bits. On the scaled example frame (``rate_example`` seed 1) ``T`` is
-  177,336 of 256,992 bits (69%), and both tiles rise from QP 24 to 31 at row
-  starts and write 44,014 of the 66,585 budget bytes (66.1%, against 56% under
-  the rule before the present one). Neither tile meets the high-water mark.
-  The full-size example writes 80.0% of its budget with sign hiding and 82.2%
-  with TCQ, and no tile ends at QP 63 (7 of 64 with sign hiding under the rule
-  before). Those 7 tiles were not examined, because their rule is gone. Under
-  the present rule every QP step of both full-size runs is at a row start (123
-  rises and 18 falls with sign hiding, 103 and 1 with TCQ), by the rule
-  check's counts. ``+rate_log`` prints the model's per-block decisions of the
-  tiles that end at QP 63 in any rate test, and ``+rate_log_all`` those of
-  every tile.
+- A rate-controlled tile writes at most about ``T / C`` of its cap. The
+  target ``T = C - 32 - R`` keeps ``R``, four times the largest bound of the
+  four blocks in flight, aside for the cap check. On the dense example frames
+  a block of 1,024 stored coefficients is drawn one time in four, so about two
+  windows in three hold one and ``R`` is then four times its bound. The
+  full-size example writes 85.9% of its budget with sign hiding and 86.5% with
+  TCQ (model alone), against 80.0% and 82.2% under the earlier rule, which
+  kept four times the largest bound of the whole tile aside. The scaled
+  example (``rate_example`` seed 1, on the design) writes 73.3%, against
+  66.1%. The row starts also hold the QP while the bits lie between seven
+  eighths of the trajectory and the trajectory, so a tile can end up to an
+  eighth below its target.
+- A tile whose bits pass ``T`` rises at every block from there. Tile 0 of
+  ``rate_example`` seed 1 passes it near its end and rises from QP 27 to 33
+  over its last six blocks. The full-size frames have 42 rises past the target
+  with sign hiding and 28 with TCQ, by the rule check's counts, and final QPs
+  up to 34 and 32. The earlier rule had none on these frames. The rule check confirms every QP
+  step of these runs, and no tile meets the high-water mark below its
+  target. ``+rate_log`` prints the model's per-block decisions of the tiles
+  that end at QP 63 in any rate test, and ``+rate_log_all`` those of every
+  tile.
+- The reserve covers four blocks as large as the largest in flight, where the
+  earlier one covered four as large as the largest coded so far. A tile that
+  runs at its target while larger blocks enter the window can therefore fail
+  the cap check and escape its last blocks, although the cap check still keeps
+  it inside its slot. No block escaped in the full-size example frames or in
+  ``rate_example`` seed 1, and other seeds of the example frames were not run
+  through the make targets.
 - A tile that needs 16/17 of its target at the initial QP does not always
   follow its trajectory. In ``rate_on_track`` seed 3 (model alone, not in the
   regression) tile 0 of the first frame falls below seven eighths of its
