@@ -36,10 +36,16 @@ large-macro_PARAMS := $(large_PARAMS) +define+SCP_MACRO_SIM $(MACRO_MODELS)
 MACRO_CASES := dv/tests/cases/macro.txt
 
 REGRESSION := dv/tests/cases/regression.txt
+RUN_TIMES := dv/tests/cases/run_times.txt
 KNOWN_FAILING := dv/tests/known_failing.txt
 
 # SYNCASYNCNET is waived because assertions use the reset in disable iff
 LINT_WAIVERS := -Wno-SYNCASYNCNET
+
+# Compile through ccache where it is installed, so that the simulator's runtime library and
+# the files that two builds share are compiled once
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
 
 # Code that runs once at start-up is compiled without optimization
 FAST_OPT ?= -O1
@@ -50,13 +56,15 @@ SIM_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --top-module tb \
 	--output-split 10000 --output-split-cfuncs 1000 --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=$(FAST_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
-ifeq ($(COVERAGE),1)
-SIM_OPTIONS += --coverage-line --coverage-user
-endif
 SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
-# Rebuild the testbenches when the simulation options change, as with COVERAGE
-SIM_STAMP := $(BUILD_DIR)/sim_options
+# Line and branch counters go in the small build alone. They make a run about 2.5 times
+# slower, and the large builds need only the cover points, whose counters cost little.
+ifeq ($(COVERAGE),1)
+small_COVERAGE := --coverage-line --coverage-user
+large_COVERAGE := --coverage-user
+large-macro_COVERAGE := --coverage-user
+endif
 
 # Registers start at zero, and a subset also runs from a random start state
 SIM_RUN = $(BUILD_DIR)/$(1)/Vtb +test={test} +seed={seed} +verilator+seed+{seed} \
@@ -95,17 +103,18 @@ $(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
 	@mkdir -p $(BUILD_DIR)
 	sed -e 's#^+incdir+rtl/#+incdir+$(RTL_DIR)/#' -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
 
-$(SIM_STAMP): FORCE
+# Rebuild a testbench when its simulation options change, as with COVERAGE
+$(BUILD_DIR)/%.options: FORCE
 	@mkdir -p $(BUILD_DIR)
-	@echo '$(SIM_OPTIONS)' | cmp -s - $@ || echo '$(SIM_OPTIONS)' > $@
+	@echo '$(SIM_OPTIONS) $($*_COVERAGE)' | cmp -s - $@ || echo '$(SIM_OPTIONS) $($*_COVERAGE)' > $@
 
 # The regression and the mutant runs may ask for the small testbench at once, so a lock lets
 # one of them build it while the other waits and then finds it up to date
-$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB) $(SIM_STAMP)
+$(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB) $(BUILD_DIR)/%.options
 	@echo "== build $* testbench"
 	@mkdir -p $(BUILD_DIR)/$*
 	flock $(BUILD_DIR)/$*.lock sh -c 'if [ -e $@ ] && [ -z "$$(find $^ -newer $@)" ]; then exit 0; fi; \
-		verilator $(SIM_FLAGS) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
+		verilator $(SIM_FLAGS) $($*_COVERAGE) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
 		-o Vtb -f $(RTL_LIST) $(TB_SOURCES) $(MODEL_LIB) > $(BUILD_DIR)/$*/build.log 2>&1' \
 		|| (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
 
@@ -130,7 +139,7 @@ lane-models:
 # wait for it.
 test: $(MODEL_LIB)
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
-		--known $(KNOWN_FAILING) \
+		--known $(KNOWN_FAILING) --times $(RUN_TIMES) --record $(BUILD_DIR)/run_times.txt \
 		--build large-macro "nice -n 5 $(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" \
 		$(foreach b,$(BUILDS),--build $(b) "$(MAKE) -s $(BUILD_DIR)/$(b)/Vtb") \
 		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
@@ -162,7 +171,7 @@ coverage-report:
 # changed copy of rtl/, so that they recompile only the files that the fault changed. A
 # verdict needs no coverage, so the mutants' own testbench leaves it out.
 GEN_DIR ?= $(BUILD_DIR)/gen
-MUTANT_OPTIONS := $(filter-out --coverage-line --coverage-user,$(SIM_OPTIONS))
+MUTANT_OPTIONS := $(SIM_OPTIONS)
 mutant-gen:
 	verilator --cc --exe --main $(MUTANT_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
 		-Mdir $(GEN_DIR) -o Vtb -f rtl/scp.f $(TB_SOURCES) $(MODEL_LIB) > /dev/null
