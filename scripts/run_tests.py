@@ -54,6 +54,59 @@ def last_error(log_path):
     return lines[-1].strip()[:200] if lines else "empty log"
 
 
+def read_times(path):
+    """CPU seconds of earlier runs, keyed by suite/test/seed."""
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+    return times
+
+
+def write_times(path, measured, known):
+    """Merge this run's CPU seconds into the table, keeping rows of runs that did not take place."""
+    table = dict(known)
+    table.update(measured)
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of each run of make test with COVERAGE=1, written by\n"
+                     "# scripts/run_tests.py --record. Longer runs start first, and a run not\n"
+                     "# listed here starts ahead of every listed one.\n")
+        for key, seconds in sorted(table.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{key} {seconds:.1f}\n")
+
+
+def run_measured(command, log, timeout, shell=False):
+    """Run a command; return its exit status (or "timeout") and the CPU seconds of it and its
+    children, so that the figures hold on a loaded machine."""
+    try:
+        process = subprocess.Popen(command, shell=shell, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+    except OSError as error:
+        log.write(f"run_tests: cannot start: {error}\n")
+        return "not started", 0.0
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, 9)
+        except OSError:
+            pass
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = "timeout" if expired.is_set() else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def run_one(job, logs, timeout):
     suite, test, seed, template = job
     log_base = os.path.join(logs, f"{suite}.{test}.{seed}")
@@ -62,16 +115,12 @@ def run_one(job, logs, timeout):
     with open(log_base + ".log", "w") as log:
         log.write(command + "\n")
         log.flush()
-        try:
-            result = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, cpu = run_measured(shlex.split(command), log, timeout)
+        if code == "timeout":
             log.write("run_tests: timeout\n")
     with open(log_base + ".log", errors="replace") as log:
         passed = code == 0 and "TEST PASSED" in log.read()
-    return job, passed, time.time() - start, log_base + ".log"
+    return job, passed, time.time() - start, cpu, log_base + ".log"
 
 
 def run_single(args):
@@ -90,7 +139,7 @@ def run_single(args):
         return 2
 
     job = ("single", test, int(seed or 1), args.template[0])
-    _, passed, seconds, log_path = run_one(job, args.logs, args.timeout)
+    _, passed, seconds, _, log_path = run_one(job, args.logs, args.timeout)
     with open(log_path, errors="replace") as log:
         text = log.read()
     if passed:
@@ -115,6 +164,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", help="run only this test")
+    parser.add_argument("--times", help="table of CPU seconds per run, which sets the start order")
+    parser.add_argument("--record", help="write this run's CPU seconds, merged with --times, here")
     parser.add_argument("--single", help="build and run one test, given as test/seed")
     parser.add_argument("--build-command", help="command that builds the simulator for --single")
     parser.add_argument("template", nargs="*", help="command template for --single")
@@ -140,32 +191,47 @@ def main():
                 return name
         return None
 
+    build_cpu = {}
+
     def run_build(name):
         start = time.time()
         log_path = os.path.join(args.logs, f"build.{name}.log")
         with open(log_path, "w") as log:
-            code = subprocess.run(builds[name], shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL).returncode
-        print(f"{'BUILT' if code == 0 else 'FAIL '} {name} testbench ({time.time() - start:.0f} s)", flush=True)
+            code, cpu = run_measured(builds[name], log, None, shell=True)
+        build_cpu[name] = cpu
+        print(f"{'BUILT' if code == 0 else 'FAIL '} {name} testbench ({time.time() - start:.0f} s, "
+              f"{cpu:.0f} s CPU)", flush=True)
         return code == 0
 
     # Tests without a build start at once while the builds run beside them. A free job takes the
-    # ready test of the earliest suite, then the earliest line of its list, so that the tests of
-    # a build that finishes late (the large one) go ahead of shorter ones queued before them.
+    # ready test with the most CPU time in the table of earlier runs, so that the long tests of a
+    # build that finishes late (the large one) go ahead of short ones queued before them. A test
+    # missing from the table goes first because its length is unknown. Ties go to the earliest
+    # suite, then the earliest line of its list.
     passed = failed = expected = 0
     unexpected_passes = []
     times = []
+    measured = {}
     start = time.time()
     suite_rank = {name: index for index, (name, _, _) in enumerate(args.suite)}
+    earlier = read_times(args.times)
     ready = []
     ready_lock = threading.Condition()
     results = queue.Queue()
     pending = [len(builds)]
 
+    def expected_seconds(job):
+        return earlier.get(f"{job[0]}/{job[1]}/{job[2]}", float("inf"))
+
+    unmeasured = [f"{job[0]}/{job[1]}/{job[2]}" for job in jobs if expected_seconds(job) == float("inf")]
+    if args.times and unmeasured:
+        print(f"{len(unmeasured)} tests have no time in {args.times} and start first: "
+              + ", ".join(unmeasured[:8]) + (" and more" if len(unmeasured) > 8 else ""), flush=True)
+
     def make_ready(batch):
         with ready_lock:
             for job in batch:
-                heapq.heappush(ready, (suite_rank[job[0]], jobs.index(job), job))
+                heapq.heappush(ready, (-expected_seconds(job), suite_rank[job[0]], jobs.index(job), job))
             ready_lock.notify_all()
 
     def worker():
@@ -175,7 +241,7 @@ def main():
                     ready_lock.wait()
                 if not ready:
                     return
-                job = heapq.heappop(ready)[2]
+                job = heapq.heappop(ready)[-1]
             results.put(run_one(job, args.logs, args.timeout))
 
     def build_and_release(name):
@@ -184,7 +250,8 @@ def main():
             make_ready(waiting)
         else:
             for suite, test, seed, _ in waiting:
-                results.put(((suite, test, seed, None), None, 0.0, os.path.join(args.logs, f"build.{name}.log")))
+                results.put(((suite, test, seed, None), None, 0.0, 0.0,
+                             os.path.join(args.logs, f"build.{name}.log")))
         with ready_lock:
             pending[0] -= 1
             ready_lock.notify_all()
@@ -195,14 +262,15 @@ def main():
     for thread in threads:
         thread.start()
     for _ in range(len(jobs)):
-        (suite, test, seed, _), ok, seconds, log = results.get()
+        (suite, test, seed, _), ok, seconds, cpu, log = results.get()
         if ok is None:
             failed += 1
             print(f"FAIL  {suite}/{test} seed {seed}: its testbench did not build, see {log}", flush=True)
             continue
-        times.append((seconds, f"{suite}/{test}/{seed}"))
+        times.append((cpu, f"{suite}/{test}/{seed}"))
+        measured[f"{suite}/{test}/{seed}"] = cpu
         reason = known_reason(known, suite, test, seed)
-        label = f"{suite}/{test} seed {seed} ({seconds:.0f} s)"
+        label = f"{suite}/{test} seed {seed} ({seconds:.0f} s, {cpu:.0f} s CPU)"
         if ok:
             passed += 1
             print(f"PASS  {label}", flush=True)
@@ -219,7 +287,11 @@ def main():
         thread.join()
 
     slowest = ", ".join(f"{name} {seconds:.0f} s" for seconds, name in sorted(times, reverse=True)[:5])
-    print(f"regression took {time.time() - start:.0f} s; slowest: {slowest}")
+    print(f"regression took {time.time() - start:.0f} s, with {sum(cpu for cpu, _ in times):.0f} s CPU in tests "
+          f"and {sum(build_cpu.values()):.0f} s CPU in top-level builds; most CPU: {slowest}")
+    if args.record:
+        write_times(args.record, measured, earlier)
+        print(f"run times written to {args.record}")
     if expected:
         print(f"{expected} known failing, listed in {args.known}")
     for name in unexpected_passes:
