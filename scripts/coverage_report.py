@@ -340,6 +340,19 @@ def report(args, root):
             else:
                 print(f"coverage: known miss, {reason}")
 
+    # Every unit against the target as well
+    for group in sorted(name for name in totals if name.startswith("unit ")):
+        unit = group[len("unit "):]
+        line_hit, line_total, branch_hit, branch_total = totals[group]
+        for label, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
+            if total and 100.0 * hit / total < args.target:
+                reason = known_misses.get(f"{unit}/{label}")
+                print(f"coverage: {unit} {label} {100.0 * hit / total:.2f}% is below the target of "
+                      f"{args.target:g}%" + (f", known miss: {reason}" if reason else ""))
+                if reason is None:
+                    failures.append(f"{unit} {label} below target")
+    print(f"coverage: every unit checked against {args.target:g}% in lines and branches")
+
     # Merged data for other viewers
     if args.info:
         result = subprocess.run(["verilator_coverage", "--write-info", args.info] + files,
