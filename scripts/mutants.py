@@ -354,9 +354,12 @@ def run_row(row, base, build, jobs, timeout, keep, cycles=None):
         generated_at = time.time()
         shutil.copytree(base, objects, symlinks=True)
         changed = sync_generated(generated, objects)
+        # Compile without optimization when a header changed, because nearly every file then
+        # recompiles, which takes minutes at -O1, while a mutant's test is short or stops early
+        options = ["OPT_FAST=-O0"] if any(name.endswith(".h") for name in changed) else []
         with open(log_path, "a") as handle:
-            handle.write("recompiled: " + " ".join(changed) + "\n")
-        if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"], log=log_path):
+            handle.write("recompiled: " + " ".join(changed) + (" at -O0" if options else "") + "\n")
+        if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"] + options, log=log_path):
             return "build error"
         with open(log_path, "a") as handle:
             handle.write(f"generated in {generated_at - start:.0f} s, compiled in {time.time() - generated_at:.0f} s\n")
