@@ -103,7 +103,9 @@ $(BUILD_DIR)/scp.f: $(RTL_DIR)/scp.f
 	@mkdir -p $(BUILD_DIR)
 	sed -e 's#^+incdir+rtl/#+incdir+$(RTL_DIR)/#' -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
 
-# Rebuild a testbench when its simulation options change, as with COVERAGE
+# Rebuild a testbench when its simulation options change, as with COVERAGE. The stamp is kept,
+# because make would otherwise delete it and then rebuild the testbench on the next run.
+.PRECIOUS: $(BUILD_DIR)/%.options
 $(BUILD_DIR)/%.options: FORCE
 	@mkdir -p $(BUILD_DIR)
 	@echo '$(SIM_OPTIONS) $($*_COVERAGE)' | cmp -s - $@ || echo '$(SIM_OPTIONS) $($*_COVERAGE)' > $@
