@@ -5,6 +5,7 @@ import argparse
 import heapq
 import os
 import queue
+import re
 import shlex
 import subprocess
 import sys
@@ -73,9 +74,26 @@ def write_times(path, measured, known):
     with open(path, "w") as handle:
         handle.write("# CPU seconds of each run of make test with COVERAGE=1, written by\n"
                      "# scripts/run_tests.py --record. Longer runs start first, and a run not\n"
-                     "# listed here starts ahead of every listed one.\n")
+                     "# listed here counts as long as the longest listed run of its suite.\n")
         for key, seconds in sorted(table.items(), key=lambda item: (-item[1], item[0])):
             handle.write(f"{key} {seconds:.1f}\n")
+
+
+def record_log(args):
+    """Take the CPU times of the passing runs of a regression log, which may be cut short."""
+    pattern = re.compile(r"^PASS  (\S+) seed (\d+) \(\d+ s, (\d+) s CPU\)")
+    measured = {}
+    with open(args.record_log, errors="replace") as handle:
+        for line in handle:
+            found = pattern.match(line)
+            if found:
+                measured[f"{found.group(1)}/{found.group(2)}"] = float(found.group(3))
+    if not measured or not args.record:
+        print(f"run_tests: no passing run in {args.record_log}, or no --record file")
+        return 2
+    write_times(args.record, measured, read_times(args.times))
+    print(f"run_tests: {len(measured)} run times from {args.record_log} written to {args.record}")
+    return 0
 
 
 def run_measured(command, log, timeout, shell=False):
@@ -169,9 +187,12 @@ def main():
     parser.add_argument("--single", help="build and run one test, given as test/seed")
     parser.add_argument("--build-command", help="command that builds the simulator for --single")
     parser.add_argument("template", nargs="*", help="command template for --single")
+    parser.add_argument("--record-log", help="write --record from the PASS lines of a regression log and stop")
     args = parser.parse_args()
     if args.single is not None:
         return run_single(args)
+    if args.record_log:
+        return record_log(args)
 
     os.makedirs(args.logs, exist_ok=True)
     known = read_known(args.known)
@@ -205,9 +226,8 @@ def main():
 
     # Tests without a build start at once while the builds run beside them. A free job takes the
     # ready test with the most CPU time in the table of earlier runs, so that the long tests of a
-    # build that finishes late (the large one) go ahead of short ones queued before them. A test
-    # missing from the table goes first because its length is unknown. Ties go to the earliest
-    # suite, then the earliest line of its list.
+    # build that finishes late (the large one) go ahead of short ones queued before them. Ties go
+    # to the earliest suite, then the earliest line of its list.
     passed = failed = expected = 0
     unexpected_passes = []
     times = []
@@ -220,12 +240,19 @@ def main():
     results = queue.Queue()
     pending = [len(builds)]
 
-    def expected_seconds(job):
-        return earlier.get(f"{job[0]}/{job[1]}/{job[2]}", float("inf"))
+    # A test missing from the table counts as long as the longest listed test of its suite, so
+    # that it starts early without going ahead of a long test listed before it
+    longest = {}
+    for key, seconds in earlier.items():
+        suite = key.split("/", 1)[0]
+        longest[suite] = max(longest.get(suite, 0.0), seconds)
 
-    unmeasured = [f"{job[0]}/{job[1]}/{job[2]}" for job in jobs if expected_seconds(job) == float("inf")]
+    def expected_seconds(job):
+        return earlier.get(f"{job[0]}/{job[1]}/{job[2]}", longest.get(job[0], float("inf")))
+
+    unmeasured = [f"{job[0]}/{job[1]}/{job[2]}" for job in jobs if f"{job[0]}/{job[1]}/{job[2]}" not in earlier]
     if args.times and unmeasured:
-        print(f"{len(unmeasured)} tests have no time in {args.times} and start first: "
+        print(f"{len(unmeasured)} tests have no time in {args.times} and start early: "
               + ", ".join(unmeasured[:8]) + (" and more" if len(unmeasured) > 8 else ""), flush=True)
 
     def make_ready(batch):
