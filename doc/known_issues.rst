@@ -48,12 +48,14 @@ The tests that run in ``make test`` but do not fail it are listed in
   cleared in the same cycle stays set. The interface specification did not say
   at which edge a write takes effect. It now does, the test judges each clear
   from that edge, and it passes on both builds.
-- Coverage was last measured by the last ``.ci/run`` on its own regression
-  (102 runs of the large, macro, small and small random-start suites, none
-  known failing). Lines are at 98.71% (1,376 of 1,394) and branches at 97.95%
-  (1,769 of 1,806), and every unit is above 90% in both, the lowest being
-  ``scp_bacd`` in branches (94.94%) and ``scp_bin`` in lines (95.42%). Most
-  uncovered branches are in ``scp_bacd_hdr`` (11) and ``scp_bin`` (5).
+- Coverage was last measured on the regression data of the two-core
+  ``.ci/run`` of commit ``8fcc46d`` (README, Coverage), 102 runs of the large,
+  macro, small and small random-start suites, none known failing. Line and
+  branch counters are now in the small build alone. Lines are at 98.41%
+  (1,362 of 1,384) and branches at 97.82% (1,751 of 1,790), and every unit is
+  above 90% in both, the lowest being ``scp_bacd`` in branches (94.94%) and
+  ``scp_bin`` in lines (94.66%). Most uncovered branches are in
+  ``scp_bacd_hdr`` (11) and ``scp_bin`` (6).
 - 377 of the 385 cover points were hit on that data. The eight others
   are listed with their reasons in ``dv/coverage/known_misses.txt``. Four cannot be
   reached under the specification: the cap overflow, at ``scp_pack`` and in
@@ -78,14 +80,16 @@ The tests that run in ``make test`` but do not fail it are listed in
   the interface specification says, and both tests pass.
 - Tests that fail with ``$fatal`` write no coverage data. No test failed in
   the run behind the figures above.
-- CI misses its half-hour aim. The last ``.ci/run`` took 2,600 s on an 8-core
-  machine with one other job beside it (README, CI time), against 1,800 s. The
-  instrumented large testbench's build (1,014 s) and its two ``throughput``
-  tests (about 525 s each) are the regression's critical path, and coverage
-  counters make every regression test about 2.5 times slower than without
-  them. Collecting coverage on fewer large-build runs, or in a separate run
-  outside the per-landing regression, would remove most of that, but the DMA
-  lane bins of lanes 2 to 7 are reached only by large-build runs today.
+- CI has not been timed on eight cores in its present layout, in which the
+  large and macro testbenches count cover points only and the line and branch
+  counters are in the small build alone. The one run restricted to two cores,
+  beside other jobs on a shared machine, passed in 7,836 s (commit
+  ``8fcc46d``) against 5,400 s. The regression alone took 10,540 s of CPU
+  time and the whole run 15,004 s, so two cores cannot meet the aim with this
+  layout. The total is also more than eight cores give in 1,800 s, so the
+  half-hour aim will be missed too unless an idle machine takes well less
+  CPU time than this loaded one. README, CI time gives the CPU time of each part and what would
+  bring it under.
 
 Timing and sign-off
 -------------------

@@ -119,9 +119,12 @@ Monitor                     Cover points
 Coverage
 --------
 
-Line and branch coverage is measured by Verilator on the top-level tests, with
-the testbenches built with ``--coverage-line`` and ``--coverage-user``
-(``COVERAGE=1``). Each run writes its own data file next to its log, and
+Line and branch coverage is measured by Verilator on the top-level tests of the
+small build, whose testbench is built with ``--coverage-line`` and
+``--coverage-user`` (``COVERAGE=1``). The large and macro testbenches are
+built with ``--coverage-user`` alone, so their runs add the cover points, the
+lane bins of lanes 2 to 7 among them, but no line or branch counts. Each run
+writes its own data file next to its log, and
 ``scripts/coverage_report.py`` merges them. The figures count only points in
 ``rtl/``. The unit testbenches and the second simulator add nothing to them.
 Run the whole measurement with::
@@ -134,7 +137,8 @@ data of the run. ``make test COVERAGE=1`` followed by ``make coverage-report``
 gives the same figures from one regression, which is how CI runs it. The
 report fails when a run of the regression left no data file (unless the test
 is listed as known failing), when a data file cannot be parsed, when the
-design's line or branch figure is below 90%, or when a cover point is not hit,
+design's or a unit's line or branch figure is below 90%, or when a cover point
+is not hit,
 unless ``dv/coverage/known_misses.txt`` lists that miss with its reason. It
 lists the uncovered points with their source lines in
 ``$BUILD_DIR/coverage_misses.txt`` and writes the merged data in lcov form to
