@@ -12,63 +12,6 @@ Failing tests and missed targets
 The tests that run in ``make test`` but do not fail it are listed in
 ``dv/tests/known_failing.txt``, each with its reason.
 
-- ``enc_tcq_dec`` seed 106 fails on the small build. The large build has not
-  run it. Its second round trip encodes a TCQ frame of 64x128 samples in two
-  tiles of 4x16 blocks (``ctrl`` 0x00351066, budget 413,184 bits). The model
-  expects block 3 of tile 1 to be all zero and level 32 of block 4 to be 1.
-  The level check sees level 0 of block 3 as 1 and level 32 of block 4 as 0.
-  The stream (3,630 bytes), index and record match the model byte for byte,
-  and the decode of that stream gives the model's levels, so the design codes
-  the right levels and the fault lies in the testbench's encoder level
-  monitor. At 241,639 ns lane 1 hands ``scp_bin`` the metadata of block 3
-  (``cbf`` 0, ``base`` 57, ``last_group`` 0) in the same cycle as it writes
-  pool word 57, which is group 2 of block 4 (``base`` 57, ``last_group`` 2,
-  words 57 to 59). A block with ``cbf`` 0 takes no pool word, although the
-  microarchitecture document (Encoder lane) says that every group from
-  ``last_group`` down to 0 is written. The monitor stores the write before it
-  closes block 3, so it reads word 57 into block 3, and block 4 then finds
-  that word already taken. A monitor that reads no pool word for a block with
-  ``cbf`` 0 passes this seed.
-- ``tile_start_read_error`` seed 101 fails on the small build, in the test
-  itself. Its first frame, a decode frame, passes. For its second frame, an
-  encode frame of two by three tiles, the test should place a read error on
-  the first bytes of one or two of tiles 1 to 3. It picks none, and stops at
-  20,861 ns with "no tile start lies clear of the others" before it submits
-  the frame, so the design takes no part in the failure. Each candidate tile
-  must pass a draw of one in two before its window is checked, so on the
-  two-lane build, with three candidates, no tile is picked in about one frame
-  of eight whatever the windows are. The large build has fifteen candidates
-  per frame.
-- ``enc_tcq_frames`` seed 109 fails on the small build in the same way as
-  ``enc_tcq_dec`` seed 106 above. The large build has not run it. Its second
-  frame is a TCQ frame of 256x128 samples at depth 16 and QP 36 in eight
-  tiles (``ctrl`` 0x00241062). At 13,807 ns lane 0 hands over block 2 of
-  tile 0 (8x8, ``cbf`` 0, ``base`` 44) in the same cycle as it writes pool
-  word 44, which is group 3 of block 3 (16x4, ``base`` 44, ``last_group`` 3).
-  The model expects level 60 of block 3 to be 14. The level check sees
-  level 24 of block 2 as 14 and level 60 of block 3 as 0. The stream (11,842
-  bytes) matches the model, and a monitor that reads no pool word for a block
-  with ``cbf`` 0 passes this seed.
-- ``enc_tcq_frames`` seed 110 fails on the small build through the same
-  monitor fault. The large build has not run it. Its sixth frame is a TCQ
-  frame of 128x128 samples at depth 13 and QP 41 in four tiles (``ctrl``
-  0x00290d24). At 279,941 ns lane 1 hands over block 1 of tile 1 (64x4,
-  ``cbf`` 0, ``base`` 15) in the same cycle as it writes pool word 15,
-  which is group 3 of block 2 (8x8, ``base`` 15, ``last_group`` 3). The
-  model expects level 52 of block 2 to be -5. The level check sees level 64
-  of block 1 as -5 and level 52 of block 2 as 0. The stream (7,975 bytes)
-  matches the model, and a monitor that reads no pool word for a block with
-  ``cbf`` 0 passes this seed.
-- ``enc_tcq_dec`` seed 110 fails on the small build through the same
-  monitor fault. The large build has not run it. Its third round trip encodes
-  a TCQ frame of 64x64 samples in one tile (``ctrl`` 0x00280f2c, budget
-  735,744 bits). At 191,567 ns lane 0 hands over block 8 (8x32, ``cbf`` 0,
-  ``base`` 20) in the same cycle as it writes pool word 20, which is group
-  15 of block 9 (64x8, ``base`` 20, ``last_group`` 15). The model expects
-  level 156 of block 9 to be -2. The level check sees level 0 of block 8 as
-  -2 and level 156 of block 9 as 0. The stream (9,994 bytes) matches the
-  model, its decode gives the model's levels, and a monitor that reads no
-  pool word for a block with ``cbf`` 0 passes this seed.
 - The trellis misses its second rate-distortion target (``make rd``, commit
   ``be7d26b``). On the transform set, the product's measure (test plan,
   Rate-distortion sets), 72.1% of the 12,000 blocks have a cost at or below

@@ -134,7 +134,9 @@ Inside a group, levels, residuals and coefficient signs are carried in raster
 order (``y * 4 + x``), both in ``tq_item_t`` and in the level pool. A block's
 groups are written to the pool in coding order from ``meta.base``, so group
 ``g`` is at ``meta.base + last_group - g`` modulo 128, and every group from
-``last_group`` down to 0 is written, uncoded ones included. ``cg_flags[g]`` is
+``last_group`` down to 0 is written, uncoded ones included. A block with
+``cbf`` 0 writes no pool word, and the next block may start at its base.
+``cg_flags[g]`` is
 set exactly when group ``g`` holds a nonzero level. Column ``j`` of a scaling
 matrix row is byte ``j`` of ``scale_wr_t.weights``. ``scp_bace`` gives one retire
 pulse for every block that is coded, including blocks with ``cbf`` 0, and one

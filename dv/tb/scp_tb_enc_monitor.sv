@@ -23,7 +23,8 @@ module scp_tb_enc_monitor
   int block;
 
   // Rebuild one block in raster order. Groups sit in coding order from the base, so group 0
-  // is at base plus the last group.
+  // is at base plus the last group. A block with cbf 0 takes no pool word, and the word at its
+  // base may already belong to the next block.
   function automatic void record_block(block_meta_t meta);
     int size_x;
     int size_y;
@@ -40,7 +41,7 @@ module scp_tb_enc_monitor
     groups_y = size_y / 4;
     levels   = new[size_x * size_y];
     foreach (levels[i]) levels[i] = 0;
-    for (int g = 0; g <= int'(meta.last_group) && g < groups_x * groups_y; g++) begin
+    for (int g = 0; meta.cbf && g <= int'(meta.last_group) && g < groups_x * groups_y; g++) begin
       address = (int'(meta.base) + int'(meta.last_group) - g) % POOL_WORDS;
       if (written[address]) begin
         diagonal_position(g, groups_x, groups_y, group_x, group_y);

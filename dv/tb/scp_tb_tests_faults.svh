@@ -279,6 +279,11 @@
       for (int t = 1; t < 2 * num_lanes && chosen.size() < 2; t++) begin
         if (rng.chance(50) && start_window(desc, t) != 0) chosen.push_back(t);
       end
+
+      // Fall back to the first clear tile when the draw picked none
+      for (int t = 1; t < 2 * num_lanes && chosen.size() == 0; t++) begin
+        if (start_window(desc, t) != 0) chosen.push_back(t);
+      end
       if (chosen.size() == 0) $fatal(1, "TEST FAILED %s: no tile start lies clear of the others", test_name);
       foreach (chosen[i]) begin
         low = start_window(desc, chosen[i]);
