@@ -58,11 +58,11 @@ SIM_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	-MAKEFLAGS OPT_FAST=$(FAST_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
 SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
-# Line and branch counters go in the small build alone. They make a run about 2.5 times
-# slower, and the large builds need only the cover points, whose counters cost little.
+# Line and branch counters go in the small build alone, and the cover points of the large
+# parameters come from the macro build. Counters make a run up to three times slower, and the
+# large build runs the longest tests.
 ifeq ($(COVERAGE),1)
 small_COVERAGE := --coverage-line --coverage-user
-large_COVERAGE := --coverage-user
 large-macro_COVERAGE := --coverage-user
 endif
 
@@ -154,7 +154,7 @@ test: $(MODEL_LIB)
 # Line, branch and cover-point coverage of the regression. CI runs make test with
 # COVERAGE=1 and then coverage-report on the same data, so the regression runs once.
 COVERAGE_TARGET := 90
-COVERAGE_SUITES := --suite large $(REGRESSION) --suite large-macro $(MACRO_CASES) \
+COVERAGE_SUITES := --suite large-macro $(MACRO_CASES) \
 	--suite small $(REGRESSION) --suite small-random $(RANDOM_START_CASES)
 coverage:
 	rm -f $(BUILD_DIR)/coverage/logs/*.dat
