@@ -451,6 +451,15 @@ Review weaknesses
   memory, with the next tile queued for the same lane, and each such tile
   reports 25 cycles after its copy ends, so the case is not reached there
   (Mutants, Runs on the design before a fix).
+- ``make elab`` warns that two reads of the rate shadow in
+  ``scp_tcq_trellis_costs`` (``entry_cost``, used by the rate stage) can pass
+  the end of its 208 entries. Each index is a context base of the shadow plus
+  a small offset from the chroma flag, the neighbour flag or the template sum
+  class, and these stay inside the shadow for every legal block, but no proof
+  or assertion shows it. A read past the end would give x in simulation and
+  any value in a netlist. The last-position reads are clamped
+  (``last_entry``). The warning was there before the rate stage moved into
+  this module.
 - ``rate_cap_edge`` takes "a tile that lands exactly on its cap" as the cap
   check's sum equal to the capacity. A tile whose length equals its cap was
   not found in 6,750 model frames.
