@@ -106,73 +106,52 @@ The tests that run in ``make test`` but do not fail it are listed in
   cleared in the same cycle stays set. The interface specification did not say
   at which edge a write takes effect. It now does, the test judges each clear
   from that edge, and it passes on both builds.
-- Coverage was last measured on the regression data of the two-core
-  ``.ci/run`` of commit ``8fcc46d`` (README, Coverage), 102 runs of the large,
-  macro, small and small random-start suites, none known failing. Line and
-  branch counters are now in the small build alone. Lines are at 98.41%
-  (1,362 of 1,384) and branches at 97.82% (1,751 of 1,790), and every unit is
-  above 90% in both, the lowest being ``scp_bacd`` in branches (94.94%) and
-  ``scp_bin`` in lines (94.66%). Most uncovered branches are in
-  ``scp_bacd_hdr`` (11) and ``scp_bin`` (6).
-- 377 of the 385 cover points were hit on that data. Those of the eight
-  others that are still open are listed with their reasons in
-  ``dv/coverage/known_misses.txt``. Four cannot be
-  reached under the specification: the cap overflow, at ``scp_pack`` and in
-  the tile status, because the cap check keeps every tile inside its slot, the
-  directory range check code, which the specification does not define (its bin
-  and the code itself have since been removed), and an
-  encoder tile's write error in the lane's report, because ``scp_pack`` sets
-  it after the report (``tile_write_error`` checks the bit in the record and
-  the index). Three were reachable but not reached. The first, a decoded byte
-  count that differs from the index, is bound to a signal of ``scp_bacd`` that
-  is formed only when the last block of a tile is written after the tail
-  escape. The tiles of ``dec_stream_errors`` and ``dec_byte_count`` stop at
-  the decoder's header error first. ``dec_escape_byte_count`` now decodes a
-  tile that ends through the tail escape with 8 decoded bytes too many in its
-  index, and hits the point in a run of the small build with coverage, which
-  the figures above do not include yet. The second, a trellis traceback that
-  is ready while the levels of the block before leave, is reached by the
-  trellis unit testbench with a directed tile (11 times with seed 1), but the
-  coverage report reads only the top-level runs. The third and a fourth, in
-  ``scp_rc``, cannot be reached in the lane: a retirement that comes before
-  its block's thresholds are formed (``scp_rc.thresholds_late``) and two
-  retirements waiting for one rate decision (``scp_rc.decision_queued``). The
-  lane retires a block three cycles after its bound at the earliest, when its
-  thresholds are in, and a decision waits only for late thresholds. The rate
-  controller's unit testbench reaches both with its own timing. The rate
-  controller also had a
-  cover point for a high-water rise held back by a recent rise that could
-  never be hit, because it asked for the tile to be below its trajectory while
-  above the mark. It now asks for a block that is not a row start, and
-  ``rate_high_water`` hits it.
+- Coverage was last measured on the regression of the last ``.ci/run``
+  (commit ``fd5e674``, README, Coverage). Line and branch counters are in the
+  small build alone, and the cover points come from the small and macro
+  builds. Lines are at 98.42% (1,374 of 1,396) and branches at 97.89% (1,760
+  of 1,798), and every unit is above 90% in both, the lowest being
+  ``scp_bacd`` in branches (95.24%) and ``scp_bin`` in lines (94.66%).
+- 378 of the 387 cover points were hit on that data. The nine others are
+  listed with their reasons in ``dv/coverage/known_misses.txt``. Three cannot
+  be reached under the specification: the cap overflow, at ``scp_pack`` and in
+  the tile status, because the cap check keeps every tile inside its slot,
+  and an encoder tile's write error in the lane's report, because
+  ``scp_pack`` sets it after the report (``tile_write_error`` checks the bit
+  in the record and the index). Five cannot be reached in the design as
+  built: the rate controller's late thresholds and queued decisions, because
+  the lane retires a block three cycles after its bound at the earliest, when
+  its thresholds are in (the rate controller's unit testbench reaches both),
+  the encoder lane's held report, because ``scp_bin`` and ``scp_ctx`` wait for
+  the context copy already, and the register slice's flush and stall, because
+  a lane's read request always finds its DMA client idle and the report slices
+  take no flush. A report slice stalls only when two lanes of one direction
+  report in the same cycle, which no run was seen to do. One is reached only
+  by a unit testbench: a trellis traceback that starts as the levels of the
+  block before leave (the trellis unit testbench's directed tile, 11 times
+  with seed 1). The directory range bin and its check code, which the
+  specification does not define, were removed. ``dec_escape_byte_count`` now
+  reaches the decoder's byte-count check after a tail escape.
 - ``dec_axi_errors`` and ``tile_write_error`` found that a write error on a
   decoder tile's output set the tile's write-error bit but not frame status
   bit 4. The design now sets bit 4 for a write error in either direction, as
   the interface specification says, and both tests pass.
-- ``make test`` has not run whole on the lane registers (commit ``a6236ec``).
-  The unit suite, with the new ``unit/enc_lane``, and 12 tests of the small
-  suite passed, among them ``throughput`` and ``throughput_tcq``. The first
-  three tests of the large suite (``throughput``, ``throughput_tcq`` and
-  ``rate_random``) stopped at the runner's time-out of 1,800 s on a machine
-  loaded by other jobs, which is no verdict, and the run was stopped there
-  with the rest of the large, macro and random-start suites not run. The
-  large build's throughput with the lane registers is therefore not measured.
-  Separately, ``tile_start_read_error``, ``smoke``, ``dec_axi_errors``,
-  ``axi_errors``, ``escape_read_error``, ``dec_tile_start``, ``enc_frames``,
-  ``dec_frames``, ``enc_dec``, ``ring`` and ``reg_w1c_race`` (seed 1) passed on
-  the small build.
+- ``make test`` ran whole in the last ``.ci/run`` (commit ``fd5e674``), 127
+  runs with none failing and none known failing, on the design with the lane
+  registers, the encoder lane's copy guard, the quantizer's area changes, the
+  trellis's registered lag select, the decode setup's byte-count check and the
+  present rate rule.
 - Tests that fail with ``$fatal`` write no coverage data. No test failed in
   the run behind the figures above.
-- CI has not been timed on eight cores in its present layout, in which the
-  large and macro testbenches count cover points only and the line and branch
-  counters are in the small build alone. The one run restricted to two cores,
-  beside other jobs on a shared machine, passed in 7,836 s (commit
-  ``8fcc46d``) against 5,400 s. The regression alone took 10,540 s of CPU
-  time and the whole run 15,004 s, so two cores cannot meet the aim with this
-  layout. The total is also more than eight cores give in 1,800 s, so the
-  half-hour aim will be missed too unless an idle machine takes well less
-  CPU time than this loaded one. README, CI time gives the CPU time of each part and what would
-  bring it under.
+- CI misses both of its time aims. The last ``.ci/run`` (commit
+  ``fd5e674``) passed in 1,949 s on eight cores against 1,800 s, with one
+  example simulation and one equivalence job beside it, and took 12,487 s of
+  CPU time in all (README, CI time). The mutant rows end last, about 250 s
+  after the regression. On two idle cores that CPU time alone needs at least
+  6,250 s, against 5,400 s, and the one two-core run, of commit ``8fcc46d``
+  beside other jobs on a loaded machine, took 7,836 s. A two-core machine that
+  is also loaded could pass the 7,200 s limit of a CI run. The run has not
+  been timed on two cores since the large testbench lost its counters.
 
 Timing and sign-off
 -------------------
@@ -376,7 +355,11 @@ in one comment, the front now with ``scp_tcq_trellis_costs`` inside), rows
 ``make mutants-equiv`` and a budget of 4,000 s, on a machine at a load of 25
 to 30. Row 36's checks took about 810 s each and row
 38's about 700 s, both inside the usual 1,800 s, and row 39's faulty copy
-elaborates to the design's own reference. Every check was equivalent. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
+elaborates to the design's own reference. Every check was equivalent. After
+the rate stage's lag select got a register of its own (commit ``c20286d``),
+rows 36 and 39 were proved again with ``tools/equiv_row.sh`` on commit
+``fd5e674``, both checks of row 36 equivalent and row 39's faulty copy again
+the design's own reference. Rows 20 and 34 survive and are waived, each with its reason, in ``dv/mutants/waived.txt``.
 Row 44 survives its original test, ``enc_frames``, and is run against the
 context memory's unit testbench instead (``doc/mutants.rst``). After a change
 to the RTL, rows whose line moved are followed with

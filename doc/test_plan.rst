@@ -148,9 +148,11 @@ Coverage
 
 Line and branch coverage is measured by Verilator on the top-level tests of the
 small build, whose testbench is built with ``--coverage-line`` and
-``--coverage-user`` (``COVERAGE=1``). The large and macro testbenches are
-built with ``--coverage-user`` alone, so their runs add the cover points, the
-lane bins of lanes 2 to 7 among them, but no line or branch counts. Each run
+``--coverage-user`` (``COVERAGE=1``). The macro testbench, at the large
+build's parameters, is built with ``--coverage-user`` alone, so its runs add
+the cover points, the lane bins of lanes 2 to 7 among them, but no line or
+branch counts. The large testbench is built without counters, and its runs
+add nothing to the figures. Each run
 writes its own data file next to its log, and
 ``scripts/coverage_report.py`` merges them. The figures count only points in
 ``rtl/``. The unit testbenches and the second simulator add nothing to them.
