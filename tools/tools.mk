@@ -8,7 +8,7 @@ ALT_SIM_CASES := dv/tests/cases/second_simulator.txt
 ALT_SIM_RUN := $(POPPY) sim --timescale 1ns/1ps $(RTL_INCLUDES) $(TB_INCLUDES) -f $(RTL_LIST) \
 	$(TB_SOURCES) $(MODEL_SOURCES) --top tb $(small_PARAMS) --seed {seed} \
 	--two-state=random:{seed} --two-state-module scp_top +test={test} +seed={seed}
-ALT_SIM_SUITES := --suite small-poppy $(ALT_SIM_CASES) "$(ALT_SIM_RUN)"
+ALT_SIM_SUITES := --suite small-second $(ALT_SIM_CASES) "$(ALT_SIM_RUN)"
 
 .PHONY: elab $(addprefix elab-,$(BUILDS))
 
