@@ -90,14 +90,12 @@ The tests that run in ``make test`` but do not fail it are listed in
 - The transform set applies no prediction, so every block carries the DC of
   its samples. Blocks of a prediction residual, as an intra codec with
   prediction would deliver, have not been measured.
-- The full-size example frame (``make example``) has no finished design run
-  under the present rate rule. The design's TCQ run under it had not finished
-  at this commit, so both quantizers have only the model's figures for the
-  full frame under this rule (README, Example frame). The earlier design runs,
-  sign hiding under the rule before this one and TCQ under the rule before
-  that, were byte-exact against the model. The scaled example
-  (``rate_example``) and the other rate tests run on the design,
-  ``enc_tcq_rate`` with TCQ.
+- The full-size example frame (``make example``) was encoded by the design
+  with TCQ under the present rate rule, byte for byte equal to the model
+  (README, Example frame), from the large testbench of commit ``6d2b680``,
+  before the lane registers and the quantizer's area changes were merged. The
+  sign-hiding frame was last run on the design under the rule before this
+  one, also byte-exact, and has only the model's figures under this rule.
 - ``reg_w1c_race`` sweeps a W1C of ``IRQ_STATUS[0]`` across the edge at which
   a frame's end sets the bit. It first failed on a W1C that completed one edge
   after the set, which left the bit set. The register block applies a write at
