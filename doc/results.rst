@@ -1,0 +1,540 @@
+Results
+=======
+
+The figures of the design are given here in full, each with the make target
+that measured it and the commit it was measured on, together with what you
+need to repeat it. The targets are those of the requirements. The README
+gives the summary table, and the open items behind every missed figure are in
+the known issues.
+
+Throughput
+----------
+
+Throughput is counted per lane as the coding specification defines it, with
+input starvation counted against the unit. The ``throughput`` test of
+``make test`` encodes and then decodes one dense QP-4 10-bit frame of one
+64-block tile per lane, so that every lane is busy at once, with an AXI
+latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
+quantizer. Each range covers the lanes of a build. The logs are
+``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
+The figures are from the regression of the CI run of commit ``fd5e674``.
+
+============================================= ======== ============== ==============
+Figure                                        Target   Large build    Small build
+============================================= ======== ============== ==============
+quantizer, coefficients a counted cycle       1.8      1.829 to 1.934 1.868 to 1.898
+TCQ quantizer, coefficients a counted cycle   1.8      1.825 to 1.906 1.868 to 1.897
+encoder coder, bins a counted cycle           1.5      2.804 to 2.825 2.810 to 2.820
+decoder, bins a counted cycle                 1.2      2.611 to 2.637 2.626 to 2.637
+quantizer, coefficients an eligible cycle              1.904 to 1.962 1.904 to 1.923
+TCQ quantizer, coefficients an eligible cycle          1.904 to 1.948 1.904 to 1.919
+============================================= ======== ============== ==============
+
+The rates over eligible cycles leave input starvation out and are printed as a
+diagnostic. The coder and decoder figures with starvation counted are within a
+few thousandths of their eligible-cycle figures. In the TCQ runs the coder and
+decoder give 2.780 to 2.809 and 2.591 to 2.618 bins a cycle on the large
+build. To sort the counted cycles without a coefficient by cause, run the test
+with ``+stall_detail``.
+
+The trellis unit testbench (``tcq_trellis`` of ``make unit``) measures
+``scp_tcq`` back to back with an always-ready consumer on 120 dense QP-4
+10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.987
+coefficients an eligible cycle (43,152 coefficients in 21,720 eligible
+cycles), and 1.976 to 1.990 over seeds 1 to 6, with the same counts at commits
+``5daee14`` and ``d055636``.
+
+Rate-distortion
+---------------
+
+``make rd`` measures the trellis's two targets on the two sets of the test
+plan (Rate-distortion sets), at QP 12, 22, 32 and 42 and every block shape.
+The transform set, 12,000 blocks of a forward DCT of five camera-like
+pictures, is the product's measure of both targets. The synthetic set (2,400
+blocks) holds the synthetic test frames, whose nonzero coefficients have
+uniform magnitudes of up to 4095, and is kept beside it. The three quantizers
+of a block start from the same coder and context state, and each block's rate
+is taken in fractional bits. The figures are from commit ``be7d26b``.
+
+=============================================== ======== ========= =========
+Figure                                          Target   Transform Synthetic
+=============================================== ======== ========= =========
+average cost excess over the floating-point     1.5%     1.045%    0.217%
+trellis
+blocks at or below sign hiding in cost          90%      72.1%     80.9%
+floating-point trellis at or below sign hiding           81.2%     82.1%
+=============================================== ======== ========= =========
+
+The second target is missed on both sets, and the floating-point reference
+trellis misses it too. ``make rd`` also breaks the share down by the share of
+nonzero levels in the sign-hiding block. The Trellis and Reference columns
+give the share of blocks at or below sign hiding.
+
+=============== ========= ========= ========= ========= ========= =========
+Nonzero levels  Transform                     Synthetic
+--------------- ----------------------------- -----------------------------
+\               Blocks    Trellis   Reference Blocks    Trellis   Reference
+=============== ========= ========= ========= ========= ========= =========
+none            31        100.0%    100.0%    129       100.0%    100.0%
+up to 10%       6,251     71.0%     76.1%     165       47.3%     47.3%
+10% to 30%      1,991     69.8%     81.4%     465       37.4%     37.6%
+30% to 90%      3,614     74.3%     89.2%     282       92.9%     95.7%
+over 90%        113       93.8%     94.7%     1,359     95.5%     97.1%
+=============== ========= ========= ========= ========= ========= =========
+
+On the transform set the trellis loses across every picture, least on noise
+with a falling spectrum (78.3% of its blocks at or below sign hiding) and most
+on edges (61.3%). In the 3,346 blocks where it loses, it codes 8.8 bits more
+than sign hiding on average for a distortion lower by 3.2 bits' worth of cost.
+In 6,646 of the 7,316 blocks where the integer trellis and the reference
+choose differently, the integer trellis codes more bits, so its rate estimates
+(the cost table, the lagged template sums and the budget) make most of the gap
+between the two on this content.
+
+Lambda of the trellis
+~~~~~~~~~~~~~~~~~~~~~
+
+``make rd RD_FLAGS="--lambda N"`` scales the lambda of both trellises by
+``N / 256``, with the cost ``J`` kept at the specification's lambda. The table
+is from commit ``dbd022c``. The best share is 72.6% at 284, short of 90%, so
+the specification's trellis is unchanged. 203 is the lambda of the sign-hiding
+step at the same QP (``2^(-1/3)``), 287 a lambda raised by the 12% of the
+trellis's coarser step (``2^(1/6)``) and 322 one raised by the square of it
+(``2^(1/3)``).
+
+==== ================ ================ ===============
+N    Transform excess Transform share  Synthetic share
+==== ================ ================ ===============
+128  1.468%           55.9%            79.0%
+160  1.452%           62.6%            79.5%
+203  1.311%           69.1%            80.3%
+230  1.199%           71.2%            80.8%
+256  1.045%           72.1%            80.9%
+284  0.899%           72.6%            80.3%
+287  0.883%           72.5%            80.6%
+322  0.695%           71.3%            80.0%
+406  0.287%           64.0%            77.0%
+==== ================ ================ ===============
+
+Changes to the integer trellis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The share on the transform set was also measured on a modified copy of the
+model, which the repository does not hold, to find where the rest of the gap
+to the reference lies.
+
+================================================================ =========
+Integer trellis changed to                                       Share
+================================================================ =========
+none (the specification's trellis)                               72.1%
+lambda alone scaled by 300/256, by 340/256                       72.3%,
+                                                                 70.3%
+cost table at 32 units a bit, with and without its flattening    72.4%,
+                                                                 69.6%
+budget of each survivor, without lag                             72.3%
+template positions of other groups from the lagged survivor      74.5%
+template sums from the survivor itself, without lag              78.2%
+every rule of the reference but the integer cost table           79.1%
+================================================================ =========
+
+The two-step lag of the template sums and the positions of other groups that
+count 0 make most of the gap, and the cost table about two points. Both are
+rules of the integer trellis (coding specification, Template sums with lag).
+Three changes to the measurement give these shares on the transform set:
+
+================================================================ =========
+Measurement changed to                                           Share
+================================================================ =========
+reference trellis with the live contexts in place of the rate    81.7%
+shadow
+tiles of 32 blocks instead of 24 (``blocks 32`` in the cases     73.0%
+file)
+tile coded on from sign hiding's blocks, trellis run from copies 62.1%
+================================================================ =========
+
+Neither the lag of four blocks nor a trellis that matches the reference would
+therefore reach 90% on this content.
+
+Synthesis
+---------
+
+``make synth`` synthesizes both builds whole at the slow corner and gives the
+layout's worst slack against the 2.78 ns clock by its estimate, with the port
+budgets of ``syn/constraints.sdc``. ``make synth-small`` runs the small build
+alone. ``make synth-unit UNIT=name`` gives the same estimate for one unit at
+its default parameters, with the port budgets (40% of the cycle on each side)
+at its own ports.
+
+The large build is too big to synthesize whole on a 24 GB machine, so
+``make synth-large-parts`` synthesizes it in three parts at its own
+parameters. ``make synth-large-top`` takes the top with the sixteen lanes as
+black boxes, which times the DMA with its 17 clients, the scheduler, the
+packer and the registers at full size. ``make synth-large-scp_enc_lane`` and
+``make synth-large-scp_dec_lane`` take one lane of each kind alone, which
+stands for all eight of its kind because the lanes are identical. In the top,
+every lane output is taken to be ready, and every lane input to be due, at the
+port budget of the constraints, and a lane alone takes the same budgets at its
+ports. The worst part gives the large build's figure. ``make lane-models``
+then writes a timing model of each lane's netlist, and
+``make synth-large-crossing`` synthesizes the top again with these models,
+which times the paths across the lane boundary whole.
+
+=============================== ============ ========================= =======
+Design                          Target       Worst slack               Commit
+=============================== ============ ========================= =======
+small build                     0 ps or more 1 ps (1,019,908 cells)    c0f4d67
+(``make synth-small``)
+large build, worst part         0 ps or more 0 ps, the top             58599d6
+top, large build                0 ps or more 0 ps (345,456 cells)      58599d6
+(``make synth-large-top``)
+top, large build, lane models   0 ps or more 104 ps (347,083 cells)    58599d6
+(``make synth-large-crossing``)
+``scp_enc_lane``, large build   0 ps or more 30 ps (359,805 cells)     58599d6
+(``make synth-large-parts``)
+``scp_dec_lane``, large build   0 ps or more 54 ps (90,521 cells)      58599d6
+(``make synth-large-parts``)
+``scp_bacd`` alone              0 ps or more 16 ps                     a315349
+``scp_deq`` alone               0 ps or more 159 ps                    c8fb231
+``scp_ctx`` alone               0 ps or more 30 ps                     c77edb4
+``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
+``scp_tcq`` alone               0 ps or more 35 ps (207,969 cells,     c20286d
+                                             27,859 registers)
+``scp_tcq_trellis`` alone       0 ps or more 16 ps (150,890 cells,     c20286d
+                                             12,252 registers)
+=============================== ============ ========================= =======
+
+Commits ``c0f4d67`` and ``58599d6`` hold the same design, with the lane read
+requests and reports registered in the top. Commit ``c20286d`` adds the
+quantizer's area changes and the trellis's registered lag select, which the
+two builds above do not have yet. The figures of ``scp_bacd``, ``scp_deq``
+and ``scp_ctx`` alone name the commit that recorded them.
+
+The small build's worst path runs in the trellis front of an encoder lane
+(``s6_token_q`` to ``step_o``), and the next (37 ps) in the trellis's
+add-compare-select (``a_valid_q`` to ``a_second_q``). By ideal clocks and
+wires counted by fan-out alone its worst slack is -337 ps, which is the figure
+before any repair and not the target's measure. The large build's top has its
+worst path from the scheduler's read request (``u_sched.u_setup.phase_q``)
+into the DMA's read issue (``u_dma.u_rd_issue.last_q``). With the lane models
+its worst paths lie in the scheduler's setup
+(``u_sched.u_setup.decoded_sum_q``). Figures moved by about 50 ps between
+runs after small RTL changes.
+
+Quantizer area
+~~~~~~~~~~~~~~
+
+``scp_tcq`` is the largest unit of an encoder lane, and the large build has
+eight. ``make synth-unit UNIT=scp_tcq`` gives its cells, registers and slack,
+and its registers are counted here by the instance path in their netlist
+names. The table compares commit ``5daee14``, before the area changes, with
+commit ``d055636``.
+
+================================================= ========= =========
+Part of ``scp_tcq``                               Before    After
+================================================= ========= =========
+trellis front, stages 1 to 5                      1,453     1,269
+trellis front, stage 6                            1,880     977
+trellis front, step register                      2,053     1,533
+trellis front, registered rate shadow             1,248     1,248
+trellis rate stage and add-compare-select         2,758     2,758
+trellis traceback, output, queues, RAM wrappers   3,884     3,884
+input pool (group maxima, RAM wrappers)           4,680     4,680
+intake (free words, group map, running maxima)    3,770     2,994
+quantizer lanes, group assembly and FIFOs         7,023     6,255
+group walk                                        431       431
+weights, job and counters                         1,829     1,829
+registers                                         31,009    27,858
+cells                                             215,375   209,706
+area (um\ :sup:`2`)                               33,116.7  32,007.4
+worst slack by the layout estimate                88 ps     39 ps
+================================================= ========= =========
+
+A trellis step now carries the ``pq`` of each context that its two positions
+can use (162 bits a position) instead of both bit costs (432 bits), and the
+rate stage looks up the costs. The candidate levels and their Rice lengths are
+formed again from ``z`` where they are read. The intake's list of free pool
+words became a map of 128 bits, and the quantizer's metadata FIFO no longer
+keeps the group flags, which its flags FIFO holds. The netlist is flat, so the
+three changed submodules were synthesized alone (``make synth-unit``, commits
+``5daee14`` and ``fbfd7ed``) to give their cells.
+
+=================== ================= ================= =================
+Submodule alone     Cells             Registers         Slack
+=================== ================= ================= =================
+``scp_tcq_trellis`` 147,500 / 147,512 13,855 / 12,195   18 / -33 ps
+``scp_tcq_quant``   28,098 / 25,797   7,102 / 6,336     28 / 7 ps
+``scp_tcq_ingest``  20,320 / 16,979   3,770 / 2,994     -40 / -48 ps
+=================== ================= ================= =================
+
+Each pair is before / after. The intake alone misses 2.78 ns before and after
+on the path from a map address input to the map word output, which inside
+``scp_tcq`` does not run port to port. The trellis's miss at ``fbfd7ed`` was
+removed by the registered lag select of commit ``c20286d`` (Synthesis table).
+The largest group left is the input pool's group maxima, 128 words of 32 bits.
+That is exactly the 4,096 bits up to which the RAM wrapper builds an array
+from flops, so 4,096 registers and their read multiplexer hold what one
+``fakeregfile_128x64`` macro could.
+
+Layout
+------
+
+``make pnr`` lays out the design unit by unit, outside CI, two layouts at a
+time. Each line of ``syn/pnr_units.txt`` is synthesized alone at the large
+build's parameters and taken through the stock OpenROAD flow, all from the one
+``syn/config.mk`` and ``syn/constraints.sdc``. Every port of a layout
+therefore takes the port budgets of the constraints, a maximum delay of 40% of
+the cycle and a minimum of 20 ps on each side. The units of up to about 40,000
+cells are laid out whole. ``scp_dma`` (130,956 cells), ``scp_tcq`` (215,375)
+and ``scp_pack`` (184,393) are laid out by their submodules, one layout for
+each module, and the logic of their own top modules is not laid out. The list
+holds ``scp_ctx`` in both of its forms (``DECODER`` 0 in the encoder lane, 1
+in the decoder lane as ``scp_ctx_dec``). ``make pnr-unit PNR_UNIT=name`` lays
+out one line, and ``make pnr-table`` prints the tables again from the reports.
+Each layout keeps its routed netlist, final constraints and reports in
+``$BUILD_DIR/pnr/NAME/final``.
+
+A layout meets when every net is routed, the router reports no DRC violation,
+and no setup or hold slack is negative at the slow (WC) or the fast (BC)
+corner. ``scripts/pnr_table.py`` fails on a layout that did not run or whose
+step failed, and on a missing report, a missing section or a line that it
+cannot read. The routed cells include the buffers that the flow puts on every
+port and the hold buffers, so compare the synthesized cells for area.
+
+The table gives each layout of the last ``make pnr`` (``make pnr-table``),
+from the RTL of commit ``5daee14``, with slacks in ps. Setup is the worst setup
+slack and hold the worst hold slack at the corner named, and TNS the sum of
+the negative slacks. 18 of the 26 layouts meet, and those marked FAIL failed or
+did not run.
+
+===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
+layout                unit      how      synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
+===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
+scp_regs              scp_regs  whole    13,071      16,559       3,266     4      187      0      34      0      923      83      0        0   15      meets
+scp_sched             scp_sched whole    10,631      20,491       2,477     6      129      0      13      0      304      47      0        0   8       meets
+scp_dma_rd_issue      scp_dma   part x1  14,677      22,255       1,965     0      -25      -302   11      0      215      50      0        0   9       misses
+scp_dma_rd_slots      scp_dma   part x1  2,254       3,747        523       0      850      0      8       0      1215     31      0        0   5       meets
+scp_dma_landing       scp_dma   part x17 2,713       5,235        670       4      865      0      -80     -2372  1188     -132    0        0   6       misses
+scp_dma_block_parse   scp_dma   part x17 1,254       1,707        215       0      12       0      10      0      241      23      0        0   5       meets
+scp_dma_block_writer  scp_dma   part x8  4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   3       meets
+scp_dma_wr            scp_dma   part x1  5,604       13,012       823       0      86       0      21      0      278      69      0        0   6       meets
+scp_tcq_ingest        scp_tcq   part x1  20,320      23,726       3,770     0      8        0      16      0      227      47      0        0   12      meets
+scp_tcq_pool          scp_tcq   part x1  -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
+scp_tcq_prep          scp_tcq   part x1  2,428       2,960        431       0      104      0      15      0      348      29      0        0   5       meets
+scp_tcq_quant         scp_tcq   part x1  28,098      34,381       7,102     0      28       0      10      0      255      38      0        0   11      meets
+scp_tcq_trellis_front scp_tcq   part x1  50,051      67,026       6,845     0      135      0      9       0      905      39      0        0   16      meets
+scp_tcq_trellis_acs   scp_tcq   part x1  -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout did not finish
+scp_tcq_trellis_trace scp_tcq   part x1  3,255       4,001        429       0      -360     -45569 12      0      54       34      0        0   5       misses
+scp_tcq_trellis_out   scp_tcq   part x1  8,164       11,987       2,450     0      30       0      16      0      257      50      0        0   3       meets
+scp_sdh               scp_sdh   whole    13,872      18,667       3,179     0      113      0      12      0      298      39      0        0   8       meets
+scp_bin               scp_bin   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
+scp_ctx               scp_ctx   whole    99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   31      meets
+scp_ctx_dec           scp_ctx   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: not run
+scp_bace              scp_bace  whole    2,359       2,595        330       0      202      0      13      0      335      26      0        0   5       meets
+scp_rc                scp_rc    whole    11,914      13,891       1,587     0      62       0      27      0      857      71      0        0   9       meets
+scp_pack_ctl          scp_pack  part x1  33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   11      meets
+scp_pack_lane_writer  scp_pack  part x8  18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   6       meets
+scp_bacd              scp_bacd  whole    22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   14      meets
+scp_deq               scp_deq   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
+===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
+
+The unit table adds each part as many times as the unit holds it, from the
+layouts that finished (the last column), and leaves out the logic between the
+parts.
+
+========= =========== ============ ========= =======
+unit      synth cells routed cells registers layouts
+========= =========== ============ ========= =======
+scp_regs  13,071      16,559       3,266     1 of 1
+scp_sched 10,631      20,491       2,477     1 of 1
+scp_dma   123,982     204,828      27,708    6 of 6
+scp_tcq   112,316     144,081      21,027    6 of 8
+scp_sdh   13,872      18,667       3,179     1 of 1
+scp_bin   0           0            0         0 of 1
+scp_ctx   99,201      119,315      27,268    1 of 2
+scp_bace  2,359       2,595        330       1 of 1
+scp_rc    11,914      13,891       1,587     1 of 1
+scp_pack  184,324     213,826      49,927    2 of 2
+scp_bacd  22,360      26,051       3,687     1 of 1
+scp_deq   0           0            0         0 of 1
+========= =========== ============ ========= =======
+
+Equivalence of routed netlists
+------------------------------
+
+``make pnr-equiv PNR_UNIT=name`` proves a unit's routed netlist equal to its
+RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
+every unit laid out. The registers are taken as free rather than paired, and
+the proof starts after one cycle of reset. Each job has a wall budget of
+1,800 s, and only a proof passes. The table gives the verdict on every routed
+netlist that the layouts of ``make pnr`` had left at the time of the run
+(layouts up to commit ``8e723da``, whose RTL is that of ``5daee14``). The
+units were run one by one, with ``PNR_ROOT`` naming that layout's build
+folder, each job on one thread of a shared machine. Cells are the instances of
+the routed netlist, the RAM macros included.
+
+=========================== ========= ============ ======= ========
+Unit                        Cells     Verdict      Time    Memory
+=========================== ========= ============ ======= ========
+``scp_bacd``                26,651    equivalent   579 s   0.7 GB
+``scp_bace``                2,636     equivalent   12 s    0.1 GB
+``scp_bin``                 27,078    equivalent   90 s    0.4 GB
+``scp_ctx``                 119,773   equivalent   235 s   1.2 GB
+``scp_deq``                 17,272    equivalent   25 s    0.2 GB
+``scp_dma_block_parse``     1,720     equivalent   5 s     0.1 GB
+``scp_dma_block_writer``              no netlist
+``scp_dma_landing``         5,513     equivalent   5 s     0.1 GB
+``scp_dma_rd_issue``        22,593    equivalent   53 s    0.5 GB
+``scp_dma_rd_slots``        3,787     equivalent   9 s     0.1 GB
+``scp_dma_wr``              13,059    equivalent   47 s    0.2 GB
+``scp_pack_ctl``            41,611    equivalent   945 s   0.4 GB
+``scp_pack_lane_writer``    21,691    equivalent   61 s    0.4 GB
+``scp_rc``                  14,130    equivalent   62 s    0.4 GB
+``scp_regs``                17,220    equivalent   30 s    0.2 GB
+``scp_sched``               21,176    equivalent   31 s    0.2 GB
+``scp_sdh``                 18,708    equivalent   45 s    0.5 GB
+``scp_tcq_ingest``          23,752    equivalent   43 s    0.5 GB
+``scp_tcq_pool``            23,690    equivalent   99 s    0.3 GB
+``scp_tcq_prep``            2,985     equivalent   18 s    0.1 GB
+``scp_tcq_quant``           34,463    equivalent   141 s   0.7 GB
+``scp_tcq_trellis_acs``               no netlist
+``scp_tcq_trellis_front``   67,218    equivalent   503 s   1.5 GB
+``scp_tcq_trellis_out``               no netlist
+``scp_tcq_trellis_trace``   4,073     equivalent   21 s    0.1 GB
+=========================== ========= ============ ======= ========
+
+Every job that ran ended in a proof. ``scp_tcq_trellis_acs`` has no routed
+netlist, because its layout stopped in global placement, and the layouts of
+``scp_dma_block_writer`` and ``scp_tcq_trellis_out`` were still running at
+the time, so these three were not checked. A copy of the routed ``scp_sdh``
+with one ``AND2`` cell changed into an ``OR2`` was found not equivalent in
+365 s, and the checker named that cell as the cause.
+
+Gate-level simulation
+---------------------
+
+The small build's netlist was made by ``make synth-small`` at commit
+``5daee14`` (1,024,261 cells, 43 ps to spare by the layout estimate). The
+test plan (Netlist checks) describes the runs. They used that netlist and the
+testbench of commit ``98d2de1``, on a shared machine.
+
+============================================ ======= ============== ======= ========
+Target                                       Result  Cycles         Time    Memory
+============================================ ======= ============== ======= ========
+``make gls`` (``smoke`` seed 1)              passed  19,784         429 s   2.3 GB
+``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,318        1,009 s 2.3 GB
+``make gls-reset``                           passed  524 checked    36 s    1.3 GB
+============================================ ======= ============== ======= ========
+
+Both tests took as many cycles on the netlist as on the RTL.
+
+Coverage
+--------
+
+The test plan (Coverage) says what is counted. The figures are from the
+regression of the CI run of commit ``fd5e674`` (``make test COVERAGE=1`` and
+then ``make coverage-report``), 127 runs with none known failing. Lines and
+branches come from the small build's runs alone, and the cover points from the
+small and macro builds.
+
+==================== ======== =======================================
+Figure               Target   Measured
+==================== ======== =======================================
+lines                90%      98.42% (1,374 of 1,396)
+branches             90%      97.89% (1,760 of 1,798)
+cover points hit     all      378 of 387
+==================== ======== =======================================
+
+Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
+(94.66%) and ``scp_bacd`` in branches (95.24%). Lines and branches that are
+elaborated only in the large or macro build are not counted. The nine cover
+points not hit are listed with their reasons in
+``dv/coverage/known_misses.txt`` and in the known issues.
+
+Mutants
+-------
+
+The CI run of commit ``fd5e674`` ran the 43 rows of ``dv/mutants/table.csv``
+with ``make mutants``: 34 were killed, 7 survived and are proved equivalent to
+the design, and 2 are waived (Mutants). Row 44 is killed by the context
+memory's unit testbench (``unit:ctx/1``) rather than a top-level test.
+
+``make mutants-equiv`` proved all seven rows (9, 10, 18, 23, 36, 38 and 39) in
+its last full run, recorded at commit ``c259b35``, in 12 minutes on a machine
+at a load average of about 30. Rows 36, 38 and 39 were proved again one by one
+after the area changes to the trellis (commits ``d055636`` and ``fbfd7ed``),
+with a budget of 4,000 s on a machine at a load of 25 to 30. Row 36's checks
+took about 810 s each and row 38's about 700 s. Rows 36 and 39 were proved
+again at commit ``fd5e674``, after the rate stage's lag select got a register
+of its own. Row 39's faulty copy elaborates to the design's own reference.
+
+Example frame
+-------------
+
+``make example`` encodes the requirements' example descriptor (7680x4320
+4:2:2, 10 bits, initial QP 24, 50,000,000 bits, 8x8 tiles) at full size on
+the large build and compares every byte with the model. Its content is the
+dense synthetic frame in 2,057 blocks a tile, at the coefficient amplitude at
+which one tile coded at QP 24 needs its share of the budget (58, which the
+target finds when ``AMPLITUDE`` is 0). Set ``QUANT`` to choose the quantizer
+(1 sign hiding, 2 TCQ), and ``EXAMPLE_FLAGS=+model_only`` to run the model
+alone.
+
+The present rate rule keeps four times the largest bound of the four blocks in
+flight aside for the cap check (coding specification, Rate control). The
+earlier rule kept four times the largest bound of the whole tile, which is
+about 19,900 bits once a dense 64x64 block has been coded. The table gives
+both quantizers with ``AMPLITUDE=58`` under both rules, from the model alone
+(``make example QUANT=1 AMPLITUDE=58 EXAMPLE_FLAGS=+model_only`` and
+``QUANT=2``), with the earlier rule at commit ``5daee14`` and the present one
+at commit ``6d2b680``. Run times were taken on a shared machine under load.
+
+================================ ================= ================= ================= =================
+Figure (model alone)             Sign hiding,      Sign hiding       TCQ, earlier      TCQ
+                                 earlier rule                        rule
+================================ ================= ================= ================= =================
+bytes written of 6,250,000       4,998,354 (80.0%) 5,370,570 (85.9%) 5,138,634 (82.2%) 5,405,497 (86.5%)
+blocks through the tail escape   0                 0                 0                 0
+final QP of the tiles            24 to 27          23 to 34          24 to 26          24 to 32
+tiles that end at QP 63          0 of 64           0 of 64           0 of 64           0 of 64
+QP rises at row starts           123               101               103               75
+QP rises past the target         0                 42                0                 28
+QP falls                         18                64                1                 20
+run time, memory                 76 s, 2.3 GB      24 s, 2.4 GB      212 s, 2.3 GB     87 s, 2.4 GB
+================================ ================= ================= ================= =================
+
+The counts of rises and falls are the rule check's. No tile meets the
+high-water mark below its target under either rule.
+
+The design encoded the full frame with TCQ under the present rule byte for
+byte equal to the model (``make example QUANT=2 AMPLITUDE=58``, the large
+testbench of commit ``6d2b680``): 5,405,497 bytes or 86.5%, no block through
+the escape, final QPs 24 to 32, 5,982,299 cycles, 57 minutes and 2.6 GB.
+Under the earlier rule the design encoded the frame with sign hiding byte for
+byte equal to the model (4,998,354 bytes or 80.0%, 5,498,550 cycles, 59
+minutes, 2.6 GB).
+
+The scaled version of this case (``rate_example`` in ``make test``, two tiles
+of 640 blocks at the same bits per sample) codes no block through the escape
+on the design and writes 48,796 of its 66,585 budget bytes (73.3%, against
+66.1% under the earlier rule), with seed 1 on the small build at commit
+``6d2b680``. Its tile 0 passes its target near the end and rises from QP 27
+to 33 over its last six blocks.
+
+Context tables per QP class
+---------------------------
+
+``sw/scp_ctx_tables.h`` holds one default context table for each QP class
+(coding specification, QP classes). ``make ctx-measure`` codes frames that the
+tables were not made from, with each class's own table and with one table for
+every QP, and gives their bytes. The figures were recorded at commit
+``ed5258d``. The gain is small on the noise-like synthetic content.
+
+===================== ============ ============ =======
+Class                 Class table  One table    Change
+===================== ============ ============ =======
+0 (QP 0 to 15)        775,052      775,638      -0.08%
+1 (QP 16 to 31)       432,659      432,690      -0.01%
+2 (QP 32 to 47)       224,626      224,811      -0.08%
+3 (QP 48 to 63)       114,907      115,455      -0.47%
+all                   1,547,244    1,548,594    -0.09%
+===================== ============ ============ =======
