@@ -26,7 +26,7 @@ shipped builds (eight lanes on a 256-bit bus and two lanes on a 128-bit bus),
 some from a random start state, a subset on the large build with the RAM
 macros' models (``dv/tests/cases/macro.txt``), and a subset on the second
 simulator. The units with the hardest arithmetic also have testbenches of
-their own in ``dv/unit``. ``make test`` runs all of them, as ``README.rst``
+their own in ``dv/unit``. ``make test`` runs all of them, as the README
 describes.
 
 Features and tests
@@ -72,6 +72,22 @@ table read and table copy)
 Small blocks back to back            ``enc_fast_blocks``
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================
+
+Throughput
+----------
+
+The ``throughput`` test encodes and then decodes one frame of one tile per
+lane, so that every lane is busy at once. Each tile holds 64 dense blocks at
+QP 4, 10 bits and 4:2:2, and the memory answers every read after exactly 150
+cycles with no backpressure. ``throughput_tcq`` runs the same frame with the
+TCQ quantizer. The testbench sums the performance ports of every lane
+(Microarchitecture, Performance ports) and prints two rates a lane for the
+quantizer, the coder and the decoder: over the counted cycles of the coding
+specification, in which input starvation counts against the unit, and over
+the eligible cycles. It fails when any rate of any lane is below its target
+(1.8 coefficients, 1.5 bins and 1.2 bins a cycle) or when a lane did no work.
+Run it with ``+stall_detail`` to break the quantizer's counted cycles without
+a coefficient down by cause.
 
 Netlist checks
 --------------
@@ -193,24 +209,44 @@ file pattern, the source text that marks the excluded lines (or a region from
 one text to the next, or ``*`` for the whole file), and the reason. The report
 prints how many points each entry removes.
 
-The last measurement merged 93 runs: the small build's regression (``small``
-suite, 48 runs that pass, the tests of ``dv/tb/scp_tb_tests_cover.svh``
-included) and its ``small-random`` suite (2 runs), run with an instrumented
-testbench, and the ``large`` (38 runs) and ``large-macro`` (4 runs) suites of
-the last CI run, whose regression list did not yet hold those four tests. The
-known-failing ``throughput``, ``throughput_tcq`` and ``reg_w1c_race`` left no
-data. The report is that of ``make coverage-report`` on those data files.
+The figures of the last measurement are in the results document
+(Coverage), and the cover points not hit, with their reasons, in
+``dv/coverage/known_misses.txt`` and the known issues.
 
-================ ======== ==========================
-Figure           Target   Measured
-================ ======== ==========================
-lines            90%      98.71% (1,378 of 1,396)
-branches         90%      97.89% (1,764 of 1,802)
-cover points     all      374 of 382
-================ ======== ==========================
+Continuous integration
+----------------------
 
-The eight cover points not hit, and their reasons, are in
-``dv/coverage/known_misses.txt`` and ``doc/known_issues.rst``.
+``.ci/run`` runs the regression with ``COVERAGE=1`` and, beside it at a lower
+priority (``nice``), lint, elaboration, the proofs and the mutant rows, which
+take the cores that the regression leaves idle. The coverage report then reads
+the regression's data. With N cores the regression runs N/2 tests at a time
+and compiles each testbench with N/2 jobs, and ``make mutants`` runs N/2 rows
+at a time, two at least in both cases. A mutant row compiles with two jobs on
+more than four cores and with one otherwise. Each step's log is printed when
+the step ends, with its time and the CPU time of every process that it
+started, and the run ends with its total time.
+
+Line and branch counters are compiled into the small testbench alone
+(``small_COVERAGE`` in the ``Makefile``). The macro testbench is built with
+``--coverage-user`` only, and the large testbench without counters, because
+the counters more than double a test's run time.
+
+A free test job takes the ready test with the most CPU time in
+``dv/tests/cases/run_times.txt``, so the long large-build tests start as soon
+as their testbench is built. A test that the table does not list counts as
+long as the longest listed test of its suite. ``make test`` writes the CPU
+time of each run, merged with the table, to ``$BUILD_DIR/run_times.txt``. To
+refresh the order, copy that file over the table after a run with
+``COVERAGE=1``.
+
+Every generated C++ file of a top-level testbench is compiled on its own
+(``--output-groups 0``), so a change recompiles only the files that it
+touches, and compilers run through ccache when it is installed. Code that runs
+once at start-up (the ``__Slow`` files) is compiled without optimization
+(``SLOW_OPT``), and the rest with ``-O1`` (``FAST_OPT``). The unit testbenches
+are compiled without optimization. The mutant rows use a small testbench of
+their own without coverage, and a row that adds or removes a register, which
+makes nearly every file recompile, is compiled without optimization (Mutants).
 
 Rate-distortion sets
 --------------------
