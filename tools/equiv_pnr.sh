@@ -55,15 +55,23 @@ else
   hint_line=""
 fi
 
-# Write the reference from the RTL, at the parameters that the layout's synthesis log names
+# Write the reference from the RTL, at the top module and parameters of the layout. A layout
+# named apart from its top module (scp_ctx_dec) has them only in its design.txt.
+top=$unit
 parameters=()
-if [ -f "$layout/synth/synth.log" ]; then
+design=$layout/final/design.txt
+if [ -f "$design" ]; then
+  top=$(head -1 "$design")
+  for assignment in $(tail -n +2 "$design"); do
+    parameters+=(-G "$assignment")
+  done
+elif [ -f "$layout/synth/synth.log" ]; then
   for assignment in $(sed -n "s/^synth: building $unit //p" "$layout/synth/synth.log" | head -1); do
     parameters+=(-G "$assignment")
   done
 fi
-echo "equiv: $unit: reference ${parameters[*]}"
-"$gatesyn" ref --top "$unit" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
+echo "equiv: $unit: reference $top ${parameters[*]}"
+"$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
   --findings "$out/in/ref.findings" "${sources[@]}" "${macro_sources[@]}" > "$out/ref.log" 2>&1 \
   || { tail -20 "$out/ref.log"; exit 1; }
 
@@ -81,8 +89,8 @@ fi
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
   echo "mode: replace"
   echo "golden_x: free"
