@@ -44,6 +44,27 @@ def read_list(path):
     return layouts
 
 
+def layout_kind(layout):
+    """Name how a layout covers its unit, and the build whose size it has
+
+    A line with no instance in the large build is laid out at the small build's size.
+    """
+    small = layout["instances"] == 0
+    if layout["top"] == layout["unit"]:
+        how = "whole"
+    elif small:
+        how = "part"
+    else:
+        how = f"part x{layout['instances']}"
+    if small:
+        how += ", small build"
+    return how, "small" if small else "large"
+
+
+def unit_label(unit, build):
+    return unit if build == "large" else f"{unit}, small build"
+
+
 def read_steps(path):
     if not path.exists():
         raise ReportError("not run")
@@ -186,13 +207,13 @@ def main():
     failures = 0
     for layout in layouts:
         print(f"pnr table: reading {layout['name']}", file=sys.stderr)
-        whole = layout["top"] == layout["unit"]
-        how = "whole" if whole else f"part x{layout['instances']}"
+        how, build = layout_kind(layout)
         try:
             result = read_layout(args.dir / layout["name"] / "final")
         except ReportError as error:
             failures += 1
             rows.append([layout["name"], layout["unit"], how] + ["-"] * 13 + [f"FAIL: {error}"])
+            units.setdefault((layout["unit"], build), [0, 0, 0])
             continue
         counts = result["counts"]
         timing = result["timing"]
@@ -209,22 +230,28 @@ def main():
             str(counts["unrouted_nets"]), str(result["drc"]),
             f"{result['seconds'] / 60:.0f}", verdict,
         ])
-        total = units.setdefault(layout["unit"], [0, 0, 0])
-        total[0] += layout["instances"] * result["synth"]["cells"]
-        total[1] += layout["instances"] * counts["cells"]
-        total[2] += layout["instances"] * counts["registers"]
+        # Count a small-build layout once, in a sum of its own
+        weight = layout["instances"] if build == "large" else 1
+        total = units.setdefault((layout["unit"], build), [0, 0, 0])
+        total[0] += weight * result["synth"]["cells"]
+        total[1] += weight * counts["cells"]
+        total[2] += weight * counts["registers"]
 
     print_table(heads, rows, args.rst)
 
     print("\nSlacks in ps. Units laid out in parts sum each part times its instances,")
-    print("without the logic between the parts.")
+    print("without the logic between the parts. Layouts at the small build's size are summed")
+    print("apart from those of the large build.")
     unit_heads = ("unit", "synth cells", "routed cells", "registers", "layouts")
     unit_rows = [unit_heads]
-    for unit in dict.fromkeys(layout["unit"] for layout in layouts):
-        synth_cells, cells, registers = units.get(unit, (0, 0, 0))
-        expected = sum(1 for layout in layouts if layout["unit"] == unit)
-        read = sum(1 for row in rows if row[1] == unit and not row[-1].startswith("FAIL"))
-        unit_rows.append((unit, f"{synth_cells:,}", f"{cells:,}", f"{registers:,}", f"{read} of {expected}"))
+    keys = dict.fromkeys((layout["unit"], layout_kind(layout)[1]) for layout in layouts)
+    for unit, build in keys:
+        synth_cells, cells, registers = units.get((unit, build), (0, 0, 0))
+        members = [index for index, layout in enumerate(layouts)
+                   if (layout["unit"], layout_kind(layout)[1]) == (unit, build)]
+        read = sum(1 for index in members if not rows[index][-1].startswith("FAIL"))
+        unit_rows.append((unit_label(unit, build), f"{synth_cells:,}", f"{cells:,}", f"{registers:,}",
+                          f"{read} of {len(members)}"))
     print_table(unit_heads, unit_rows[1:], args.rst)
 
     print(f"\npnr table: {len(rows) - failures} of {len(rows)} layouts meet")
