@@ -1,8 +1,8 @@
 // One-read one-write RAM wrapper
 
 module scp_ram_1r1w #(
-    parameter int unsigned DEPTH = 128,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH = 128,
+    parameter  int unsigned WIDTH = 64,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -15,16 +15,16 @@ module scp_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-`include "scp_assert.svh"
+  `include "scp_assert.svh"
 
   // Map to macros in synthesis, but keep the behavioural array for proofs
   // SCP_MACRO_SIM selects the macros in simulation, with the models of rtl/common/macros.
 `ifdef SYNTHESIS
 `ifndef FORMAL
-`define SCP_RAM_1R1W_MACROS
+  `define SCP_RAM_1R1W_MACROS
 `endif
 `elsif SCP_MACRO_SIM
-`define SCP_RAM_1R1W_MACROS
+  `define SCP_RAM_1R1W_MACROS
 `endif
 
 `ifdef SCP_RAM_1R1W_MACROS
@@ -58,12 +58,12 @@ module scp_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
-    localparam int unsigned Area128x64 = tile_area(128, 64, 28090);
+    // Leave out the 128x64 register file
+    // The router leaves spacing faults along its pin edge at every halo and utilization tried,
+    // so 128-word arrays take two rows of 64x64 files.
     localparam int unsigned Area64x64 = tile_area(64, 64, 23408);
     localparam int unsigned Area32x46 = tile_area(32, 46, 10214);
-    localparam int unsigned MacroDepth =
-        (Area128x64 <= Area64x64 && Area128x64 <= Area32x46) ? 128 :
-        (Area64x64 <= Area32x46) ? 64 : 32;
+    localparam int unsigned MacroDepth = (Area64x64 <= Area32x46) ? 64 : 32;
     localparam int unsigned MacroWidth = (MacroDepth == 32) ? 46 : 64;
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
@@ -136,19 +136,7 @@ module scp_ram_1r1w #(
       assign ren = re_i && (rd_row == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (MacroDepth == 128) begin : g_rf128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (ren),
-              .raddr_in (MacroAddrW'(raddr_i)),
-              .rdata_out(tile_rdata[r][c*MacroWidth+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (wen),
-              .waddr_in (MacroAddrW'(wr_addr_q)),
-              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}})
-          );
-        end else if (MacroDepth == 64) begin : g_rf64x64
+        if (MacroDepth == 64) begin : g_rf64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (ren),
@@ -229,6 +217,6 @@ module scp_ram_1r1w #(
   `SCP_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < DEPTH))
   `SCP_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < DEPTH))
 `endif
-`undef SCP_RAM_1R1W_MACROS
+  `undef SCP_RAM_1R1W_MACROS
 
 endmodule
