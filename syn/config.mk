@@ -13,7 +13,7 @@ export VERILOG_INCLUDE_DIRS = $(SCP_ROOT)/rtl/common
 export SDC_FILE = $(SCP_ROOT)/syn/constraints.sdc
 
 # RAM macros
-SCP_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39 \
+SCP_MACROS = fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39 \
 	fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
