@@ -590,3 +590,29 @@ Unit         ``perf_counted_o`` is high
              taken (tile end or tail escape), except cycles in which no packet
              is taken while the byte output is held by ``scp_pack``
 ============ ==================================================================
+
+RAM wrappers
+------------
+
+Every memory of the design sits behind ``scp_ram_1r1w`` (one read port and one
+write port) or ``scp_ram_1p`` (one port that reads or writes). Read data comes
+one cycle after the read and is held until the next read. In
+``scp_ram_1r1w`` a read of the word written on the same edge returns the old
+word.
+
+In simulation and in the proofs the wrappers are a behavioral array. In
+synthesis, and in simulation with ``SCP_MACRO_SIM`` defined, an array of up to
+4,096 bits is built from flops and a larger one is tiled from the ASAP7
+platform's macros. ``scp_ram_1r1w`` takes the register file, ``fakeregfile_64x64``
+or ``fakeregfile_32x46``, whose tiling has the smaller total area. An array
+deeper than one file is tiled in rows. The top address bits select the row to
+read or write, and the read data is taken from the row that was registered with
+the read. The macros leave a read of the word being written undefined, so the
+wrapper delays every write by one cycle, and a read that hits the delayed write
+takes the data from the write register instead of the macro.
+
+``fakeregfile_128x64`` is never used, because the router left spacing faults
+along its pin edge in every layout that held it, with halos of up to 5 um, 30%
+utilization and rows kept 5 um away from the macros. An array of 128 words of
+64 bits therefore takes two 64x64 files, 468 um² of macro area against 281 um²
+for one 128x64 file.
