@@ -59,8 +59,8 @@ module scp_ram_1r1w #(
     assign rdata_o = rdata_q;
   end else begin : g_macro
     // Leave out the 128x64 register file
-    // The router leaves spacing faults along its pin edge at every halo and utilization tried,
-    // so 128-word arrays take two rows of 64x64 files.
+    // The router left spacing faults along its pin edge that wider halos and lower utilization
+    // did not clear in every layout, so 128-word arrays take two rows of 64x64 files.
     localparam int unsigned Area64x64 = tile_area(64, 64, 23408);
     localparam int unsigned Area32x46 = tile_area(32, 46, 10214);
     localparam int unsigned MacroDepth = (Area64x64 <= Area32x46) ? 64 : 32;
