@@ -612,7 +612,8 @@ wrapper delays every write by one cycle, and a read that hits the delayed write
 takes the data from the write register instead of the macro.
 
 ``fakeregfile_128x64`` is never used, because the router left spacing faults
-along its pin edge in every layout that held it, with halos of up to 5 um, 30%
-utilization and rows kept 5 um away from the macros. An array of 128 words of
-64 bits therefore takes two 64x64 files, 468 um² of macro area against 281 um²
-for one 128x64 file.
+along its pin edge. A 5 um halo and 30% utilization cleared them in ``scp_regs``,
+but ``scp_tcq_pool``, ``scp_deq`` and ``scp_bin`` kept them even with the rows
+kept 5 um away from the macros. An array of 128 words of 64 bits therefore
+takes two 64x64 files, 468 um² of macro area against 281 um² for one 128x64
+file.
