@@ -9,7 +9,7 @@ set script_dir [file dirname [file normalize [info script]]]
 foreach group {SIMPLE INVBUF AO OA SEQ} {
   read_liberty [lindex [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] 0]
 }
-foreach macro {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39
+foreach macro {fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39
                fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
