@@ -15,6 +15,12 @@ threads=${EQUIV_THREADS:-2}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 stages=$layout/synth/stages
 
+# Take the top module from the layout's record, since a layout may be named apart from its top
+top=$unit
+if [ -f "$layout/final/design.txt" ]; then
+  top=$(head -1 "$layout/final/design.txt")
+fi
+
 # Take the flow's final netlist, where the flow ran in the unit's folder or in a folder of its own
 routed=""
 for candidate in "$layout/results/asap7/$unit/base/6_final.v" "$layout/flow/results/asap7/$unit/base/6_final.v"; do
@@ -58,12 +64,12 @@ fi
 # Write the reference from the RTL, at the parameters that the layout's synthesis log names
 parameters=()
 if [ -f "$layout/synth/synth.log" ]; then
-  for assignment in $(sed -n "s/^synth: building $unit //p" "$layout/synth/synth.log" | head -1); do
+  for assignment in $(sed -n "s/^synth: building $top //p" "$layout/synth/synth.log" | head -1); do
     parameters+=(-G "$assignment")
   done
 fi
-echo "equiv: $unit: reference ${parameters[*]}"
-"$gatesyn" ref --top "$unit" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
+echo "equiv: $unit: reference $top ${parameters[*]}"
+"$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
   --findings "$out/in/ref.findings" "${sources[@]}" "${macro_sources[@]}" > "$out/ref.log" 2>&1 \
   || { tail -20 "$out/ref.log"; exit 1; }
 
@@ -81,8 +87,8 @@ fi
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
   echo "mode: replace"
   echo "golden_x: free"
