@@ -38,10 +38,30 @@ def read_list(path):
             continue
         if len(fields) < 4 or not fields[2].isdigit():
             raise ReportError(f"{path}:{number}: cannot read the line")
-        layouts.append(
-            {"name": fields[0], "unit": fields[1], "instances": int(fields[2]), "top": fields[3]}
-        )
+        params = {}
+        for field in fields[4:]:
+            if field == "--":
+                break
+            key, _, value = field.partition("=")
+            params[key] = value
+        layouts.append({
+            "name": fields[0], "unit": fields[1], "instances": int(fields[2]), "top": fields[3],
+            "params": params,
+        })
     return layouts
+
+
+def layout_kind(layout, large_params):
+    """Name how a layout stands for its unit, and the unit row that it adds to"""
+    if layout["top"] != layout["unit"]:
+        return f"part x{layout['instances']}", layout["unit"]
+    small = any(
+        key in large_params and value != large_params[key]
+        for key, value in layout["params"].items()
+    )
+    if small:
+        return "whole, small build", f"{layout['unit']} (small build)"
+    return "whole", layout["unit"]
 
 
 def read_steps(path):
@@ -168,7 +188,12 @@ def main():
     parser.add_argument("--dir", type=Path, required=True)
     parser.add_argument("--only", nargs="*", help="layouts to read, all by default")
     parser.add_argument("--rst", action="store_true", help="print reStructuredText tables")
+    parser.add_argument(
+        "--large-params", default="NUM_LANES=8 AXI_DATA_W=256",
+        help="parameters of the large build, against which a whole layout counts as small",
+    )
     args = parser.parse_args()
+    large_params = dict(field.partition("=")[::2] for field in args.large_params.split())
 
     layouts = read_list(args.list)
     if args.only:
@@ -186,8 +211,8 @@ def main():
     failures = 0
     for layout in layouts:
         print(f"pnr table: reading {layout['name']}", file=sys.stderr)
-        whole = layout["top"] == layout["unit"]
-        how = "whole" if whole else f"part x{layout['instances']}"
+        how, unit_row = layout_kind(layout, large_params)
+        layout["unit_row"] = unit_row
         try:
             result = read_layout(args.dir / layout["name"] / "final")
         except ReportError as error:
@@ -209,7 +234,7 @@ def main():
             str(counts["unrouted_nets"]), str(result["drc"]),
             f"{result['seconds'] / 60:.0f}", verdict,
         ])
-        total = units.setdefault(layout["unit"], [0, 0, 0])
+        total = units.setdefault(unit_row, [0, 0, 0])
         total[0] += layout["instances"] * result["synth"]["cells"]
         total[1] += layout["instances"] * counts["cells"]
         total[2] += layout["instances"] * counts["registers"]
@@ -217,13 +242,15 @@ def main():
     print_table(heads, rows, args.rst)
 
     print("\nSlacks in ps. Units laid out in parts sum each part times its instances,")
-    print("without the logic between the parts.")
+    print("without the logic between the parts. A unit laid out whole at the small build's")
+    print("parameters has a row of its own.")
     unit_heads = ("unit", "synth cells", "routed cells", "registers", "layouts")
     unit_rows = [unit_heads]
-    for unit in dict.fromkeys(layout["unit"] for layout in layouts):
+    for unit in dict.fromkeys(layout["unit_row"] for layout in layouts):
         synth_cells, cells, registers = units.get(unit, (0, 0, 0))
-        expected = sum(1 for layout in layouts if layout["unit"] == unit)
-        read = sum(1 for row in rows if row[1] == unit and not row[-1].startswith("FAIL"))
+        members = [row for layout, row in zip(layouts, rows) if layout["unit_row"] == unit]
+        expected = len(members)
+        read = sum(1 for row in members if not row[-1].startswith("FAIL"))
         unit_rows.append((unit, f"{synth_cells:,}", f"{cells:,}", f"{registers:,}", f"{read} of {expected}"))
     print_table(unit_heads, unit_rows[1:], args.rst)
 
