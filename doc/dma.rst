@@ -60,6 +60,16 @@ register is refilled only after it empties, which limits issue to one burst
 every two cycles. That keeps ``ARREADY`` off the arbitration path and is
 enough for 16-beat bursts.
 
+The allocation is registered in ``scp_dma_rd_issue``, so the slot table and
+the landing buffer take it one cycle after the issue, in the cycle in which
+``ARVALID`` first shows the burst. The slot is busy and the landing space is
+reserved from the second cycle after the issue. This adds one cycle between
+the issue and the reservation, but no cycle to the AR channel or the issue
+rate. No second issue can be decided on the old landing space and slot
+counts, because the AR register is full in the cycle between, which blocks
+every issue. A range that is closed or aborted in that cycle still gets its
+slot, marked to discard, and ``rd_busy`` stays high until the slot is freed.
+
 Returned data and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -192,7 +202,9 @@ register through the word select, the header check and the 33-bit compare of
 the block size against the bytes left, into the read enable of the same
 buffer. Closing a range is registered for this reason, so the header check
 does not also drive the slot table and the burst state. Both AXI address
-channels are driven from registers.
+channels are driven from registers, and so are the allocation outputs of
+``scp_dma_rd_issue``, which would otherwise run from the landing space through
+the arbiter to the slot table and the landing buffers.
 
 Checks
 ------
@@ -211,6 +223,14 @@ Assertion                       Property
 ``write_once``                  a landing place is written once per reservation
 ``slot_ownership_exclusive``    busy slots equal the sum of the clients' slot counts
 ``alloc_free_slot``             a slot is given out only when free
+``no_issue_behind_alloc``       no burst is issued while a registered allocation
+                                is still to reach the slot table and the landing
+                                buffer
+``alloc_follows_ar``            the allocation follows each issue by one cycle,
+                                with the slot that ``ARID`` names
+``alloc_in_flush_discards``     a slot allocated while its client's range closes
+                                is marked to discard
+``reserve_fits``                a reservation never exceeds the free landing space
 ``last_beat_matches_len``       ``RLAST`` comes exactly with the burst's last beat
 ``outstanding_no_underflow``    a client's slot count never drops below zero
 ``pending_no_underflow``        a block writer's response count never drops below zero

@@ -78,6 +78,13 @@ module scp_dma_rd_issue
   logic         [       LenW-1:0]                win_len;
   logic         [  BeatAddrW-1:0]                win_beat;
 
+  logic                                          alloc_q;
+  logic         [      SlotW-1:0]                alloc_slot_q;
+  logic         [    ClientW-1:0]                alloc_client_q;
+  logic         [ LAND_IDX_W-1:0]                alloc_base_q;
+  logic         [       LenW-1:0]                alloc_beats_q;
+  logic         [NUM_CLIENTS-1:0]                reserve_q;
+
   logic                                          ar_valid_q;
   logic         [      SlotW-1:0]                ar_id_q;
   logic         [  BeatAddrW-1:0]                ar_beat_q;
@@ -88,7 +95,7 @@ module scp_dma_rd_issue
     assign eligible[c] = (phase_q[c] == ISSUE_BURST) && !flush_i[c]
         && (land_free_i[c] >= (LAND_IDX_W + 1)'(len_q[c]))
         && (outstanding_i[c] < CapW'(SLOT_CAP));
-    assign active_o[c] = (phase_q[c] != ISSUE_IDLE);
+    assign active_o[c] = (phase_q[c] != ISSUE_IDLE) || reserve_q[c];
   end
 
   scp_rr_arb #(
@@ -106,12 +113,36 @@ module scp_dma_rd_issue
   // Issue at most one burst every other cycle so that arready stays off the grant path
   assign issue = gnt_valid && slot_free_valid_i && !ar_valid_q;
 
-  assign alloc_o = issue;
-  assign alloc_slot_o = slot_free_i;
-  assign alloc_client_o = gnt_idx;
-  assign alloc_base_o = win_base;
-  assign alloc_beats_o = win_len;
-  assign reserve_o = issue ? gnt : '0;
+  // Register the allocation
+  // The slot table and the landing buffer see an issue one cycle late. The AR register is
+  // full in that cycle, so no second issue can read the landing space or slots before they
+  // count the first one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q        <= 1'b0;
+      alloc_slot_q   <= '0;
+      alloc_client_q <= '0;
+      alloc_base_q   <= '0;
+      alloc_beats_q  <= '0;
+      reserve_q      <= '0;
+    end else begin
+      alloc_q   <= issue;
+      reserve_q <= issue ? gnt : '0;
+      if (issue) begin
+        alloc_slot_q   <= slot_free_i;
+        alloc_client_q <= gnt_idx;
+        alloc_base_q   <= win_base;
+        alloc_beats_q  <= win_len;
+      end
+    end
+  end
+
+  assign alloc_o = alloc_q;
+  assign alloc_slot_o = alloc_slot_q;
+  assign alloc_client_o = alloc_client_q;
+  assign alloc_base_o = alloc_base_q;
+  assign alloc_beats_o = alloc_beats_q;
+  assign reserve_o = reserve_q;
 
   // Select the winner's burst with the one-hot grant
   always_comb begin
@@ -220,6 +251,10 @@ module scp_dma_rd_issue
       axi_arvalid_o |-> (32'(ar_beat_q[BurstShift-1:0]) + 32'(axi_arlen_o) < AXI_BURST_BEATS))
   `SCP_ASSERT(ar_len_nonzero, axi_arvalid_o |-> (ar_len_q != '0))
   `SCP_ASSERT(grant_onehot, $onehot0(reserve_o))
+  `SCP_ASSERT(alloc_matches_reserve, alloc_o == (reserve_o != '0))
+  `SCP_ASSERT(no_issue_behind_alloc, alloc_q |-> !issue)
+  `SCP_ASSERT(alloc_follows_ar,
+              issue |=> alloc_o && axi_arvalid_o && (axi_arid_o == AXI_ID_W'(alloc_slot_o)))
   `SCP_COVER(ar_back_pressure, axi_arvalid_o && !axi_arready_i)
 
 endmodule

@@ -142,7 +142,7 @@ module scp_dma_rd_slots
       end
       if (alloc_i) begin
         busy_q[alloc_slot_i]       <= 1'b1;
-        discard_q[alloc_slot_i]    <= 1'b0;
+        discard_q[alloc_slot_i]    <= flush_i[alloc_client_i];
         owner_q[alloc_slot_i]      <= alloc_client_i;
         wptr_q[alloc_slot_i]       <= alloc_base_i;
         beats_left_q[alloc_slot_i] <= alloc_beats_i;
@@ -185,6 +185,8 @@ module scp_dma_rd_slots
   `SCP_ASSERT(alloc_client_range, alloc_i |-> (32'(alloc_client_i) < NUM_CLIENTS))
   `SCP_ASSERT(alloc_beats_range,
               alloc_i |-> (alloc_beats_i != '0) && (alloc_beats_i <= LenW'(AXI_BURST_BEATS)))
+  `SCP_ASSERT(alloc_in_flush_discards, alloc_i && flush_i[alloc_client_i] |=> discard_q[$past
+                                       (alloc_slot_i)])
   `SCP_ASSERT(beat_to_busy_slot, r_valid_q |-> busy_q[r_slot_q])
   `SCP_ASSERT(beat_slot_in_range, r_valid_q |-> (32'(r_slot_q) < READ_SLOTS))
   `SCP_ASSERT(last_beat_matches_len,
