@@ -69,6 +69,9 @@ rate. No second issue can be decided on the old landing space and slot
 counts, because the AR register is full in the cycle between, which blocks
 every issue. A range that is closed or aborted in that cycle still gets its
 slot, marked to discard, and ``rd_busy`` stays high until the slot is freed.
+The top-level ``throughput`` test of the small build (``make build/small/Vtb``,
+seed 1, commit ``3537dcd``) gave the quantizers 1.868 and 1.898 coefficients a
+counted cycle against the target of 1.8, the same as before the change.
 
 Returned data and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,6 +278,9 @@ Phase                                     Checks
 ========================================= ===========================================
 
 Seeds 1 to 10 passed on both builds in the simulator, and seeds 1 and 3 under
-Verilator. The small build delivers 0.956 to 0.978 words a cycle in phase 0,
-because the memory model shares its bus between the client's bursts at random,
-and the large build delivers 1.0.
+Verilator, before the allocation was registered. With the registered
+allocation (commit ``3537dcd``) seed 1 passed on both builds under Verilator,
+as the regression's unit line ``dma 1`` runs it (``make test``). The small
+build delivers 0.956 to 0.978 words a cycle in phase 0 (0.977 for seed 1 at
+that commit), because the memory model shares its bus between the client's
+bursts at random, and the large build delivers 1.0.
