@@ -168,6 +168,9 @@ module scp_dma_rd_slots
 `ifndef SYNTHESIS
   logic [SlotW:0] busy_count;
   logic [SlotW:0] held_count;
+  logic           flush_at_alloc;
+
+  assign flush_at_alloc = alloc_i && flush_i[alloc_client_i];
 
   always_comb begin
     busy_count = '0;
@@ -185,14 +188,14 @@ module scp_dma_rd_slots
   `SCP_ASSERT(alloc_client_range, alloc_i |-> (32'(alloc_client_i) < NUM_CLIENTS))
   `SCP_ASSERT(alloc_beats_range,
               alloc_i |-> (alloc_beats_i != '0) && (alloc_beats_i <= LenW'(AXI_BURST_BEATS)))
-  `SCP_ASSERT(alloc_in_flush_discards, alloc_i && flush_i[alloc_client_i] |=> discard_q[$past
-                                       (alloc_slot_i)])
+  `SCP_ASSERT(alloc_in_flush_discards, flush_at_alloc |=> discard_q[$past(alloc_slot_i)])
   `SCP_ASSERT(beat_to_busy_slot, r_valid_q |-> busy_q[r_slot_q])
   `SCP_ASSERT(beat_slot_in_range, r_valid_q |-> (32'(r_slot_q) < READ_SLOTS))
   `SCP_ASSERT(last_beat_matches_len,
               r_valid_q |-> (r_last_q == (beats_left_q[r_slot_q] == LenW'(1))))
   `SCP_ASSERT(slot_ownership_exclusive, busy_count == held_count)
   `SCP_ASSERT_KNOWN(rvalid_known, axi_rvalid_i)
+  `SCP_COVER(alloc_in_flush, flush_at_alloc)
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : gen_client_checks
     `SCP_ASSERT(outstanding_no_underflow,
