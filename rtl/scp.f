@@ -42,6 +42,7 @@ rtl/enc/scp_tcq_trellis_acs.sv
 rtl/enc/scp_tcq_trellis_trace.sv
 rtl/enc/scp_tcq_trellis_out.sv
 rtl/enc/scp_tcq_trellis.sv
+rtl/enc/scp_tcq_weights.sv
 rtl/enc/scp_tcq.sv
 rtl/enc/scp_tcq_ingest.sv
 rtl/enc/scp_tcq_pool.sv

@@ -117,14 +117,16 @@ module scp_tcq
   // never needs to discard a read
   assign rd_abort_o = 1'b0;
 
-  // Store the scaling matrices
-  logic [2:0][7:0][8*WEIGHT_W-1:0] weights_q;
+  // Scaling matrices
+  logic [2:0][7:0][8*WEIGHT_W-1:0] weights;
 
-  always_ff @(posedge clk_i) begin
-    if (scale_wr_valid_i && scale_wr_i.comp != COMP_XX) begin
-      weights_q[scale_wr_i.comp][scale_wr_i.row] <= scale_wr_i.weights;
-    end
-  end
+  scp_tcq_weights u_weights (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .scale_wr_valid_i(scale_wr_valid_i),
+      .scale_wr_i      (scale_wr_i),
+      .weights_o       (weights)
+  );
 
   // Count retired blocks of this tile
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,7 +174,7 @@ module scp_tcq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_start_i   (start_q),
-      .weights_i      (weights_q),
+      .weights_i      (weights),
       .rd_item_valid_i(rd_item_valid_i),
       .rd_item_ready_o(rd_item_ready_o),
       .rd_item_i      (rd_item_i),
@@ -361,7 +363,7 @@ module scp_tcq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_start_i   (start_q),
-      .weights_i      (weights_q),
+      .weights_i      (weights),
       .qp_i           (block_qp_q),
       .block_held_i   (block_held),
       .rec_valid_i    (rec_valid),
