@@ -41,6 +41,7 @@ rtl/enc/scp_tcq_trellis_front.sv
 rtl/enc/scp_tcq_trellis_acs.sv
 rtl/enc/scp_tcq_trellis_trace.sv
 rtl/enc/scp_tcq_trellis_out.sv
+rtl/enc/scp_tcq_trellis_store.sv
 rtl/enc/scp_tcq_trellis.sv
 rtl/enc/scp_tcq_weights.sv
 rtl/enc/scp_tcq.sv

@@ -73,79 +73,67 @@ module scp_tcq_trellis
       .done_o       (fwd)
   );
 
-  // Survivor banks of the even and the odd words, so that the traceback reads two steps a cycle
-  for (genvar bank = 0; bank < 2; bank++) begin : g_survivors
-    scp_ram_1r1w #(
-        .DEPTH(SURV_WORDS / 2),
-        .WIDTH($bits(surv_word_t))
-    ) u_survivors (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (surv_we && (surv_waddr[0] == bank[0])),
-        .waddr_i(surv_waddr[SURV_ADDR_W-1:1]),
-        .wdata_i(surv_wdata),
-        .re_i   (surv_re),
-        .raddr_i(surv_raddr),
-        .rdata_o(surv_rdata[bank])
-    );
-  end
-
-  // Forward results wait here for the traceback
-  logic      fwd_q_valid;
-  logic      fwd_q_ready;
-  fwd_done_t fwd_q;
-  logic      fwd_in_ready;
-  logic [$clog2(BlocksInFlight+1)-1:0] unused_fwd_count;
-
-  scp_fifo #(
-      .DEPTH(BlocksInFlight),
-      .WIDTH($bits(fwd_done_t))
-  ) u_fwd_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (tile_start_i),
-      .in_valid_i (fwd_valid),
-      .in_ready_o (fwd_in_ready),
-      .in_data_i  (fwd),
-      .out_valid_o(fwd_q_valid),
-      .out_ready_i(fwd_q_ready),
-      .out_data_o (fwd_q),
-      .count_o    (unused_fwd_count)
-  );
-
-  // Level buffer: a ring of group words, taken in traceback order and freed in output order
-  logic [POOL_ADDR_W:0]   level_free_q;
-  logic [$clog2(LevelBlocks+1)-1:0] level_blocks_q;
-  logic                   level_take;
-  logic [POOL_ADDR_W:0]   level_take_words;
-  logic                   level_release;
-  logic [GROUP_IDX_W:0]   level_release_words;
-  logic                   surv_release;
-  logic                   block_release;
-  logic [SURV_ADDR_W:0]   surv_release_steps;
-  logic                   level_we;
-  logic [POOL_ADDR_W-1:0] level_waddr;
+  // Forward results, survivor banks, level words and traceback results
+  logic                    fwd_q_valid;
+  logic                    fwd_q_ready;
+  fwd_done_t               fwd_q;
+  logic                    level_slot;
+  logic [POOL_ADDR_W:0]    level_free;
+  logic                    level_take;
+  logic [POOL_ADDR_W:0]    level_take_words;
+  logic                    level_release;
+  logic [GROUP_IDX_W:0]    level_release_words;
+  logic                    surv_release;
+  logic                    block_release;
+  logic [SURV_ADDR_W:0]    surv_release_steps;
+  logic                    level_we;
+  logic [POOL_ADDR_W-1:0]  level_waddr;
   logic [GROUP_WORD_W-1:0] level_wdata;
-  logic                   level_re;
-  logic [POOL_ADDR_W-1:0] level_raddr;
+  logic                    level_re;
+  logic [POOL_ADDR_W-1:0]  level_raddr;
   logic [GROUP_WORD_W-1:0] level_rdata;
-  logic                   trace_valid;
-  trace_done_t            trace;
+  logic                    trace_valid;
+  trace_done_t             trace;
+  logic                    done_q_valid;
+  logic                    done_q_ready;
+  trace_done_t             done_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
-      level_blocks_q <= '0;
-    end else if (tile_start_i) begin
-      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
-      level_blocks_q <= '0;
-    end else begin
-      level_free_q <= level_free_q - (level_take ? level_take_words : '0)
-          + (level_release ? (POOL_ADDR_W + 1)'(level_release_words) : '0);
-      level_blocks_q <= level_blocks_q + ($clog2(LevelBlocks + 1))'(level_take)
-          - ($clog2(LevelBlocks + 1))'(level_release);
-    end
-  end
+  scp_tcq_trellis_store #(
+      .FWD_BLOCKS  (BlocksInFlight),
+      .LEVEL_BLOCKS(LevelBlocks)
+  ) u_store (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .tile_start_i         (tile_start_i),
+      .surv_we_i            (surv_we),
+      .surv_waddr_i         (surv_waddr),
+      .surv_wdata_i         (surv_wdata),
+      .surv_re_i            (surv_re),
+      .surv_raddr_i         (surv_raddr),
+      .surv_rdata_o         (surv_rdata),
+      .fwd_valid_i          (fwd_valid),
+      .fwd_i                (fwd),
+      .fwd_valid_o          (fwd_q_valid),
+      .fwd_ready_i          (fwd_q_ready),
+      .fwd_o                (fwd_q),
+      .level_take_i         (level_take),
+      .level_take_words_i   (level_take_words),
+      .level_release_i      (level_release),
+      .level_release_words_i(level_release_words),
+      .level_slot_o         (level_slot),
+      .level_free_o         (level_free),
+      .level_we_i           (level_we),
+      .level_waddr_i        (level_waddr),
+      .level_wdata_i        (level_wdata),
+      .level_re_i           (level_re),
+      .level_raddr_i        (level_raddr),
+      .level_rdata_o        (level_rdata),
+      .trace_valid_i        (trace_valid),
+      .trace_i              (trace),
+      .done_valid_o         (done_q_valid),
+      .done_ready_i         (done_q_ready),
+      .done_o               (done_q)
+  );
 
   scp_tcq_trellis_trace u_trace (
       .clk_i             (clk_i),
@@ -154,8 +142,8 @@ module scp_tcq_trellis
       .fwd_valid_i       (fwd_q_valid),
       .fwd_ready_o       (fwd_q_ready),
       .fwd_i             (fwd_q),
-      .level_slot_i      (32'(level_blocks_q) < LevelBlocks),
-      .level_free_i      (level_free_q),
+      .level_slot_i      (level_slot),
+      .level_free_i      (level_free),
       .level_take_o      (level_take),
       .level_take_words_o(level_take_words),
       .surv_re_o         (surv_re),
@@ -169,43 +157,6 @@ module scp_tcq_trellis
       .block_release_o   (block_release),
       .done_valid_o      (trace_valid),
       .done_o            (trace)
-  );
-
-  scp_ram_1r1w #(
-      .DEPTH(POOL_WORDS),
-      .WIDTH(GROUP_WORD_W)
-  ) u_levels (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (level_we),
-      .waddr_i(level_waddr),
-      .wdata_i(level_wdata),
-      .re_i   (level_re),
-      .raddr_i(level_raddr),
-      .rdata_o(level_rdata)
-  );
-
-  // Every block holding level words has a place here, so the traceback never waits on it
-  logic        done_q_valid;
-  logic        done_q_ready;
-  trace_done_t done_q;
-  logic        done_in_ready;
-  logic [$clog2(LevelBlocks+1)-1:0] unused_done_count;
-
-  scp_fifo #(
-      .DEPTH(LevelBlocks),
-      .WIDTH($bits(trace_done_t))
-  ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (tile_start_i),
-      .in_valid_i (trace_valid),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (trace),
-      .out_valid_o(done_q_valid),
-      .out_ready_i(done_q_ready),
-      .out_data_o (done_q),
-      .count_o    (unused_done_count)
   );
 
   scp_tcq_trellis_out u_out (
@@ -254,21 +205,11 @@ module scp_tcq_trellis
   end
 
   `SCP_ASSERT(take_allowed, take_i |-> take_ok_o)
-  `SCP_ASSERT(fwd_room, fwd_valid |-> fwd_in_ready)
-  `SCP_ASSERT(done_room, trace_valid |-> done_in_ready)
-  `SCP_ASSERT(level_count, 32'(level_blocks_q) <= LevelBlocks
-      && !(level_release && level_blocks_q == '0))
-  `SCP_ASSERT(level_words, 32'(level_free_q) <= POOL_WORDS)
-  `SCP_ASSERT(level_release_held,
-              level_release |-> 32'(level_free_q) + 32'(level_release_words) <= POOL_WORDS)
   `SCP_ASSERT(surv_count, 32'(surv_free_q) <= SURV_WORDS)
   `SCP_ASSERT(open_count, 32'(open_q) <= BlocksInFlight && !(block_release && open_q == '0))
   `SCP_ASSERT(surv_release_held,
               surv_release |-> 32'(surv_free_q) + 32'(surv_release_steps) <= SURV_WORDS)
 
-  // The forward pass of a later block never writes a word that the traceback reads
-  `SCP_ASSERT(surv_no_overwrite, surv_we && surv_re |-> surv_waddr[SURV_ADDR_W-1:1] != surv_raddr)
-  `SCP_COVER(trace_overlaps_forward, surv_we && surv_re)
   `SCP_COVER(trace_back_to_back, level_take && trace_valid)
 
 endmodule
