@@ -373,6 +373,15 @@ its level word, so a coded block of ``g`` groups leaves in ``g + 1`` cycles.
 A 4x4 block thus takes 8 cycles in the forward pass, 4 in the traceback and 2
 in the output, and none of the three adds a cycle between blocks.
 
+The survivor banks, the level buffer with its word and block counts, and the
+queues of forward and traceback results sit in ``scp_tcq_trellis_store``, and
+the scaling matrices of ``scp_tcq`` sit in ``scp_tcq_weights``, so that each
+is laid out as a part of its own. The count of free survivor words and open
+blocks stays in ``scp_tcq_trellis``, because ``take_ok_o`` is formed from
+``take_group_i`` in the same cycle. In a part of its own that path would run
+from an input to an output, and the port budgets leave it a fifth of the
+cycle.
+
 In TCQ mode ``scp_tcq_quant`` takes a coded block only when the trellis has
 survivor words for it and the lane's context copy is done (``shadow_ready_i``
 from ``init_done_o`` of ``scp_ctx``). The first blocks of a tile are rated
