@@ -54,6 +54,10 @@ module scp_tcq_trellis_acs
   logic    [States-1:0][REM_W-1:0]   start_rem_q;
   logic    [SURV_ADDR_W-1:0]         base_q;
 
+  // Step register
+  logic                              step_valid_q;
+  step_t                             step_q;
+
   // Rate stage
   logic                              a_valid_q;
   logic                              a_lag_q;
@@ -66,6 +70,7 @@ module scp_tcq_trellis_acs
   logic    [States-1:0][1:0][1:0][COST_W-1:0] a_second_q;
   logic    [States-1:0][1:0]         a_second_even_q;
   levels_t                           a_level_q;
+  exit_costs_t                       a_exit_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RATE_W-1:0] position_rate(input logic zero, input cand_t cand,
@@ -152,11 +157,24 @@ module scp_tcq_trellis_acs
     return difference[COST_W+1];
   endfunction
 
+  // Register the step at the inputs, so that the rate stage starts from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= step_valid_i && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_q <= step_i;
+  end
+
   // Look up the context costs of both positions
   pos_costs_t [1:0] costs;
 
-  assign costs[0] = costs_of(step_i.states[0]);
-  assign costs[1] = costs_of(step_i.states[1]);
+  assign costs[0] = costs_of(step_q.states[0]);
+  assign costs[1] = costs_of(step_q.states[1]);
 
   // Branch costs of every coded source state
   logic [States-1:0][1:0][COST_W-1:0] first_cost;
@@ -189,11 +207,11 @@ module scp_tcq_trellis_acs
       logic [REM_W-1:0] lag_rem;
 
       // Clear both sources before the lag select, which then comes last on the path
-      early = step_i.step < STEP_W'(2);
+      early = step_q.step < STEP_W'(2);
       current_sums = (live_q[s] && !early) ? sums_q[s] : '0;
-      current_rem = (live_q[s] && !early) ? rem_q[s] : step_i.rem0;
+      current_rem = (live_q[s] && !early) ? rem_q[s] : step_q.rem0;
       lag_sums = (lag_live_q[s] && !early) ? lag_sums_q[s] : '0;
-      lag_rem = (lag_live_q[s] && !early) ? lag_rem_q[s] : step_i.rem0;
+      lag_rem = (lag_live_q[s] && !early) ? lag_rem_q[s] : step_q.rem0;
       sums = lag_from_current ? current_sums : lag_sums;
       rem = lag_from_current ? current_rem : lag_rem;
       // Compare the budget itself: base = rem - 8 goes negative, and base < 4 holds there
@@ -204,18 +222,18 @@ module scp_tcq_trellis_acs
       k = s[1];
       band = (s == 0) ? 2'd0 : 2'(s - 1);
       {fs, fg, rice_rem, rice_abs} = sums[0];
-      zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-          position_rate(1'b1, step_i.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
+      zero_charge = rate_cost(step_q.lambda, step_q.lambda_shift,
+          position_rate(1'b1, step_q.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
                         rice_abs, pass3_first, k));
-      even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-          position_rate(1'b0, step_i.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
+      even_charge = rate_cost(step_q.lambda, step_q.lambda_shift,
+          position_rate(1'b0, step_q.cand[0][k][0], costs[0], band, fs, fg, rice_rem,
                         rice_abs, pass3_first, k));
-      first_even[s] = step_i.cand[0][k][0].nonzero && even_wins(step_i.cand[0][k][0].distortion,
-          even_charge, step_i.dist0[0], zero_charge);
-      first_cost[s][0] = first_even[s] ? COST_W'(step_i.cand[0][k][0].distortion) + even_charge
-          : COST_W'(step_i.dist0[0]) + zero_charge;
-      first_cost[s][1] = COST_W'(step_i.cand[0][k][1].distortion) + rate_cost(step_i.lambda,
-          step_i.lambda_shift, position_rate(1'b0, step_i.cand[0][k][1], costs[0], band,
+      first_even[s] = step_q.cand[0][k][0].nonzero && even_wins(step_q.cand[0][k][0].distortion,
+          even_charge, step_q.dist0[0], zero_charge);
+      first_cost[s][0] = first_even[s] ? COST_W'(step_q.cand[0][k][0].distortion) + even_charge
+          : COST_W'(step_q.dist0[0]) + zero_charge;
+      first_cost[s][1] = COST_W'(step_q.cand[0][k][1].distortion) + rate_cost(step_q.lambda,
+          step_q.lambda_shift, position_rate(1'b0, step_q.cand[0][k][1], costs[0], band,
                                              fs, fg, rice_rem, rice_abs, pass3_first, k));
 
       // Second position in the state after the first
@@ -225,25 +243,60 @@ module scp_tcq_trellis_acs
         middle = tcq_next(2'(s), r1[0]);
         k = middle[1];
         band = (middle == 2'd0) ? 2'd0 : middle - 2'd1;
-        zero_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-            position_rate(1'b1, step_i.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
+        zero_charge = rate_cost(step_q.lambda, step_q.lambda_shift,
+            position_rate(1'b1, step_q.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
                           rice_abs, pass3_second, k));
-        even_charge = rate_cost(step_i.lambda, step_i.lambda_shift,
-            position_rate(1'b0, step_i.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
+        even_charge = rate_cost(step_q.lambda, step_q.lambda_shift,
+            position_rate(1'b0, step_q.cand[1][k][0], costs[1], band, fs, fg, rice_rem,
                           rice_abs, pass3_second, k));
-        second_even[s][r1] = step_i.cand[1][k][0].nonzero && even_wins(
-            step_i.cand[1][k][0].distortion, even_charge, step_i.dist0[1], zero_charge);
+        second_even[s][r1] = step_q.cand[1][k][0].nonzero && even_wins(
+            step_q.cand[1][k][0].distortion, even_charge, step_q.dist0[1], zero_charge);
         second_cost[s][r1][0] = second_even[s][r1]
-            ? COST_W'(step_i.cand[1][k][0].distortion) + even_charge
-            : COST_W'(step_i.dist0[1]) + zero_charge;
-        second_cost[s][r1][1] = COST_W'(step_i.cand[1][k][1].distortion) + rate_cost(step_i.lambda,
-            step_i.lambda_shift, position_rate(1'b0, step_i.cand[1][k][1], costs[1],
+            ? COST_W'(step_q.cand[1][k][0].distortion) + even_charge
+            : COST_W'(step_q.dist0[1]) + zero_charge;
+        second_cost[s][r1][1] = COST_W'(step_q.cand[1][k][1].distortion) + rate_cost(step_q.lambda,
+            step_q.lambda_shift, position_rate(1'b0, step_q.cand[1][k][1], costs[1],
                                                band, fs, fg, rice_rem, rice_abs, pass3_second,
                                                k));
       end
     end
   end
 
+  // Costs of the uncoded exits, the group flags and the block flag
+  exit_costs_t exit_costs;
+
+  always_comb begin
+    logic [LAMBDA_W-1:0] lambda;
+    logic [LSHIFT_W-1:0] lambda_shift;
+    lambda = step_q.lambda;
+    lambda_shift = step_q.lambda_shift;
+    exit_costs.cgf1_cost = rate_cost(lambda, lambda_shift, RATE_W'(step_q.cgf1_rate));
+    exit_costs.zero_group_cost = (COST_W + 5)'(step_q.group_dist)
+        + (COST_W + 5)'(rate_cost(lambda, lambda_shift, RATE_W'(step_q.cgf0_rate)));
+    exit_costs.cbf0_cost = rate_cost(lambda, lambda_shift, RATE_W'(step_q.cbf0_rate));
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int r = 0; r < 2; r++) begin
+        exit_costs.exit_cost[lane][r] = COST_W'(step_q.cand[lane][0][r].distortion)
+            + rate_cost(lambda, lambda_shift, step_q.exit_rate[lane][r])
+            + rate_cost(lambda, lambda_shift, step_q.last_rate[lane]);
+      end
+    end
+
+    // Choose 0 or the even level by the sign of one difference, to keep a single carry chain
+    for (int k = 0; k < 2; k++) begin
+      logic [COST_W-1:0] zero_rate_cost;
+      logic [COST_W-1:0] even_rate_cost;
+      zero_rate_cost = rate_cost(lambda, lambda_shift, step_q.after_rate[k][0]);
+      even_rate_cost = rate_cost(lambda, lambda_shift, step_q.after_rate[k][1]);
+      exit_costs.after_exit_even[k] = step_q.cand[1][k][0].nonzero && even_wins(
+          step_q.cand[1][k][0].distortion, even_rate_cost, step_q.dist0[1], zero_rate_cost);
+      exit_costs.after_exit_cost[k][0] = exit_costs.after_exit_even[k]
+          ? COST_W'(step_q.cand[1][k][0].distortion) + even_rate_cost
+          : COST_W'(step_q.dist0[1]) + zero_rate_cost;
+      exit_costs.after_exit_cost[k][1] = COST_W'(step_q.cand[1][k][1].distortion)
+          + rate_cost(lambda, lambda_shift, step_q.after_rate[k][2]);
+    end
+  end
 
   // Drive the lag select from a flop of its own, away from the enables of the survivor
   // registers. It may differ from a_valid_q only after a tile start, when both lag sources are
@@ -253,18 +306,19 @@ module scp_tcq_trellis_acs
       a_valid_q <= 1'b0;
       a_lag_q   <= 1'b0;
     end else begin
-      a_valid_q <= step_valid_i && !tile_start_i;
-      a_lag_q   <= step_valid_i;
+      a_valid_q <= step_valid_q && !tile_start_i;
+      a_lag_q   <= step_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    a_step_q <= step_i;
+    a_step_q <= step_q;
     a_first_q <= first_cost;
     a_first_even_q <= first_even;
     a_second_q <= second_cost;
     a_second_even_q <= second_even;
-    a_level_q <= step_levels(step_i.zc, step_i.neg);
+    a_level_q <= step_levels(step_q.zc, step_q.neg);
+    a_exit_q <= exit_costs;
   end
 
   // Add, compare and select
@@ -321,7 +375,7 @@ module scp_tcq_trellis_acs
         cand_valid[e][s] = pred_live[s];
         cand_value[e][s] = pred_metric[s] + metric_t'(a_first_q[s][par[1]])
             + metric_t'(a_second_q[s][par[1]][par[0]])
-            + ((a_step_q.group_first && a_step_q.group_inner) ? metric_t'(a_step_q.cgf1_cost) : '0);
+            + ((a_step_q.group_first && a_step_q.group_inner) ? metric_t'(a_exit_q.cgf1_cost) : '0);
         cand_even[e][s] = {a_first_even_q[s] && !par[1], a_second_even_q[s][par[1]] && !par[0]};
         cand_level[e][s][0] = (par[1] || cand_even[e][s][1]) ? a_level_q[0][s>>1][par[1]] : '0;
         cand_level[e][s][1] = (par[0] || cand_even[e][s][0]) ?
@@ -338,9 +392,9 @@ module scp_tcq_trellis_acs
         r1 = e[0];
         r2 = e[1];
         cand_valid[e][4] = a_step_q.exit_ok[0][r1];
-        cand_value[e][4] = pred_uncoded + metric_t'(a_step_q.exit_cost[0][r1])
-            + metric_t'(a_step_q.after_exit_cost[r1][r2]);
-        cand_even[e][4] = {1'b0, a_step_q.after_exit_even[r1] && !r2};
+        cand_value[e][4] = pred_uncoded + metric_t'(a_exit_q.exit_cost[0][r1])
+            + metric_t'(a_exit_q.after_exit_cost[r1][r2]);
+        cand_even[e][4] = {1'b0, a_exit_q.after_exit_even[r1] && !r2};
         cand_level[e][4][0] = a_level_q[0][0][r1];
         cand_level[e][4][1] = (r2 || cand_even[e][4][0]) ? a_level_q[1][r1][r2] : '0;
         rem = rem_after(a_step_q.rem0, cand_level[e][4][0], 1'b1);
@@ -351,14 +405,14 @@ module scp_tcq_trellis_acs
       if (e == 0 || e == 2) begin
         cand_valid[e][5] = a_step_q.exit_ok[1][e>>1];
         cand_value[e][5] = pred_uncoded + metric_t'(a_step_q.dist0[0])
-            + metric_t'(a_step_q.exit_cost[1][e>>1]);
+            + metric_t'(a_exit_q.exit_cost[1][e>>1]);
         cand_level[e][5][1] = a_level_q[1][0][e>>1];
         cand_rem[e][5] = rem_after(a_step_q.rem0, cand_level[e][5][1], 1'b1);
       end
 
       // Zero the whole group
       cand_valid[e][6] = a_step_q.group_last && a_step_q.group_inner && start_live_q[e];
-      cand_value[e][6] = start_metric_q[e] + metric_t'(a_step_q.zero_group_cost);
+      cand_value[e][6] = start_metric_q[e] + metric_t'(a_exit_q.zero_group_cost);
       cand_rem[e][6] = start_rem_q[e];
     end
 
@@ -483,18 +537,39 @@ module scp_tcq_trellis_acs
 
   // Survivor word of the step, from the top of the block's words down. The traceback then
   // reads upwards, in the order of allocation, and frees each word as soon as it has read it.
-  assign surv_we_o = a_valid_q;
-  assign surv_waddr_o = base_q + SURV_ADDR_W'({a_step_q.start_group, 3'b111} - a_step_q.step);
+  surv_word_t surv_word;
 
   always_comb begin
-    surv_wdata_o = '0;
-    surv_wdata_o.zc = a_step_q.zc;
-    surv_wdata_o.neg = a_step_q.neg;
-    surv_wdata_o.group_x = a_step_q.group_x;
-    surv_wdata_o.group_y = a_step_q.group_y;
-    surv_wdata_o.decision = new_decision;
-    surv_wdata_o.even = new_even;
+    surv_word = '0;
+    surv_word.zc = a_step_q.zc;
+    surv_word.neg = a_step_q.neg;
+    surv_word.group_x = a_step_q.group_x;
+    surv_word.group_y = a_step_q.group_y;
+    surv_word.decision = new_decision;
+    surv_word.even = new_even;
   end
+
+  // Register the survivor write, which takes the decisions straight from the compare
+  logic                   surv_we_q;
+  logic [SURV_ADDR_W-1:0] surv_waddr_q;
+  surv_word_t             surv_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      surv_we_q <= 1'b0;
+    end else begin
+      surv_we_q <= a_valid_q && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    surv_waddr_q <= base_q + SURV_ADDR_W'({a_step_q.start_group, 3'b111} - a_step_q.step);
+    surv_wdata_q <= surv_word;
+  end
+
+  assign surv_we_o = surv_we_q;
+  assign surv_waddr_o = surv_waddr_q;
+  assign surv_wdata_o = surv_wdata_q;
 
   // Block end: the coded end states, then the all-zero block
   logic                        end_valid_q;
@@ -514,12 +589,14 @@ module scp_tcq_trellis_acs
   always_ff @(posedge clk_i) begin
     end_metric_q <= new_metric;
     end_live_q <= new_live;
-    end_zero_q <= new_uncoded + metric_t'(a_step_q.cbf0_cost);
+    end_zero_q <= new_uncoded + metric_t'(a_exit_q.cbf0_cost);
     end_info_q.last_step <= a_step_q.step;
     end_info_q.start_group <= a_step_q.start_group;
     end_info_q.base <= base_q;
     end_info_q.end_choice <= '0;
   end
+
+  fwd_done_t end_done;
 
   always_comb begin
     logic [2:0] choice;
@@ -538,11 +615,28 @@ module scp_tcq_trellis_acs
     if (found && $signed(end_zero_q - best) < 0) begin
       choice = END_ZERO_BLOCK;
     end
-    done_o = end_info_q;
-    done_o.end_choice = choice;
+    end_done = end_info_q;
+    end_done.end_choice = choice;
   end
 
-  assign done_valid_o = end_valid_q;
+  // Register the block end after its compare, one cycle behind the last survivor write as before
+  logic      done_valid_q;
+  fwd_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= end_valid_q && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    done_q <= end_done;
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
 
   `SCP_ASSERT(step_in_block, a_valid_q |-> a_step_q.step <= STEP_W'({a_step_q.start_group, 3'b111}))
   `SCP_ASSERT(lag_select, a_lag_q != a_valid_q |-> live_q == '0 && lag_live_q == '0)

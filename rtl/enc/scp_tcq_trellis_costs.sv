@@ -334,86 +334,54 @@ module scp_tcq_trellis_costs
     end
   end
 
-  step_t step;
   levels_t level3;
-  logic [LAMBDA_W-1:0] lambda;
-  logic [LSHIFT_W-1:0] lambda_shift;
 
   assign level3 = step_levels(zc4_q, s6_tap_q.neg);
 
-  assign lambda = s6_lambda_q;
-  assign lambda_shift = s6_lambda_shift_q;
-
+  // The step register is the first one of the add-compare-select, so the step leaves unregistered
   always_comb begin
-    step = '0;
-    step.block_start = s6_first_q;
-    step.block_last = (s6_tap_q.group == '0) && (s6_step_in_group_q == 3'd7);
-    step.group_first = (s6_step_in_group_q == 3'd0);
-    step.group_last = (s6_step_in_group_q == 3'd7);
-    step.group_inner = (s6_tap_q.group != '0);
-    step.step_in_group = s6_step_in_group_q;
-    step.step = s6_step_q;
-    step.start_group = s6_tap_q.start_group;
-    step.group_x = s6_tap_q.group_x;
-    step.group_y = s6_tap_q.group_y;
-    step.scan = s6_tap_q.scan;
-    step.neg = s6_tap_q.neg;
-    step.zc = zc4_q;
-    step.dist0 = dist0_q;
+    step_o = '0;
+    step_o.block_start = s6_first_q;
+    step_o.block_last = (s6_tap_q.group == '0) && (s6_step_in_group_q == 3'd7);
+    step_o.group_first = (s6_step_in_group_q == 3'd0);
+    step_o.group_last = (s6_step_in_group_q == 3'd7);
+    step_o.group_inner = (s6_tap_q.group != '0);
+    step_o.step_in_group = s6_step_in_group_q;
+    step_o.step = s6_step_q;
+    step_o.start_group = s6_tap_q.start_group;
+    step_o.group_x = s6_tap_q.group_x;
+    step_o.group_y = s6_tap_q.group_y;
+    step_o.scan = s6_tap_q.scan;
+    step_o.neg = s6_tap_q.neg;
+    step_o.zc = zc4_q;
+    step_o.dist0 = dist0_q;
     for (int lane = 0; lane < 2; lane++) begin
       for (int k = 0; k < 2; k++) begin
         for (int r = 0; r < 2; r++) begin
-          step.cand[lane][k][r] = level_facts(level3[lane][k][r], k[0]);
-          step.cand[lane][k][r].distortion = distortion_q[lane][k][r];
+          step_o.cand[lane][k][r] = level_facts(level3[lane][k][r], k[0]);
+          step_o.cand[lane][k][r].distortion = distortion_q[lane][k][r];
         end
       end
     end
-    step.states = s6_states_q;
-    step.lambda = lambda;
-    step.lambda_shift = lambda_shift;
-    step.rem0 = s6_rem0_q;
-    step.cgf1_cost = rate_cost(lambda, lambda_shift, RATE_W'(s6_cgf1_q));
-    step.zero_group_cost = (COST_W + 5)'(group_sum)
-        + (COST_W + 5)'(rate_cost(lambda, lambda_shift, RATE_W'(s6_cgf0_q)));
-    step.cbf0_cost = rate_cost(lambda, lambda_shift, RATE_W'(s6_cbf0_q));
+    step_o.states = s6_states_q;
+    step_o.lambda = s6_lambda_q;
+    step_o.lambda_shift = s6_lambda_shift_q;
+    step_o.rem0 = s6_rem0_q;
+    step_o.cgf0_rate = s6_cgf0_q;
+    step_o.cgf1_rate = s6_cgf1_q;
+    step_o.cbf0_rate = s6_cbf0_q;
+    step_o.group_dist = group_sum;
     for (int lane = 0; lane < 2; lane++) begin
       for (int r = 0; r < 2; r++) begin
-        step.exit_ok[lane][r] = step.cand[lane][0][r].nonzero;
-        step.exit_cost[lane][r] = COST_W'(step.cand[lane][0][r].distortion)
-            + rate_cost(lambda, lambda_shift, s6_exit_rate_q[lane][r])
-            + rate_cost(lambda, lambda_shift, s6_last_rate_q[lane]);
+        step_o.exit_ok[lane][r] = step_o.cand[lane][0][r].nonzero;
       end
     end
-
-    // Choose 0 or the even level by the sign of one difference, to keep a single carry chain
-    for (int k = 0; k < 2; k++) begin
-      logic [COST_W-1:0] zero_rate_cost;
-      logic [COST_W-1:0] even_rate_cost;
-      logic [COST_W+1:0] difference;
-      zero_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][0]);
-      even_rate_cost = rate_cost(lambda, lambda_shift, s6_after_rate_q[k][1]);
-      difference = (COST_W + 2)'(step.cand[1][k][0].distortion) + (COST_W + 2)'(even_rate_cost)
-          - (COST_W + 2)'(dist0_q[1]) - (COST_W + 2)'(zero_rate_cost);
-      step.after_exit_even[k] = step.cand[1][k][0].nonzero && difference[COST_W+1];
-      step.after_exit_cost[k][0] = step.after_exit_even[k]
-          ? COST_W'(step.cand[1][k][0].distortion) + even_rate_cost
-          : COST_W'(dist0_q[1]) + zero_rate_cost;
-      step.after_exit_cost[k][1] = COST_W'(step.cand[1][k][1].distortion)
-          + rate_cost(lambda, lambda_shift, s6_after_rate_q[k][2]);
-    end
+    step_o.last_rate = s6_last_rate_q;
+    step_o.exit_rate = s6_exit_rate_q;
+    step_o.after_rate = s6_after_rate_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_valid_o <= 1'b0;
-    end else begin
-      step_valid_o <= s6_valid_q && !tile_start_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    step_o <= step;
-  end
+  assign step_valid_o = s6_valid_q;
 
   `SCP_ASSERT(pair_in_order, pair_valid && !block_first |-> step_q != '0)
 

@@ -109,14 +109,25 @@ package scp_tcq_trellis_pkg;
     logic [LAMBDA_W-1:0]          lambda;
     logic [LSHIFT_W-1:0]          lambda_shift;
     logic [REM_W-1:0]             rem0;
+    logic [7:0]                   cgf0_rate;
+    logic [7:0]                   cgf1_rate;
+    logic [7:0]                   cbf0_rate;
+    logic [DIST_W+4:0]            group_dist;
+    logic [1:0][1:0]              exit_ok;
+    logic [1:0][RATE_W-1:0]       last_rate;
+    logic [1:0][1:0][RATE_W-1:0]  exit_rate;
+    logic [1:0][2:0][RATE_W-1:0]  after_rate;
+  } step_t;
+
+  // Step costs that do not depend on a survivor, formed by the rate stage
+  typedef struct packed {
     logic [COST_W-1:0]            cgf1_cost;
     logic [COST_W+4:0]            zero_group_cost;
     logic [COST_W-1:0]            cbf0_cost;
-    logic [1:0][1:0]              exit_ok;
     logic [1:0][1:0][COST_W-1:0]  exit_cost;
     logic [1:0][1:0][COST_W-1:0]  after_exit_cost;
     logic [1:0]                   after_exit_even;
-  } step_t;
+  } exit_costs_t;
 
   // Coded-state window of one survivor
   typedef struct packed {
