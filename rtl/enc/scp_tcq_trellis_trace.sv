@@ -320,35 +320,65 @@ module scp_tcq_trellis_trace
   end
 
   // Write each group once its first pair has been read back
-  assign level_we_o = data_coded && (pair_in_group == 2'd0);
-  assign level_waddr_o = data_level_q + POOL_ADDR_W'(group);
-  assign level_wdata_o = group_next;
+  logic                    level_we;
+  trace_done_t             report;
+
+  assign level_we = data_coded && (pair_in_group == 2'd0);
 
   // Report the block
   always_comb begin
-    done_o = '0;
-    done_o.level_base = data_level_q;
+    report = '0;
+    report.level_base = data_level_q;
     if (!data_zero_q) begin
-      done_o.cbf = 1'b1;
-      done_o.level_words = (GROUP_IDX_W + 1)'(data_start_group_q) + 1'b1;
-      done_o.last_group = last_group_q;
-      done_o.last_n = last_n_q;
-      done_o.last_x = last_x_q;
-      done_o.last_y = last_y_q;
-      done_o.cg_flags = flags_q;
+      report.cbf = 1'b1;
+      report.level_words = (GROUP_IDX_W + 1)'(data_start_group_q) + 1'b1;
+      report.last_group = last_group_q;
+      report.last_n = last_n_q;
+      report.last_x = last_x_q;
+      report.last_y = last_y_q;
+      report.cg_flags = flags_q;
       if (pair_in_group == 2'd0) begin
-        done_o.cg_flags[group] = |group_next;
+        report.cg_flags[group] = |group_next;
       end
       if (exit_any) begin
-        done_o.last_group = group;
-        done_o.last_n = exit_n;
-        done_o.last_x = {exit_group_x, RASTER_OF_SCAN[exit_n][1:0]};
-        done_o.last_y = {exit_group_y, RASTER_OF_SCAN[exit_n][3:2]};
+        report.last_group = group;
+        report.last_n = exit_n;
+        report.last_x = {exit_group_x, RASTER_OF_SCAN[exit_n][1:0]};
+        report.last_y = {exit_group_y, RASTER_OF_SCAN[exit_n][3:2]};
       end
     end
   end
 
-  assign done_valid_o = finish;
+  // Register the level write and the report, so that no path runs from the survivor read data
+  // to an output. Both leave one cycle later, so the output still finds every level word of a
+  // block written before the block's report.
+  logic                    level_we_q;
+  logic [POOL_ADDR_W-1:0]  level_waddr_q;
+  logic [GROUP_WORD_W-1:0] level_wdata_q;
+  logic                    done_valid_q;
+  trace_done_t             done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_we_q   <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      level_we_q   <= level_we && !tile_start_i;
+      done_valid_q <= finish && !tile_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_waddr_q <= data_level_q + POOL_ADDR_W'(group);
+    level_wdata_q <= group_next;
+    done_q        <= report;
+  end
+
+  assign level_we_o = level_we_q;
+  assign level_waddr_o = level_waddr_q;
+  assign level_wdata_o = level_wdata_q;
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
 
   `SCP_ASSERT(exit_found, finish && !data_zero_q |-> even_step.uncoded)
   `SCP_ASSERT(one_exit, data_coded |-> $countones({odd_step.exit_first, odd_step.exit_second,

@@ -810,8 +810,9 @@ module tb_scp_tcq_trellis;
 
   // Each triple is a 32x32 block, a 4x4 block with one coefficient just past the dead zone of the
   // uniform quantizer at QP 22, which the trellis may drop, and another 4x4 block. A dropped block
-  // passes the traceback in one cycle, so the third block's traceback can start in the cycle when
-  // the levels of the first leave.
+  // passes the traceback in one cycle. The report of a block leaves the traceback one cycle after
+  // its last pair, so the quadruples that follow give the 32x32 block two such 4x4 blocks, after
+  // which the fourth block's traceback can start in the cycle when the report of the first leaves.
   task automatic traceback_overlap();
     block_t blocks[$];
     int earlier;
@@ -821,6 +822,15 @@ module tb_scp_tcq_trellis;
       blocks.push_back(make_block(STYLE_DENSE, 5, 5));
       blk = empty_block(2, 2, 0);
       blk.coef[0][1] = value;
+      blocks.push_back(blk);
+      blocks.push_back(make_block(STYLE_DENSE, 2, 2));
+    end
+    for (int value = 44; value <= 72; value += 2) begin
+      block_t blk;
+      blocks.push_back(make_block(STYLE_DENSE, 5, 5));
+      blk = empty_block(2, 2, 0);
+      blk.coef[0][1] = value;
+      blocks.push_back(blk);
       blocks.push_back(blk);
       blocks.push_back(make_block(STYLE_DENSE, 2, 2));
     end
