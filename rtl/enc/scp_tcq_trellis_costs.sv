@@ -69,6 +69,7 @@ module scp_tcq_trellis_costs
   logic [2:0] group_h;
   logic [2:0] step_in_group;
   logic       cgf_neighbour;
+  logic [1:0] cgf_offset;
   logic [7:0] cgf_index;
   logic [7:0] cbf_index;
   logic       chroma;
@@ -90,6 +91,7 @@ module scp_tcq_trellis_costs
     cgf_neighbour = right || below;
   end
 
+  assign cgf_offset = {chroma, cgf_neighbour};
   assign cgf_index = 8'(SH_CGF) + {6'd0, chroma, 1'b0} + 8'(cgf_neighbour);
   assign cbf_index = 8'(SH_CBF) + 8'(chroma);
 
@@ -119,6 +121,19 @@ module scp_tcq_trellis_costs
                                             input logic bin);
     return bin_cost(entries[index], bin);
   endfunction
+
+  // Read the flag contexts from their own slices of the shadow, so that the index cannot leave it
+  localparam int unsigned CgfEntries = 4;
+  localparam int unsigned CbfEntries = 2;
+
+  typedef logic [CgfEntries-1:0][PQ_W-1:0] cgf_entries_t;
+  typedef logic [CbfEntries-1:0][PQ_W-1:0] cbf_entries_t;
+
+  cgf_entries_t cgf_entries;
+  cbf_entries_t cbf_entries;
+
+  assign cgf_entries = shadow_q[SH_CGF+:CgfEntries];
+  assign cbf_entries = shadow_q[SH_CBF+:CbfEntries];
 
   // Clamp a last-position context index to the shadow, which every legal block stays inside
   function automatic logic [PQ_W-1:0] last_entry(input shadow_t entries, input logic [7:0] index);
@@ -259,7 +274,7 @@ module scp_tcq_trellis_costs
       end
       last_rate[lane] = last_coord_rate(shadow_q, x, tap_i.log2w, 8'(SH_LAST_X), chroma)
           + last_coord_rate(shadow_q, y, tap_i.log2h, 8'(SH_LAST_Y), chroma)
-          + RATE_W'(entry_cost(shadow_q, cbf_index, 1'b1));
+          + RATE_W'(bin_cost(cbf_entries[chroma], 1'b1));
       for (int r = 0; r < 2; r++) begin
         exit_rate[lane][r] = exit_level_rate(level_facts(level2[lane][0][r], 1'b0),
                                              exit_ctx[lane]);
@@ -317,9 +332,9 @@ module scp_tcq_trellis_costs
     s6_last_rate_q <= last_rate;
     s6_exit_rate_q <= exit_rate;
     s6_after_rate_q <= after_rate;
-    s6_cgf0_q <= entry_cost(shadow_q, cgf_index, 1'b0);
-    s6_cgf1_q <= entry_cost(shadow_q, cgf_index, 1'b1);
-    s6_cbf0_q <= entry_cost(shadow_q, cbf_index, 1'b0);
+    s6_cgf0_q <= bin_cost(cgf_entries[cgf_offset], 1'b0);
+    s6_cgf1_q <= bin_cost(cgf_entries[cgf_offset], 1'b1);
+    s6_cbf0_q <= bin_cost(cbf_entries[chroma], 1'b0);
   end
 
   // Sum the unquantized distortion over each group
@@ -383,6 +398,11 @@ module scp_tcq_trellis_costs
 
   assign step_valid_o = s6_valid_q;
 
+  // The flag contexts of every legal block lie inside the shadow and inside their slices
+  `SCP_ASSERT(cgf_index_in_shadow, pair_valid |-> 32'(cgf_index) < SHADOW_ENTRIES
+      && cgf_index - 8'(SH_CGF) == 8'(cgf_offset))
+  `SCP_ASSERT(cbf_index_in_shadow, pair_valid |-> 32'(cbf_index) < SHADOW_ENTRIES
+      && cbf_index - 8'(SH_CBF) == 8'(chroma))
   `SCP_ASSERT(pair_in_order, pair_valid && !block_first |-> step_q != '0)
 
 endmodule
