@@ -328,17 +328,18 @@ Module                      Job
 ``scp_tcq_trellis_front``   five stages: the block parameters, ``z``,
                             candidates and reconstruction by equation (4),
                             and the block count for the shadow merges
-``scp_tcq_trellis_costs``   the sixth stage and the step register:
-                            distortions, Rice lengths, context states from the
-                            rate shadow, last-position and group rates, and
-                            the exit costs that do not depend on a survivor
-``scp_tcq_trellis_acs``     the rate stage (bit costs from the context states,
-                            lagged template sums and budget, one cycle) and
-                            the add-compare-select of one step a cycle, with
-                            the survivor registers
+``scp_tcq_trellis_costs``   the sixth stage: distortions, Rice lengths,
+                            context states from the rate shadow,
+                            last-position and group rates, and the exit rates
+                            that do not depend on a survivor
+``scp_tcq_trellis_acs``     the step register, the rate stage (bit costs from
+                            the context states, exit costs, lagged template
+                            sums and budget, one cycle) and the
+                            add-compare-select of one step a cycle, with the
+                            survivor registers and registered outputs
 ``scp_tcq_trellis_trace``   traceback from the survivor memory, two steps a
                             cycle, writing each finished group to the level
-                            buffer
+                            buffer through a register
 ``scp_tcq_trellis_out``     the block items, and the groups from the last
                             group down to 0 with the final metadata, one
                             item a cycle
@@ -405,6 +406,65 @@ registers and their lagged copies is driven by a register of its own
 enables every survivor register. The two differ only in the cycle after a
 tile start, when both sources are cleared. With this, ``make synth-unit
 UNIT=scp_tcq_trellis`` (commit ``c20286d``) meets 2.78 ns with 16 ps to spare.
+
+Each part of the trellis is laid out alone under the port budgets of the
+constraints, which leave a path from an input port to an output port a fifth
+of the cycle. The parts therefore register these paths at their own edges.
+The step register is the first register of ``scp_tcq_trellis_acs``, so
+``scp_tcq_trellis_costs`` hands the step over unregistered, with the rates of
+the exits, the group flag and the block flag rather than their costs. The rate
+stage scales these rates by lambda beside the branch costs, in the same cycle
+as before. Three registers at the outputs add latency but no cycle between
+blocks:
+
+=============================== ========================= =====================
+Register                        Outputs                   Cycle it adds
+=============================== ========================= =====================
+survivor write                  ``surv_we_o``,            a survivor word is
+(``scp_tcq_trellis_acs``)       ``surv_waddr_o``,         written one cycle
+                                ``surv_wdata_o``          after its
+                                                          add-compare-select
+block end                       ``done_valid_o``,         the forward result
+(``scp_tcq_trellis_acs``)       ``done_o``                leaves one cycle after
+                                                          the end compare, one
+                                                          cycle after the last
+                                                          survivor write as
+                                                          before
+level write and report          ``level_we_o``,           a group word is
+(``scp_tcq_trellis_trace``)     ``level_waddr_o``,        written, and the block
+                                ``level_wdata_o``,        reported, one cycle
+                                ``done_valid_o``,         after the last pair
+                                ``done_o``                of the group or block
+=============================== ========================= =====================
+
+A coded block thus reaches the output two cycles later, and the forward pass,
+the traceback and the output still take blocks back to back. The output
+still finds every level word of a block written before it reads the block's
+report, because the level write and the report move together.
+
+These figures were measured on the parts alone at the slow corner, with the
+layout estimate of synthesis and at both corners of the layout:
+
+=========================== ======== ========= ============== =================
+Part                        Commit   Cells     Synthesis      Layout, setup at
+                                               slack (ps)     WC / hold at BC
+=========================== ======== ========= ============== =================
+``scp_tcq_trellis_front``   8523074  31,925    4              74 / 14
+``scp_tcq_trellis_acs``     e4d2f32  94,582    8              112 / 14
+``scp_tcq_trellis_trace``   32186e3  3,594     6              67 / 22
+=========================== ======== ========= ============== =================
+
+Synthesis is ``make synth-unit UNIT=<part>`` and the layout ``make pnr-unit
+PNR_UNIT=<part>``. Every layout was routed with no DRC violation and no
+unrouted net, and ``make pnr-equiv`` proved every routed netlist equivalent to
+its RTL. The unregistered step outputs of ``scp_tcq_trellis_front`` have 16
+ps left against their output budget in its synthesis. ``make synth-unit
+UNIT=scp_tcq_trellis`` (commit ``8523074``) meets with 6 ps to spare, with
+148,414 cells and 12,479 registers. The trellis unit
+testbench (``tcq_trellis`` of ``make unit``, commit ``8523074``) measures
+1.979 to 1.987 coefficients an eligible cycle over seeds 1 to 6, and
+``throughput_tcq`` seed 1 on the small build 1.868 and 1.897 coefficients a
+counted cycle on its two lanes, against the target of 1.8.
 
 Decoder lane
 ------------
