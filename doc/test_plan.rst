@@ -66,9 +66,10 @@ AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``enc_copy_read_error``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
-Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``
-(doorbell and take, W1C and set,
-table read and table copy)
+Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
+(doorbell and take, W1C and set,     ``report_together``
+table read and table copy, lanes of
+one direction reporting together)
 Small blocks back to back            ``enc_fast_blocks``
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================

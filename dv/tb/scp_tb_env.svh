@@ -1267,6 +1267,7 @@ class scp_tb_env;
 `include "scp_tb_tests_tcq.svh"
   `include "scp_tb_tests_reset.svh"
   `include "scp_tb_tests_cover.svh"
+  `include "scp_tb_tests_slice.svh"
 
   task run_test(string name);
     case (name)
@@ -1321,6 +1322,7 @@ class scp_tb_env;
       "reg_races": test_reg_races();
       "reg_w1c_race": test_reg_w1c_race();
       "enc_fast_blocks": test_enc_fast_blocks();
+      "report_together": test_report_together();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
