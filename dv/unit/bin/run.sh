@@ -3,6 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build}/unit_bin
 seed=${SEED:-1}
 
@@ -10,26 +11,26 @@ mkdir -p "$build"
 echo "building scp_bin testbench in $build"
 # Compile without optimization, because the build takes far longer than the run
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
-  -I"$root/rtl/common" -I"$root/dv/unit/bace" \
-  "$root/rtl/pkg/scp_pkg.sv" \
-  "$root/rtl/enc/scp_bin_pkg.sv" \
-  "$root/rtl/common/scp_fifo.sv" \
-  "$root/rtl/common/scp_ram_1r1w.sv" \
-  "$root/rtl/enc/scp_bin_emit.sv" \
-  "$root/rtl/enc/scp_bin_header.sv" \
-  "$root/rtl/enc/scp_bin_pass.sv" \
-  "$root/rtl/enc/scp_bin_cap.sv" \
-  "$root/rtl/enc/scp_bin_prep.sv" \
-  "$root/rtl/enc/scp_bin_report.sv" \
-  "$root/rtl/enc/scp_bin_block.sv" \
-  "$root/rtl/enc/scp_bin.sv" \
-  "$root/rtl/enc/scp_ctx.sv" \
-  "$root/rtl/enc/scp_bace.sv" \
+  -I"$rtl/common" -I"$root/dv/unit/bace" \
+  "$rtl/pkg/scp_pkg.sv" \
+  "$rtl/enc/scp_bin_pkg.sv" \
+  "$rtl/common/scp_fifo.sv" \
+  "$rtl/common/scp_ram_1r1w.sv" \
+  "$rtl/enc/scp_bin_emit.sv" \
+  "$rtl/enc/scp_bin_header.sv" \
+  "$rtl/enc/scp_bin_pass.sv" \
+  "$rtl/enc/scp_bin_cap.sv" \
+  "$rtl/enc/scp_bin_prep.sv" \
+  "$rtl/enc/scp_bin_report.sv" \
+  "$rtl/enc/scp_bin_block.sv" \
+  "$rtl/enc/scp_bin.sv" \
+  "$rtl/enc/scp_ctx.sv" \
+  "$rtl/enc/scp_bace.sv" \
   "$root/dv/unit/bin/tb_scp_bin.sv" \
   --top-module tb_scp_bin --Mdir "$build" -o tb_scp_bin > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"
-  exit 1
+  exit 2
 }
 
 echo "running with seed $seed"

@@ -3,6 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build}/unit_tcq
 seed=${SEED:-1}
 
@@ -11,19 +12,19 @@ echo "building scp_tcq testbench in $build"
 # Compile without optimization. The run takes about 16 s longer, and compiling the large
 # generated code takes minutes less.
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
-  -I"$root/rtl/common" \
-  "$root/rtl/pkg/scp_pkg.sv" \
-  "$root/rtl/common/scp_fifo.sv" \
-  "$root/rtl/common/scp_ram_1r1w.sv" \
-  "$root/rtl/enc/scp_tcq_cost_pkg.sv" \
-  "$root/rtl/enc/scp_tcq_trellis_pkg.sv" \
-  $(ls "$root"/rtl/enc/scp_tcq*.sv | grep -v '_pkg\.sv$') \
-  "$root/rtl/enc/scp_sdh.sv" \
+  -I"$rtl/common" \
+  "$rtl/pkg/scp_pkg.sv" \
+  "$rtl/common/scp_fifo.sv" \
+  "$rtl/common/scp_ram_1r1w.sv" \
+  "$rtl/enc/scp_tcq_cost_pkg.sv" \
+  "$rtl/enc/scp_tcq_trellis_pkg.sv" \
+  $(ls "$rtl"/enc/scp_tcq*.sv | grep -v '_pkg\.sv$') \
+  "$rtl/enc/scp_sdh.sv" \
   "$root/dv/unit/tcq/tb_scp_tcq.sv" \
   --top-module tb_scp_tcq --Mdir "$build" -o tb_scp_tcq > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"
-  exit 1
+  exit 2
 }
 
 echo "running with seed $seed"
