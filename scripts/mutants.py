@@ -172,6 +172,17 @@ def apply_row(row, work):
     return True
 
 
+def line_holds(row):
+    """True when the row's line in rtl/ still holds the table's old text."""
+    try:
+        with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as handle:
+            lines = handle.readlines()
+    except OSError:
+        return False
+    number = int(row["line"])
+    return number <= len(lines) and lines[number - 1].strip() == row["old"]
+
+
 def relocate(args):
     """Follow rows whose line moved within its file: a unique line with the old text."""
     rows = read_table()
@@ -289,10 +300,15 @@ def run_unit(row, work, seed, timeout, jobs):
     unit = row["test"].split(":", 1)[1].partition("/")[0]
     environment = dict(os.environ, RTL_DIR=os.path.join(work, "rtl"), BUILD_DIR=os.path.join(work, "unit"),
                        SEED=str(seed), UNIT_BUILDS="small", UNIT_BUILD_JOBS=str(jobs))
+    # A variant's script sits beside its unit's, as in scripts/unit_test.sh
+    script = os.path.join("dv", "unit", unit, "run.sh")
+    if not os.path.exists(os.path.join(ROOT, script)):
+        folder, _, variant = unit.partition("_")
+        script = os.path.join("dv", "unit", folder, f"run_{variant}.sh")
     log_path = os.path.join(work, "test.log")
     with open(log_path, "w") as log:
         try:
-            status = subprocess.run(["bash", os.path.join("dv", "unit", unit, "run.sh")], cwd=ROOT, env=environment,
+            status = subprocess.run(["bash", script], cwd=ROOT, env=environment,
                                     stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                     timeout=timeout).returncode
         except subprocess.TimeoutExpired:
@@ -398,6 +414,21 @@ def run(args):
         selected = [dict(row, test=args.test) for row in selected]
     build = os.path.abspath(args.build)
     start = time.time()
+
+    # A row proved equivalent, or waived, survives by construction, so only its line is checked
+    # against the table and no test runs. A moved or lost line still fails the run.
+    proved = listed_rows(EQUIVALENT)
+    waived = listed_rows(WAIVED)
+    verdicts = {}
+    if not args.simulate_settled:
+        for row in selected:
+            if row["id"] in proved or row["id"] in waived:
+                listed = "proved" if row["id"] in proved else "waived"
+                verdicts[row["id"]] = listed if line_holds(row) else "line gone"
+                print(f"mutants: row {row['id']} {row['file']}:{row['line']}: {verdicts[row['id']]}"
+                      + (", not simulated" if verdicts[row["id"]] == listed else ""), flush=True)
+        selected = [row for row in selected if row["id"] not in verdicts]
+
     base = None
     if any(not row["test"].startswith("unit:") for row in selected):
         if args.base:
@@ -427,7 +458,6 @@ def run(args):
     selected.sort(key=lambda row: (not row["test"].startswith("unit:"), -(budget.get(row["test"]) or 0),
                                    int(row["id"])))
     print(f"mutants: running {len(selected)} rows with {args.jobs} at a time", flush=True)
-    verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for row in selected:
@@ -444,14 +474,17 @@ def run(args):
                   f"against {row['test']}: {verdicts[row['id']]} ({seconds:.0f} s)", flush=True)
     killed = [key for key, value in verdicts.items() if value == "killed"]
     survived = sorted((key for key, value in verdicts.items() if value == "survived"), key=int)
-    other = sorted((key for key, value in verdicts.items() if value not in ("killed", "survived")),
-                   key=int)
-    print(f"mutants: {len(killed)} killed, survived {survived}, not run to a verdict {other} "
-          f"in {time.time() - start:.0f} s")
+    settled = sorted((key for key, value in verdicts.items() if value in ("proved", "waived")), key=int)
+    other = sorted((key for key, value in verdicts.items()
+                    if value not in ("killed", "survived", "proved", "waived")), key=int)
+    print(f"mutants: {len(killed)} killed, survived {survived}, proved or waived without a run {settled}, "
+          f"not run to a verdict {other} in {time.time() - start:.0f} s")
+    gone = sorted((key for key, value in verdicts.items() if value == "line gone"), key=int)
+    if gone:
+        print(f"mutants: rows {gone} no longer hold their old text; scripts/mutants.py relocate follows "
+              "a line that moved")
 
     # A survivor needs an equivalence proof or one of the few waivers
-    proved = listed_rows(EQUIVALENT)
-    waived = listed_rows(WAIVED)
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows are waived, and at most two may be")
         return 1
@@ -512,6 +545,8 @@ def main():
     two.add_argument("--base", default="", help="a built small testbench folder to start each mutant build from")
     two.add_argument("--timeout", type=int, default=900)
     two.add_argument("--keep", action="store_true", help="keep each row's sources and objects")
+    two.add_argument("--simulate-settled", action="store_true",
+                     help="run the rows proved equivalent or waived against their tests as well")
     three = sub.add_parser("apply")
     three.add_argument("--row", type=int, required=True)
     three.add_argument("--out", required=True)
