@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import fcntl
 import filecmp
 import os
@@ -183,8 +184,28 @@ def line_holds(row):
     return number <= len(lines) and lines[number - 1].strip() == row["old"]
 
 
+def mapped_line(path, number):
+    """Where line number of a file, as it stood when the table was last committed, is now.
+    None when git cannot tell or the line itself changed."""
+    try:
+        commit = subprocess.run(["git", "log", "-1", "--format=%H", "--", os.path.relpath(TABLE, ROOT)],
+                                cwd=ROOT, check=True, capture_output=True, text=True).stdout.strip()
+        before = subprocess.run(["git", "show", f"{commit}:{path}"], cwd=ROOT, check=True,
+                                capture_output=True, text=True).stdout.splitlines()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        after = handle.read().splitlines()
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for old_start, new_start, size in matcher.get_matching_blocks():
+        if old_start < number <= old_start + size:
+            return new_start + number - old_start
+    return None
+
+
 def relocate(args):
-    """Follow rows whose line moved within its file: a unique line with the old text."""
+    """Follow rows whose line moved within its file: the same line in git's view of the change
+    since the table was last committed, else the one line that holds the old text."""
     rows = read_table()
     moved = 0
     for row in rows:
@@ -199,6 +220,9 @@ def relocate(args):
         if number <= len(lines) and lines[number - 1] == row["old"]:
             continue
         found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        mapped = mapped_line(row["file"], number)
+        if mapped in found:
+            found = [mapped]
         if len(found) == 1:
             print(f"mutants: row {row['id']} {row['file']}: line {number} -> {found[0]}")
             row["line"] = str(found[0])
