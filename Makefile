@@ -52,10 +52,16 @@ FAST_OPT ?= -O1
 SLOW_OPT ?= -O0
 
 # Style warnings are the job of the lint target, so they do not stop a simulation build
-SIM_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
+BASE_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --top-module tb \
-	--output-split 10000 --output-split-cfuncs 1000 --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=$(FAST_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
+
+# Top-level testbenches compile their generated files in eight groups, so the design's large
+# headers are parsed once a group instead of once a file. The mutant builds keep one file a
+# compile, so that a fault recompiles only the files that it changes.
+FINE_SPLIT := --output-split 10000 --output-split-cfuncs 1000 --output-groups 0
+BUILD_SPLIT ?= --output-split 10000 --output-split-cfuncs 1000 --output-groups 8
+SIM_OPTIONS := $(BASE_OPTIONS) $(BUILD_SPLIT)
 SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
 # Line and branch counters go in the small build alone, and the cover points of the large
@@ -173,7 +179,7 @@ coverage-report:
 # changed copy of rtl/, so that they recompile only the files that the fault changed. A
 # verdict needs no coverage, so the mutants' own testbench leaves it out.
 GEN_DIR ?= $(BUILD_DIR)/gen
-MUTANT_OPTIONS := $(SIM_OPTIONS)
+MUTANT_OPTIONS := $(BASE_OPTIONS) $(FINE_SPLIT)
 mutant-gen:
 	verilator --cc --exe --main $(MUTANT_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
 		-Mdir $(GEN_DIR) -o Vtb -f rtl/scp.f $(TB_SOURCES) $(MODEL_LIB) > /dev/null
