@@ -65,8 +65,8 @@ SIM_OPTIONS := $(BASE_OPTIONS) $(BUILD_SPLIT)
 SIM_FLAGS := --binary $(SIM_OPTIONS) --build-jobs $(JOBS)
 
 # Line and branch counters go in the small build alone, and the cover points of the large
-# parameters come from the macro build. Counters make a run up to three times slower, and the
-# large build runs the longest tests.
+# parameters come from the macro build, which runs the large suite as well as its own. Line
+# counters make a run up to three times slower, and the large suite runs the longest tests.
 ifeq ($(COVERAGE),1)
 small_COVERAGE := --coverage-line --coverage-user
 large-macro_COVERAGE := --coverage-user
@@ -142,16 +142,16 @@ lane-models:
 	done
 
 # The unit testbenches, which build their own simulators, start while the top-level
-# testbenches build, and each build's tests start as soon as it is done. The large build
-# goes ahead of the macro build, whose four tests are short, because the longest tests
-# wait for it.
+# testbenches build, and each build's tests start as soon as it is done. The large suite runs
+# on the macro build, the design that synthesis reads, so that one large testbench is built.
+# Each suite keeps its own start state.
 test: $(MODEL_LIB)
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) --times $(RUN_TIMES) --record $(BUILD_DIR)/run_times.txt \
-		--build large-macro "nice -n 5 $(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" \
-		$(foreach b,$(BUILDS),--build $(b) "$(MAKE) -s $(BUILD_DIR)/$(b)/Vtb") \
+		--build large-macro "$(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" \
+		--build small "$(MAKE) -s $(BUILD_DIR)/small/Vtb" --build-of large large-macro \
 		--suite unit $(UNIT_CASES) "$(UNIT_RUN)" \
-		--suite large $(REGRESSION) "$(call SIM_RUN,large,0)" \
+		--suite large $(REGRESSION) "$(call SIM_RUN,large-macro,0)" \
 		--suite large-macro $(MACRO_CASES) "$(call SIM_RUN,large-macro,2)" \
 		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
@@ -160,7 +160,7 @@ test: $(MODEL_LIB)
 # Line, branch and cover-point coverage of the regression. CI runs make test with
 # COVERAGE=1 and then coverage-report on the same data, so the regression runs once.
 COVERAGE_TARGET := 90
-COVERAGE_SUITES := --suite large-macro $(MACRO_CASES) \
+COVERAGE_SUITES := --suite large $(REGRESSION) --suite large-macro $(MACRO_CASES) \
 	--suite small $(REGRESSION) --suite small-random $(RANDOM_START_CASES)
 coverage:
 	rm -f $(BUILD_DIR)/coverage/logs/*.dat

@@ -177,6 +177,8 @@ def main():
                         help="command template with {test}, {seed} and {log}")
     parser.add_argument("--build", nargs=2, action="append", default=[], metavar=("NAME", "COMMAND"),
                         help="command that builds the testbench of suite NAME and of suites NAME-*")
+    parser.add_argument("--build-of", nargs=2, action="append", default=[], metavar=("SUITE", "BUILD"),
+                        help="suite SUITE runs on the testbench of build BUILD")
     parser.add_argument("--known", help="known-failing list")
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--jobs", type=int, default=2)
@@ -206,7 +208,15 @@ def main():
     builds = dict(args.build)
     print(f"running {len(jobs)} tests on {args.jobs} jobs", flush=True)
 
+    chosen = dict(args.build_of)
+    for suite, name in chosen.items():
+        if name not in builds:
+            print(f"run_tests: suite {suite} runs on build {name}, which has no --build")
+            return 2
+
     def build_of(suite):
+        if suite in chosen:
+            return chosen[suite]
         for name in builds:
             if suite == name or suite.startswith(name + "-"):
                 return name
