@@ -179,7 +179,8 @@ coverage-report:
 # changed copy of rtl/, so that they recompile only the files that the fault changed. A
 # verdict needs no coverage, so the mutants' own testbench leaves it out.
 GEN_DIR ?= $(BUILD_DIR)/gen
-MUTANT_OPTIONS := $(BASE_OPTIONS) $(FINE_SPLIT)
+MUTANT_SPLIT ?= $(FINE_SPLIT)
+MUTANT_OPTIONS := $(BASE_OPTIONS) $(MUTANT_SPLIT)
 mutant-gen:
 	verilator --cc --exe --main $(MUTANT_OPTIONS) $(small_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) \
 		-Mdir $(GEN_DIR) -o Vtb -f rtl/scp.f $(TB_SOURCES) $(MODEL_LIB) > /dev/null

@@ -41,6 +41,9 @@ OPERATORS = [
     (" | ", " & "),
 ]
 
+# Split of a mutant build whose fault changed a header, as the top-level testbenches are built
+GROUPED_SPLIT = "--output-split 10000 --output-split-cfuncs 1000 --output-groups 8"
+
 RESET_BRANCH = re.compile(r"if\s*\(\s*!\s*rst_n\w*\s*\)")
 CONTROL_WORDS = re.compile(r"\b(if|else|case|state\w*|\w*_valid\w*|\w*_ready\w*|\w*_q\b)")
 SKIP_LINE = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
@@ -395,8 +398,16 @@ def run_row(row, base, build, jobs, timeout, keep, cycles=None):
         shutil.copytree(base, objects, symlinks=True)
         changed = sync_generated(generated, objects)
         # Compile without optimization when a header changed, because nearly every file then
-        # recompiles, which takes minutes at -O1, while a mutant's test is short or stops early
-        options = ["OPT_FAST=-O0"] if any(name.endswith(".h") for name in changed) else []
+        # recompiles, which takes minutes at -O1, while a mutant's test is short or stops early.
+        # Such a row is generated again in groups of files, so each group parses the headers once.
+        options = []
+        if any(name.endswith(".h") for name in changed):
+            options = ["OPT_FAST=-O0"]
+            shutil.rmtree(objects)
+            if make(["mutant-gen", f"GEN_DIR={objects}", f"BUILD_DIR={build}", f"MUTANT_SPLIT={GROUPED_SPLIT}"],
+                    cwd=work, log=log_path):
+                return "build error"
+            changed = ["every file, in groups"]
         with open(log_path, "a") as handle:
             handle.write("recompiled: " + " ".join(changed) + (" at -O0" if options else "") + "\n")
         if make(["-C", objects, "-f", "Vtb.mk", f"-j{jobs}", "Vtb"] + options, log=log_path):
