@@ -60,8 +60,17 @@ module scp_dma_rd_slots
 
   logic [    ClientW-1:0]                 r_owner;
   logic                                   r_free;
+  logic                                   alloc_flush;
 
   logic [NUM_CLIENTS-1:0][      CapW-1:0] outstanding_q;
+
+  // Select the allocating client's flush
+  always_comb begin
+    alloc_flush = 1'b0;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      alloc_flush |= flush_i[c] && (32'(alloc_client_i) == c);
+    end
+  end
 
   // Find the lowest free slot
   always_comb begin
@@ -142,7 +151,7 @@ module scp_dma_rd_slots
       end
       if (alloc_i) begin
         busy_q[alloc_slot_i]       <= 1'b1;
-        discard_q[alloc_slot_i]    <= flush_i[alloc_client_i];
+        discard_q[alloc_slot_i]    <= alloc_flush;
         owner_q[alloc_slot_i]      <= alloc_client_i;
         wptr_q[alloc_slot_i]       <= alloc_base_i;
         beats_left_q[alloc_slot_i] <= alloc_beats_i;
@@ -170,7 +179,7 @@ module scp_dma_rd_slots
   logic [SlotW:0] held_count;
   logic           flush_at_alloc;
 
-  assign flush_at_alloc = alloc_i && flush_i[alloc_client_i];
+  assign flush_at_alloc = alloc_i && alloc_flush;
 
   always_comb begin
     busy_count = '0;
