@@ -24,10 +24,19 @@ generates the testbench's C++ from the copy with ``make mutant-gen`` and
 copies the base's object folder. Only the generated files that differ from
 the base's are replaced, and every generated file is compiled on its own, so
 the compiler rebuilds only the one to three files that the fault changed. The
-row's build log gives the time of both parts. The named test then runs with
-``+max_errors=1`` so that it stops at its first error. A failing test, a
+row's build log gives the time of both parts. A fault that changes the
+design's state header would recompile nearly every file, so such a row is
+generated again in eight groups of files and compiled without optimization.
+The named test then runs with ``+max_errors=1`` so that it stops at its first
+error. A failing test, a
 failed assertion or the testbench's cycle watchdog kills the mutant. A build
 error or a wall-clock time-out is no kill and is reported as such.
+
+A row listed in ``dv/mutants/equivalent.txt`` or ``dv/mutants/waived.txt``
+survives by construction, so no test is run for it. The run only checks that
+its line still holds the table's old text, and a moved or lost line fails the
+run. ``scripts/mutants.py relocate`` follows a moved line through the file's
+history since the table was committed.
 
 The rows that take longest start first: unit rows, which build their own
 testbench, then rows in the order of their test's clean-run cycles, because a
@@ -41,8 +50,13 @@ failing tests.
 
 The test column names a top-level test as ``test/seed``. A unit testbench is
 named ``unit:NAME/seed`` and runs through ``dv/unit/NAME/run.sh`` on the small
-build, with ``RTL_DIR`` pointing at the changed copy, which the DMA's and the
-context memory's scripts take so far. Options of the script
+build, with ``RTL_DIR`` pointing at the changed copy, which the scripts of the DMA,
+the context memory, the coder, the binarizer, the rate controller and the
+quantizer take. A unit testbench builds in a fraction of the time of the
+top-level testbench, so every row that its unit's testbench kills runs there:
+7 and 8 (``unit:dma``), 19 and 21 (``unit:bin``), 24 to 26 (``unit:bace``), 31
+and 33 (``unit:rc``), and 43 and 44 (``unit:ctx``). Rows 14, 16,
+17, 22 and 35 survive their unit's testbench and keep their top-level tests. Options of the script
 select rows (``--rows``), try another test (``--test``) and keep each row's
 sources and objects for debugging (``--keep``). Each row's build and test logs
 stay in ``$BUILD_DIR/mutants/rows/``.

@@ -228,9 +228,13 @@ the step ends, with its time and the CPU time of every process that it
 started, and the run ends with its total time.
 
 Line and branch counters are compiled into the small testbench alone
-(``small_COVERAGE`` in the ``Makefile``). The macro testbench is built with
-``--coverage-user`` only, and the large testbench without counters, because
-the counters more than double a test's run time.
+(``small_COVERAGE`` in the ``Makefile``), because they more than double a
+test's run time. CI builds one large testbench, the one with the RAM macros'
+models (``large-macro``), which is the design that synthesis reads. The large
+suite runs on it from a zero start state and the macro suite from a random
+one. It is built with ``--coverage-user``, so the cover points of the large
+parameters come from both suites. ``make example`` still builds the large
+testbench without the macro models.
 
 A free test job takes the ready test with the most CPU time in
 ``dv/tests/cases/run_times.txt``, so the long large-build tests start as soon
@@ -240,14 +244,14 @@ time of each run, merged with the table, to ``$BUILD_DIR/run_times.txt``. To
 refresh the order, copy that file over the table after a run with
 ``COVERAGE=1``.
 
-Every generated C++ file of a top-level testbench is compiled on its own
-(``--output-groups 0``), so a change recompiles only the files that it
-touches, and compilers run through ccache when it is installed. Code that runs
-once at start-up (the ``__Slow`` files) is compiled without optimization
+The top-level testbenches are compiled in eight groups of generated files
+(``--output-groups 8``), so that the design's headers are parsed once a group,
+and compilers run through ccache when it is installed. Code that runs once at
+start-up (the ``__Slow`` files) is compiled without optimization
 (``SLOW_OPT``), and the rest with ``-O1`` (``FAST_OPT``). The unit testbenches
 are compiled without optimization. The mutant rows use a small testbench of
-their own without coverage, and a row that adds or removes a register, which
-makes nearly every file recompile, is compiled without optimization (Mutants).
+their own without coverage, compiled one generated file at a time so that a
+fault recompiles only what it changes (Mutants).
 
 Rate-distortion sets
 --------------------
