@@ -31,80 +31,44 @@ Missed targets
 Sign-off
 --------
 
-- ``scp_tcq_trellis_trace`` misses setup at WC by -360 ps (TNS -45,569 ps over
-  336 endpoints), from ``surv_rdata_i[13]`` to ``done_o[33]`` (``make pnr``,
-  RTL of ``5daee14``). The path runs from an input port to an output port,
-  which alone get the 20% of the cycle that the two port budgets leave, so the
-  miss in place is not known. Registering ``done_o`` would remove the path.
-- ``scp_dma_rd_issue`` misses setup at WC by -25 ps (TNS -302 ps over 16
-  endpoints), from ``land_free_i`` to ``alloc_base_o[3]`` (``make pnr``, RTL of
-  ``5daee14``). It is a port-to-port path as well, and registering
-  ``alloc_base_o`` and ``alloc_beats_o`` would remove it.
-- ``scp_dma_landing`` misses hold at BC by -80 ps (TNS -2,372 ps) and at WC by
-  -132 ps over 45 endpoints, from the write data inputs to
-  ``u_ram.g_macro.wr_data_q`` (``make pnr``, RTL of ``5daee14``). The input
-  ports feed the write registers of its RAM wrapper directly, and hold repair
-  stopped at its limit of 1,099 buffers.
-- The layout of ``scp_deq`` ends with 327 router DRC violations along the pin
-  edge of one 128x64 register file (369 with the wider halo and lower
-  utilization alone), and its timing was not extracted. The faults stay at the
-  same place with rows started 5 um from every macro, so their cause is more
-  likely the position of that file's pins against the routing grid than the
-  cells near them.
-- The layout of ``scp_bin`` ends with 135 router DRC violations with the
-  present settings of ``syn/pnr_units.txt``. With the default settings it
-  still had 15 after 12 rounds and was stopped after 20 minutes.
-- The layout of ``scp_tcq_pool`` ended with 348 router DRC violations at one
-  register file's pin edge with the wider halo and lower utilization alone. It
-  has not run with the present settings, which also start the rows 5 um from
-  every macro.
-- ``scp_tcq_trellis_acs`` has not been laid out, because its layout stopped in
-  global placement. Synthesized alone (96,067 cells) it misses by 318 ps by the
-  layout estimate, from ``step_i[2289]`` to ``a_second_q[453]``, on a path that
-  starts at an input port, which in the design is a register of the trellis
-  front.
-- ``scp_ctx_dec``, the decoder form of ``scp_ctx``, has not been laid out.
-- Every layout is of the RTL of commit ``5daee14``, before the registered lane
-  boundary, the quantizer's area changes and the trellis's registered lag
-  select. Every unit must be laid out again on the release RTL.
-- The logic of the top modules of ``scp_dma``, ``scp_tcq``,
-  ``scp_tcq_trellis`` and ``scp_pack``, between their laid-out parts, is not
-  laid out.
-- Three routed netlists have not been proved equal to their RTL
-  (``make pnr-equiv``). ``scp_tcq_trellis_acs`` has none, and the layouts of
-  ``scp_dma_block_writer`` and ``scp_tcq_trellis_out`` finished after the run.
-  Every unit laid out again needs the check again, and a unit with RAM macros
-  runs without hints (``scp_pack_ctl`` took 945 s of its 1,800 s budget), so a
-  larger one could run out of budget, which counts as a failure.
-- Neither build has been synthesized with the quantizer's area changes and
-  the trellis's registered lag select (commit ``c20286d``). With them,
-  ``scp_tcq`` alone meets 2.78 ns with 35 ps to spare. Should a lane miss, the
-  bit-cost lookup can move back ahead of the trellis's step register, which
-  gives back about 540 registers.
-- The synthesis margins are thin against the 50 ps by which figures moved
-  between runs. The small build meets 2.78 ns with 1 ps to spare
-  (``make synth-small``, commit ``c0f4d67``) and the large build's top with
-  0 ps (``make synth-large-top``, commit ``58599d6``).
-- The lane boundary is registered only at the read requests and reports. By
-  ``make lane-models`` (commit ``58599d6``) the encoder lane's ``sub_o`` is
-  ready 997 ps after the clock and its ``cfg_i`` bits need up to 1,321 ps
-  inside the lane, and the decoder lane's ``cfg_i`` bits up to 1,225 ps. Every
-  part meets with these paths, and they are left as they are. The reset into
-  the lanes is not timed across the boundary, because its tree is built after
-  placement.
-- Only ``smoke`` seed 1 and ``reset_mid`` seed 12 have been run on the small
-  build's netlist (``make gls``, netlist of ``5daee14``). The netlist keeps no
-  lane ports, and tests that compare the levels inside the lanes, such as
-  ``enc_dec``, cannot run on it. The runs have no delays and use the project's
-  own RAM macro models.
+The sign-off figures below are of the RTL of commit ``41bcecd``, and the
+results document gives them in full.
+
+- LAYOUT_ITEMS
+- The logic of ``scp_tcq``'s own top module (2,058 cells and 297 registers,
+  synthesized with its parts as black boxes) and of ``scp_tcq_trellis``'s
+  (93 cells and 14 registers) is not covered by a layout. The logic between
+  the parts of ``scp_dma`` and ``scp_pack`` is laid out only at the small
+  build's size (``scp_dma_small``, ``scp_pack_small``).
+- The layouts of ``scp_dma_landing`` and ``scp_tcq_trellis_store`` meet hold
+  only with a second hold repair after the clock tree, at a cap of half their
+  cells in buffers (``syn/hold_repair.tcl``). Their wide input buses feed
+  registers directly at the 20 ps minimum input delay, and the flow's own
+  repair stops at a fifth of the cells.
+- The synthesis margins are thin. By the layout estimate the small build meets
+  2.78 ns with 36 ps to spare (``make synth-small``), the large build's top
+  with 23 ps (``make synth-large-top``), and the trellis's parts alone with
+  6 ps (``make synth-unit``). Figures moved by up to 50 ps between runs after
+  small RTL changes.
+- The lane boundary is registered only at the read requests and the reports.
+  The other lane ports are timed across the boundary by
+  ``make synth-large-crossing`` (104 ps to spare), not by a layout.
+- Tiling the 128-word register-file arrays from 64x64 files, which removed the
+  router faults at the 128x64 file's pin edge, doubles the register files of
+  those arrays. Counted from the wrapper's choice, the large build's macro
+  area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
+  build's by about 9,740 um\ :sup:`2`.
+- Only ``smoke`` seed 1 and ``reset_mid`` seed 12 run on the small build's
+  netlist (``make gls``). The netlist keeps no lane ports, so tests that
+  compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.
+  The runs have no delays and use the project's own RAM macro models.
 - ``make gls-reset`` starts from power-up with the AXI inputs idle. A reset in
-  mid-traffic has been run on the netlist only as ``reset_mid`` seed 12, and
-  ``reset_sweep`` has not been run there.
-- The full-size example frame with TCQ under the present rate rule was
-  encoded by the design byte for byte equal to the model from the testbench of
-  commit ``6d2b680``, before the lane registers and the quantizer's area
-  changes. The sign-hiding frame has been run on the design only under the
-  earlier rule.
+  mid-traffic runs on the netlist only as ``reset_mid`` seed 12.
+- The full-size example frame with TCQ was encoded by the design byte for byte
+  equal to the model from the testbench of commit ``6d2b680``, before the lane
+  registers, the quantizer's area changes and the registered trellis ports.
+  The sign-hiding frame has been run on the design only under the earlier rate
+  rule.
 
 Coverage
 --------
@@ -130,21 +94,26 @@ coverage data.
 - The register slice's flush (``flushed_word``) cannot be reached, because the
   report slices take no flush and a lane's read request always finds its DMA
   client idle.
-- The register slice's stall (``held_word``) cannot be reached at the read
-  request slices, and at the report slices only when two lanes of one
-  direction report in the same cycle, which no run was seen to do.
+- The register slice's stall (``held_word``) is reached only at the decoder's
+  report slices, by ``report_together`` seeds 2 and 5, in frames whose tiles
+  stop with a decode error before they write. Two encoder reports never met in
+  one cycle, because each follows its own slot's length write on the one write
+  address channel, and a read request slice never holds a request.
 - A trellis traceback that starts as the levels of the block before leave
-  (``trace_back_to_back``) is reached only by the trellis unit testbench, 11
+  (``trace_back_to_back``) is reached only by the trellis unit testbench, 10
   times with seed 1, and the coverage report reads only the top-level suites.
 
 Mutants
 -------
 
 - Rows 9, 10, 18, 23, 36, 38 and 39 survive their tests and are proved
-  equivalent by ``make mutants-equiv``, rows 36 and 39 last at commit
-  ``fd5e674`` (Results, Mutants). A change to a unit that holds a proved row
-  needs the proof again, and under load the checks of rows 36 and 38 took 700
-  to 810 s of the usual 1,800 s budget.
+  equivalent by ``make mutants-equiv`` on the RTL of commit ``41bcecd``. CI
+  runs no test for a proved or waived row and only checks that its line still
+  holds the table's old text, so a later change elsewhere in a unit that holds
+  a proved row needs ``make mutants-equiv`` again, which CI does not run.
+- The trellis unit testbench's script (``dv/unit/tcq/run_trellis.sh``) does
+  not yet build from a changed copy of the RTL. No mutant row names it, and a
+  row moved to it would run on the unchanged design and survive.
 - Row 20 (``scp_bin``) survives and is waived. A group reaches pass 2 only
   with a level above 3, so its sign count is never 0 or 31, and a proof would
   need that invariant across the group record of ``scp_bin_prep``.
@@ -177,11 +146,6 @@ Weaknesses found by review
   high-water rise. Row starts every 8 blocks bring a fallen QP back one step
   at a time, too slowly to keep the tile under its target, so the cause lies
   in the test's premise rather than in the mark.
-- ``make elab`` warns that two reads of the rate shadow in
-  ``scp_tcq_trellis_costs`` (``entry_cost``) can pass the end of its 208
-  entries. The indices stay inside for every legal block, but no proof or
-  assertion shows it, and a read past the end gives x in simulation and any
-  value in a netlist.
 - The trellis's rates are estimates by design, because template positions in
   other groups and in the two latest steps count 0 and the budget is taken two
   steps late. The coded bits always follow the syntax.

@@ -39,10 +39,10 @@ with ``+stall_detail``.
 
 The trellis unit testbench (``tcq_trellis`` of ``make unit``) measures
 ``scp_tcq`` back to back with an always-ready consumer on 120 dense QP-4
-10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.987
-coefficients an eligible cycle (43,152 coefficients in 21,720 eligible
-cycles), and 1.976 to 1.990 over seeds 1 to 6, with the same counts at commits
-``5daee14`` and ``d055636``.
+10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.982
+coefficients an eligible cycle (42,224 coefficients in 21,309 eligible
+cycles), and 1.979 to 1.987 over seeds 1 to 6 (commit ``8523074``, whose
+trellis RTL commit ``41bcecd`` holds).
 
 Rate-distortion
 ---------------
@@ -182,98 +182,66 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 1 ps (1,019,908 cells)    c0f4d67
+small build                     0 ps or more 36 ps (1,025,392 cells)   41bcecd
 (``make synth-small``)
-large build, worst part         0 ps or more 0 ps, the top             58599d6
-top, large build                0 ps or more 0 ps (345,456 cells)      58599d6
+large build, worst part         0 ps or more 23 ps, the top            41bcecd
+top, large build                0 ps or more 23 ps (345,627 cells)     41bcecd
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more 104 ps (347,083 cells)    58599d6
+top, large build, lane models   0 ps or more 104 ps (345,773 cells)    41bcecd
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 30 ps (359,805 cells)     58599d6
+``scp_enc_lane``, large build   0 ps or more 34 ps (354,665 cells)     41bcecd
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 54 ps (90,521 cells)      58599d6
+``scp_dec_lane``, large build   0 ps or more 43 ps (88,881 cells)      41bcecd
 (``make synth-large-parts``)
+``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
+``scp_tcq_trellis_trace`` alone 0 ps or more 6 ps (3,594 cells)        8523074
+``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (31,925 cells)       8523074
+``scp_tcq_trellis`` alone       0 ps or more 6 ps (148,414 cells)      8523074
 ``scp_bacd`` alone              0 ps or more 16 ps                     a315349
 ``scp_deq`` alone               0 ps or more 159 ps                    c8fb231
 ``scp_ctx`` alone               0 ps or more 30 ps                     c77edb4
 ``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
-``scp_tcq`` alone               0 ps or more 35 ps (207,969 cells,     c20286d
-                                             27,859 registers)
-``scp_tcq_trellis`` alone       0 ps or more 16 ps (150,890 cells,     c20286d
-                                             12,252 registers)
 =============================== ============ ========================= =======
 
-Commits ``c0f4d67`` and ``58599d6`` hold the same design, with the lane read
-requests and reports registered in the top. Commit ``c20286d`` adds the
-quantizer's area changes and the trellis's registered lag select, which the
-two builds above do not have yet. The figures of ``scp_bacd``, ``scp_deq``
-and ``scp_ctx`` alone name the commit that recorded them.
+The two builds were synthesized from the RTL of commit ``41bcecd``. The figures of units
+alone name the commit that recorded them. The trellis's parts alone were
+synthesized with the step register at the add-compare-select's inputs and the
+registered survivor writes and block reports, whose RTL the release holds.
 
-The small build's worst path runs in the trellis front of an encoder lane
-(``s6_token_q`` to ``step_o``), and the next (37 ps) in the trellis's
-add-compare-select (``a_valid_q`` to ``a_second_q``). By ideal clocks and
-wires counted by fan-out alone its worst slack is -337 ps, which is the figure
-before any repair and not the target's measure. The large build's top has its
-worst path from the scheduler's read request (``u_sched.u_setup.phase_q``)
-into the DMA's read issue (``u_dma.u_rd_issue.last_q``). With the lane models
-its worst paths lie in the scheduler's setup
-(``u_sched.u_setup.decoded_sum_q``). Figures moved by about 50 ps between
-runs after small RTL changes.
+The small build's worst path runs in the add-compare-select of an encoder
+lane (``a_step_q`` to ``sums_q``), and the encoder lane alone has its worst
+path there too (``step_q`` to ``a_second_q``). The large build's top has its
+worst path from the packer's report RAM into its directory offsets
+(``u_pack.u_ctl.dir_off_q``), and with the lane models from a lane's read
+request slice into the DMA's read issue. By ideal clocks and wires counted by
+fan-out alone the small build's worst slack is -337 ps, which is the figure
+before any repair and not the target's measure. Figures moved by about 50 ps
+between runs after small RTL changes.
 
-Quantizer area
+Register files
 ~~~~~~~~~~~~~~
 
-``scp_tcq`` is the largest unit of an encoder lane, and the large build has
-eight. ``make synth-unit UNIT=scp_tcq`` gives its cells, registers and slack,
-and its registers are counted here by the instance path in their netlist
-names. The table compares commit ``5daee14``, before the area changes, with
-commit ``d055636``.
+The RAM wrapper tiles every 128-word register-file array from two rows of
+``fakeregfile_64x64`` files, because the router left spacing faults along the
+pin edge of the 128x64 file in every layout that held one. The table gives the
+four parts that held 128x64 files, synthesized alone (``make synth-unit``)
+before the change (commit ``6346f0b``) and after it (commit ``61f5c9b``).
+Area includes the macros.
 
-================================================= ========= =========
-Part of ``scp_tcq``                               Before    After
-================================================= ========= =========
-trellis front, stages 1 to 5                      1,453     1,269
-trellis front, stage 6                            1,880     977
-trellis front, step register                      2,053     1,533
-trellis front, registered rate shadow             1,248     1,248
-trellis rate stage and add-compare-select         2,758     2,758
-trellis traceback, output, queues, RAM wrappers   3,884     3,884
-input pool (group maxima, RAM wrappers)           4,680     4,680
-intake (free words, group map, running maxima)    3,770     2,994
-quantizer lanes, group assembly and FIFOs         7,023     6,255
-group walk                                        431       431
-weights, job and counters                         1,829     1,829
-registers                                         31,009    27,858
-cells                                             215,375   209,706
-area (um\ :sup:`2`)                               33,116.7  32,007.4
-worst slack by the layout estimate                88 ps     39 ps
-================================================= ========= =========
+================ ============ =========== =========== ========== ==============
+Part             Cells before Cells after Area before Area after Register files
+================ ============ =========== =========== ========== ==============
+``scp_regs``     13,071       12,823      3,201.2     3,945.6    4 to 8
+``scp_deq``      13,678       14,138      3,265.9     4,047.5    4 to 8
+``scp_bin``      19,930       19,885      4,241.3     4,977.4    4 to 8
+``scp_tcq_pool`` 16,600       16,607      3,572.4     4,320.2    4 to 8
+================ ============ =========== =========== ========== ==============
 
-A trellis step now carries the ``pq`` of each context that its two positions
-can use (162 bits a position) instead of both bit costs (432 bits), and the
-rate stage looks up the costs. The candidate levels and their Rice lengths are
-formed again from ``z`` where they are read. The intake's list of free pool
-words became a map of 128 bits, and the quantizer's metadata FIFO no longer
-keeps the group flags, which its flags FIFO holds. The netlist is flat, so the
-three changed submodules were synthesized alone (``make synth-unit``, commits
-``5daee14`` and ``fbfd7ed``) to give their cells.
-
-=================== ================= ================= =================
-Submodule alone     Cells             Registers         Slack
-=================== ================= ================= =================
-``scp_tcq_trellis`` 147,500 / 147,512 13,855 / 12,195   18 / -33 ps
-``scp_tcq_quant``   28,098 / 25,797   7,102 / 6,336     28 / 7 ps
-``scp_tcq_ingest``  20,320 / 16,979   3,770 / 2,994     -40 / -48 ps
-=================== ================= ================= =================
-
-Each pair is before / after. The intake alone misses 2.78 ns before and after
-on the path from a map address input to the map word output, which inside
-``scp_tcq`` does not run port to port. The trellis's miss at ``fbfd7ed`` was
-removed by the registered lag select of commit ``c20286d`` (Synthesis table).
-The largest group left is the input pool's group maxima, 128 words of 32 bits.
-That is exactly the 4,096 bits up to which the RAM wrapper builds an array
-from flops, so 4,096 registers and their read multiplexer hold what one
-``fakeregfile_128x64`` macro could.
+Areas are in um\ :sup:`2`. Each part carries about 749 um\ :sup:`2` more macro area, and its standard
+cells change by -13 to +33 um\ :sup:`2`. The trellis's survivor banks and
+level buffer tile from 64x64 files as well, so the large build holds 392
+register files instead of 196 (about 91,760 against 55,060 um\ :sup:`2`,
+counted from the wrapper's choice), and the small build 104 instead of 52.
 
 Layout
 ------
@@ -453,19 +421,13 @@ points not hit are listed with their reasons in
 Mutants
 -------
 
-The CI run of commit ``fd5e674`` ran the 43 rows of ``dv/mutants/table.csv``
-with ``make mutants``: 34 were killed, 7 survived and are proved equivalent to
-the design, and 2 are waived (Mutants). Row 44 is killed by the context
-memory's unit testbench (``unit:ctx/1``) rather than a top-level test.
-
-``make mutants-equiv`` proved all seven rows (9, 10, 18, 23, 36, 38 and 39) in
-its last full run, recorded at commit ``c259b35``, in 12 minutes on a machine
-at a load average of about 30. Rows 36, 38 and 39 were proved again one by one
-after the area changes to the trellis (commits ``d055636`` and ``fbfd7ed``),
-with a budget of 4,000 s on a machine at a load of 25 to 30. Row 36's checks
-took about 810 s each and row 38's about 700 s. Rows 36 and 39 were proved
-again at commit ``fd5e674``, after the rate stage's lag select got a register
-of its own. Row 39's faulty copy elaborates to the design's own reference.
+The 43 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
+Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 43 and 44) run against the unit
+testbench that kills them. Rows 9, 10, 18, 23, 36, 38 and 39 survive and are
+proved equivalent to the design, and rows 20 and 34 are waived, so CI runs no
+test for these nine and checks only that their lines hold the table's old
+text. ``make mutants-equiv`` proved all seven rows on the RTL of commit
+``41bcecd`` in about 10 minutes, one job at a time beside the layouts.
 
 Example frame
 -------------
