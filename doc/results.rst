@@ -381,19 +381,20 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` at commit
-``5daee14`` (1,024,261 cells, 43 ps to spare by the layout estimate). The
-test plan (Netlist checks) describes the runs. They used that netlist and the
-testbench of commit ``98d2de1``, on a shared machine.
+``41bcecd`` (1,025,392 cells, 36 ps to spare by the layout estimate, 914 s of
+CPU time and 5.0 GB). The test plan (Netlist checks) describes the runs, which
+used the testbench of the same commit on a machine shared with the layouts.
 
 ============================================ ======= ============== ======= ========
 Target                                       Result  Cycles         Time    Memory
 ============================================ ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)              passed  19,784         429 s   2.3 GB
-``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,318        1,009 s 2.3 GB
-``make gls-reset``                           passed  524 checked    36 s    1.3 GB
+``make gls`` (``smoke`` seed 1)              passed  19,697         202 s   1.9 GB
+``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,313        619 s   2.4 GB
+``make gls-reset``                           passed  524 checked    21 s    1.5 GB
 ============================================ ======= ============== ======= ========
 
-Both tests took as many cycles on the netlist as on the RTL.
+Both tests took as many cycles on the netlist as on the RTL of the same
+commit.
 
 Coverage
 --------
