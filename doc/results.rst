@@ -246,15 +246,17 @@ counted from the wrapper's choice), and the small build 104 instead of 52.
 Layout
 ------
 
-``make pnr`` lays out the design unit by unit, outside CI, two layouts at a
-time. Each line of ``syn/pnr_units.txt`` is synthesized alone at the large
-build's parameters and taken through the stock OpenROAD flow, all from the one
-``syn/config.mk`` and ``syn/constraints.sdc``. Every port of a layout
-therefore takes the port budgets of the constraints, a maximum delay of 40% of
-the cycle and a minimum of 20 ps on each side. The units of up to about 40,000
-cells are laid out whole. ``scp_dma`` (130,956 cells), ``scp_tcq`` (215,375)
-and ``scp_pack`` (184,393) are laid out by their submodules, one layout for
-each module, and the logic of their own top modules is not laid out. The list
+``make pnr`` lays out the design unit by unit, outside CI. Each line of
+``syn/pnr_units.txt`` is synthesized alone and taken through the stock
+OpenROAD flow, all from the one ``syn/config.mk`` and
+``syn/constraints.sdc``. Every port of a layout therefore takes the port
+budgets of the constraints, a maximum delay of 40% of the cycle and a minimum
+of 20 ps on each side. The units of up to about 40,000 cells are laid out
+whole at the large build's parameters. ``scp_dma``, ``scp_tcq`` and
+``scp_pack`` are laid out by their submodules at the large build's
+parameters, one layout for each module, and ``scp_dma`` and ``scp_pack`` are
+also laid out whole at the small build's parameters (``scp_dma_small``,
+``scp_pack_small``), which covers the logic between their parts. The list
 holds ``scp_ctx`` in both of its forms (``DECODER`` 0 in the encoder lane, 1
 in the decoder lane as ``scp_ctx_dec``). ``make pnr-unit PNR_UNIT=name`` lays
 out one line, and ``make pnr-table`` prints the tables again from the reports.
@@ -268,114 +270,125 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives each layout of the last ``make pnr`` (``make pnr-table``),
-from the RTL of commit ``5daee14``, with slacks in ps. Setup is the worst setup
-slack and hold the worst hold slack at the corner named, and TNS the sum of
-the negative slacks. 18 of the 26 layouts meet, and those marked FAIL failed or
-did not run.
+The table gives every layout of ``make pnr`` on the RTL of commit ``41bcecd``
+(``make pnr-table``), four at a time with one core each on a machine shared
+with the CI run, with slacks in ps. Setup is the worst setup slack and hold
+the worst hold slack at the corner named, and TNS the sum of the negative
+slacks. 28 of the 30 layouts meet, and the known issues give the cause of the
+two misses.
 
-===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
-layout                unit      how      synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
-===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
-scp_regs              scp_regs  whole    13,071      16,559       3,266     4      187      0      34      0      923      83      0        0   15      meets
-scp_sched             scp_sched whole    10,631      20,491       2,477     6      129      0      13      0      304      47      0        0   8       meets
-scp_dma_rd_issue      scp_dma   part x1  14,677      22,255       1,965     0      -25      -302   11      0      215      50      0        0   9       misses
-scp_dma_rd_slots      scp_dma   part x1  2,254       3,747        523       0      850      0      8       0      1215     31      0        0   5       meets
-scp_dma_landing       scp_dma   part x17 2,713       5,235        670       4      865      0      -80     -2372  1188     -132    0        0   6       misses
-scp_dma_block_parse   scp_dma   part x17 1,254       1,707        215       0      12       0      10      0      241      23      0        0   5       meets
-scp_dma_block_writer  scp_dma   part x8  4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   3       meets
-scp_dma_wr            scp_dma   part x1  5,604       13,012       823       0      86       0      21      0      278      69      0        0   6       meets
-scp_tcq_ingest        scp_tcq   part x1  20,320      23,726       3,770     0      8        0      16      0      227      47      0        0   12      meets
-scp_tcq_pool          scp_tcq   part x1  -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
-scp_tcq_prep          scp_tcq   part x1  2,428       2,960        431       0      104      0      15      0      348      29      0        0   5       meets
-scp_tcq_quant         scp_tcq   part x1  28,098      34,381       7,102     0      28       0      10      0      255      38      0        0   11      meets
-scp_tcq_trellis_front scp_tcq   part x1  50,051      67,026       6,845     0      135      0      9       0      905      39      0        0   16      meets
-scp_tcq_trellis_acs   scp_tcq   part x1  -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout did not finish
-scp_tcq_trellis_trace scp_tcq   part x1  3,255       4,001        429       0      -360     -45569 12      0      54       34      0        0   5       misses
-scp_tcq_trellis_out   scp_tcq   part x1  8,164       11,987       2,450     0      30       0      16      0      257      50      0        0   3       meets
-scp_sdh               scp_sdh   whole    13,872      18,667       3,179     0      113      0      12      0      298      39      0        0   8       meets
-scp_bin               scp_bin   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
-scp_ctx               scp_ctx   whole    99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   31      meets
-scp_ctx_dec           scp_ctx   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: not run
-scp_bace              scp_bace  whole    2,359       2,595        330       0      202      0      13      0      335      26      0        0   5       meets
-scp_rc                scp_rc    whole    11,914      13,891       1,587     0      62       0      27      0      857      71      0        0   9       meets
-scp_pack_ctl          scp_pack  part x1  33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   11      meets
-scp_pack_lane_writer  scp_pack  part x8  18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   6       meets
-scp_bacd              scp_bacd  whole    22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   14      meets
-scp_deq               scp_deq   whole    -           -            -         -      -        -      -       -      -        -       -        -   -       FAIL: layout failed
-===================== ========= ======== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ===========================
+===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
+layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
+===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
+scp_regs              scp_regs  whole              12,823      17,286       3,266     8      199      0      25      0      925      69      0        0   8       meets
+scp_sched             scp_sched whole              10,658      20,781       2,478     6      167      0      13      0      314      64      0        0   7       meets
+scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   7       meets
+scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   3       meets
+scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   4       meets
+scp_dma_block_parse   scp_dma   part x17           1,254       1,707        215       0      12       0      10      0      241      23      0        0   3       meets
+scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   4       meets
+scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   6       meets
+scp_dma_small         scp_dma   whole, small build 60,129      94,743       14,604    20     -38      -93    20      0      256      47      0        0   12      misses
+scp_tcq_ingest        scp_tcq   part x1            16,979      20,095       2,994     0      -6       -22    15      0      219      48      0        0   6       misses
+scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   7       meets
+scp_tcq_prep          scp_tcq   part x1            2,428       2,960        431       0      104      0      15      0      348      29      0        0   4       meets
+scp_tcq_quant         scp_tcq   part x1            25,797      31,500       6,336     0      26       0      9       0      253      36      0        0   6       meets
+scp_tcq_trellis_front scp_tcq   part x1            31,925      45,823       3,638     0      74       0      14      0      846      46      0        0   8       meets
+scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,358     0      112      0      14      0      1095     49      0        0   17      meets
+scp_tcq_trellis_trace scp_tcq   part x1            3,594       4,405        793       0      67       0      22      0      269      54      0        0   3       meets
+scp_tcq_trellis_out   scp_tcq   part x1            8,164       11,987       2,450     0      30       0      16      0      257      50      0        0   4       meets
+scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
+scp_tcq_trellis_store scp_tcq   part x1            5,292       14,063       1,320     24     454      0      3       0      1070     61      0        0   4       meets
+scp_sdh               scp_sdh   whole              13,872      18,667       3,179     0      113      0      12      0      298      39      0        0   4       meets
+scp_bin               scp_bin   whole              19,885      26,642       4,549     8      307      0      11      0      416      59      0        0   8       meets
+scp_ctx               scp_ctx   whole              99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   14      meets
+scp_ctx_dec           scp_ctx   whole              72,623      81,123       20,139    0      407      0      24      0      1005     65      0        0   12      meets
+scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
+scp_rc                scp_rc    whole              12,328      14,237       1,635     0      62       0      20      0      857      57      0        0   7       meets
+scp_pack_ctl          scp_pack  part x1            33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   8       meets
+scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   6       meets
+scp_pack_small        scp_pack  whole, small build 46,302      56,335       12,415    3      148      0      14      0      392      64      0        0   10      meets
+scp_bacd              scp_bacd  whole              22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   5       meets
+scp_deq               scp_deq   whole              14,138      17,611       3,179     8      116      0      15      0      292      47      0        0   7       meets
+===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
-The unit table adds each part as many times as the unit holds it, from the
-layouts that finished (the last column), and leaves out the logic between the
-parts.
+The unit table adds each part as many times as the unit holds it and leaves
+out the logic between the parts. The layouts at the small build's size are
+summed apart.
 
-========= =========== ============ ========= =======
-unit      synth cells routed cells registers layouts
-========= =========== ============ ========= =======
-scp_regs  13,071      16,559       3,266     1 of 1
-scp_sched 10,631      20,491       2,477     1 of 1
-scp_dma   123,982     204,828      27,708    6 of 6
-scp_tcq   112,316     144,081      21,027    6 of 8
-scp_sdh   13,872      18,667       3,179     1 of 1
-scp_bin   0           0            0         0 of 1
-scp_ctx   99,201      119,315      27,268    1 of 2
-scp_bace  2,359       2,595        330       1 of 1
-scp_rc    11,914      13,891       1,587     1 of 1
-scp_pack  184,324     213,826      49,927    2 of 2
-scp_bacd  22,360      26,051       3,687     1 of 1
-scp_deq   0           0            0         0 of 1
-========= =========== ============ ========= =======
+===================== =========== ============ ========= ========
+unit                  synth cells routed cells registers layouts
+===================== =========== ============ ========= ========
+scp_regs              12,823      17,286       3,266     1 of 1
+scp_sched             10,658      20,781       2,478     1 of 1
+scp_dma               124,161     209,091      27,737    6 of 6
+scp_dma, small build  60,129      94,743       14,604    1 of 1
+scp_tcq               210,043     275,013      28,536    10 of 10
+scp_sdh               13,872      18,667       3,179     1 of 1
+scp_bin               19,885      26,642       4,549     1 of 1
+scp_ctx               171,824     200,438      47,407    2 of 2
+scp_bace              2,359       2,595        330       1 of 1
+scp_rc                12,328      14,237       1,635     1 of 1
+scp_pack              184,324     213,826      49,927    2 of 2
+scp_pack, small build 46,302      56,335       12,415    1 of 1
+scp_bacd              22,360      26,051       3,687     1 of 1
+scp_deq               14,138      17,611       3,179     1 of 1
+===================== =========== ============ ========= ========
+
+The own logic of ``scp_tcq`` and ``scp_tcq_trellis``, synthesized with their
+parts as black boxes, is 2,058 cells with 297 registers and 93 cells with 14
+registers.
 
 Equivalence of routed netlists
 ------------------------------
 
-``make pnr-equiv PNR_UNIT=name`` proves a unit's routed netlist equal to its
+``make pnr-equiv PNR_UNIT=name`` proves a layout's routed netlist equal to its
 RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
-every unit laid out. The registers are taken as free rather than paired, and
-the proof starts after one cycle of reset. Each job has a wall budget of
-1,800 s, and only a proof passes. The table gives the verdict on every routed
-netlist that the layouts of ``make pnr`` had left at the time of the run
-(layouts up to commit ``8e723da``, whose RTL is that of ``5daee14``). The
-units were run one by one, with ``PNR_ROOT`` naming that layout's build
-folder, each job on one thread of a shared machine. Cells are the instances of
-the routed netlist, the RAM macros included.
+every layout. The registers are taken as free rather than paired, and the
+proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
+(``EQUIV_BUDGET``), and only a proof passes. The table gives the verdict on
+every routed netlist of the layouts above (RTL of commit ``41bcecd``), each
+job on one thread as its layout finished. ``scp_tcq_trellis_acs`` gave no
+answer within 1,800 s on one thread and was proved on two threads with a
+budget of 3,600 s.
 
-=========================== ========= ============ ======= ========
-Unit                        Cells     Verdict      Time    Memory
-=========================== ========= ============ ======= ========
-``scp_bacd``                26,651    equivalent   579 s   0.7 GB
-``scp_bace``                2,636     equivalent   12 s    0.1 GB
-``scp_bin``                 27,078    equivalent   90 s    0.4 GB
-``scp_ctx``                 119,773   equivalent   235 s   1.2 GB
-``scp_deq``                 17,272    equivalent   25 s    0.2 GB
-``scp_dma_block_parse``     1,720     equivalent   5 s     0.1 GB
-``scp_dma_block_writer``              no netlist
-``scp_dma_landing``         5,513     equivalent   5 s     0.1 GB
-``scp_dma_rd_issue``        22,593    equivalent   53 s    0.5 GB
-``scp_dma_rd_slots``        3,787     equivalent   9 s     0.1 GB
-``scp_dma_wr``              13,059    equivalent   47 s    0.2 GB
-``scp_pack_ctl``            41,611    equivalent   945 s   0.4 GB
-``scp_pack_lane_writer``    21,691    equivalent   61 s    0.4 GB
-``scp_rc``                  14,130    equivalent   62 s    0.4 GB
-``scp_regs``                17,220    equivalent   30 s    0.2 GB
-``scp_sched``               21,176    equivalent   31 s    0.2 GB
-``scp_sdh``                 18,708    equivalent   45 s    0.5 GB
-``scp_tcq_ingest``          23,752    equivalent   43 s    0.5 GB
-``scp_tcq_pool``            23,690    equivalent   99 s    0.3 GB
-``scp_tcq_prep``            2,985     equivalent   18 s    0.1 GB
-``scp_tcq_quant``           34,463    equivalent   141 s   0.7 GB
-``scp_tcq_trellis_acs``               no netlist
-``scp_tcq_trellis_front``   67,218    equivalent   503 s   1.5 GB
-``scp_tcq_trellis_out``               no netlist
-``scp_tcq_trellis_trace``   4,073     equivalent   21 s    0.1 GB
-=========================== ========= ============ ======= ========
+========================= ============ ========== =====
+Layout                    Routed cells Verdict    Time
+========================= ============ ========== =====
+``scp_bacd``              26,051       equivalent 170 s
+``scp_bace``              2,595        equivalent 5 s
+``scp_bin``               26,642       equivalent 239 s
+``scp_ctx``               119,315      equivalent 161 s
+``scp_ctx_dec``           81,123       equivalent 97 s
+``scp_deq``               17,611       equivalent 22 s
+``scp_dma_block_parse``   1,707        equivalent 4 s
+``scp_dma_block_writer``  5,975        equivalent 6 s
+``scp_dma_landing``       5,496        equivalent 4 s
+``scp_dma_rd_issue``      21,999       equivalent 48 s
+``scp_dma_rd_slots``      3,829        equivalent 5 s
+``scp_dma_small``         94,743       equivalent 52 s
+``scp_dma_wr``            13,012       equivalent 40 s
+``scp_pack_ctl``          41,018       equivalent 589 s
+``scp_pack_lane_writer``  21,601       equivalent 54 s
+``scp_pack_small``        56,335       equivalent 813 s
+``scp_rc``                14,237       equivalent 81 s
+``scp_regs``              17,286       equivalent 29 s
+``scp_sched``             20,781       equivalent 13 s
+``scp_sdh``               18,667       equivalent 46 s
+``scp_tcq_ingest``        20,095       equivalent 66 s
+``scp_tcq_pool``          23,961       equivalent 24 s
+``scp_tcq_prep``          2,960        equivalent 12 s
+``scp_tcq_quant``         31,500       equivalent 52 s
+``scp_tcq_trellis_acs``   113,463      equivalent 709 s
+``scp_tcq_trellis_front`` 45,823       equivalent 313 s
+``scp_tcq_trellis_out``   11,987       equivalent 11 s
+``scp_tcq_trellis_store`` 14,063       equivalent 4 s
+``scp_tcq_trellis_trace`` 4,405        equivalent 7 s
+``scp_tcq_weights``       6,756        equivalent 3 s
+========================= ============ ========== =====
 
-Every job that ran ended in a proof. ``scp_tcq_trellis_acs`` has no routed
-netlist, because its layout stopped in global placement, and the layouts of
-``scp_dma_block_writer`` and ``scp_tcq_trellis_out`` were still running at
-the time, so these three were not checked. A copy of the routed ``scp_sdh``
-with one ``AND2`` cell changed into an ``OR2`` was found not equivalent in
-365 s, and the checker named that cell as the cause.
+A copy of a routed ``scp_sdh`` with one ``AND2`` cell changed into an ``OR2``
+was found not equivalent, and the checker named that cell as the cause.
 
 Gate-level simulation
 ---------------------
