@@ -34,7 +34,7 @@ Sign-off
 The sign-off figures below are of the RTL of commit ``41bcecd``, and the
 results document gives them in full.
 
-- ``make pnr`` lays out 30 layouts, and 28 meet: every net routed, no router
+- ``make pnr`` lays out 30 layouts, and 29 meet: every net routed, no router
   DRC violation and no negative setup or hold slack at WC and BC.
 - ``scp_tcq_ingest`` misses setup at WC by 6 ps (TNS -22 ps), on the map
   word outputs (``quant_map_word_o``, ``walk_map_word_o``). The map read is a
@@ -45,14 +45,12 @@ results document gives them in full.
   whole encoder lane meets. Passing the map out of the intake and reading it
   in the two consumers would remove the path without a cycle. A layout with a
   setup margin of 50 ps gave -8 ps.
-- ``scp_dma_small``, the whole DMA at the small build's size, misses setup at
-  WC by 38 ps (TNS -93 ps), from a lane read request input (``rd_req_i``)
-  through the read issue's address adder to ``u_rd_issue.last_q``. The same
-  layout of the RTL one commit earlier, which differs only in the read slots'
-  flush select, met with 16 ps, and the read issue alone meets with 38 ps, so
-  the path sits at the edge of the 60% of the cycle that the input budget
-  leaves. In the design the request comes from the top's register slice, and
-  the large build's crossing run meets with 104 ps on this path.
+- ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
+  settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
+  a lane read request input through the read issue's address adder, which
+  gets 60% of the cycle after the input budget. In the design the request
+  comes from the top's register slice, and the large build's crossing run
+  meets on this path with 104 ps.
 - The logic of ``scp_tcq``'s own top module (2,058 cells and 297 registers,
   synthesized with its parts as black boxes) and of ``scp_tcq_trellis``'s
   (93 cells and 14 registers) is not covered by a layout. The logic between

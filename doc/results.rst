@@ -271,11 +271,14 @@ cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
 The table gives every layout of ``make pnr`` on the RTL of commit ``41bcecd``
-(``make pnr-table``), four at a time with one core each on a machine shared
-with the CI run, with slacks in ps. Setup is the worst setup slack and hold
-the worst hold slack at the corner named, and TNS the sum of the negative
-slacks. 28 of the 30 layouts meet, and the known issues give the cause of the
-two misses.
+with the layout settings of commit ``dce9dbf`` (``make pnr-table``), four at a
+time with one core each on a machine shared with the CI run, with slacks in
+ps. Setup is the worst setup slack and hold the worst hold slack at the corner
+named, and TNS the sum of the negative slacks. 29 of the 30 layouts meet, and
+the known issues give the cause of the miss. ``scp_dma_small`` ran again
+after its line got a setup margin of 50 ps, with which it meets. Without it,
+the same netlist missed setup by 38 ps on a path from a lane read request
+input.
 
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
@@ -288,7 +291,7 @@ scp_dma_landing       scp_dma   part x17           2,713       5,496        670 
 scp_dma_block_parse   scp_dma   part x17           1,254       1,707        215       0      12       0      10      0      241      23      0        0   3       meets
 scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   4       meets
 scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   6       meets
-scp_dma_small         scp_dma   whole, small build 60,129      94,743       14,604    20     -38      -93    20      0      256      47      0        0   12      misses
+scp_dma_small         scp_dma   whole, small build 60,129      95,995       14,604    20     20       0      12      0      298      63      0        0   12      meets
 scp_tcq_ingest        scp_tcq   part x1            16,979      20,095       2,994     0      -6       -22    15      0      219      48      0        0   6       misses
 scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   7       meets
 scp_tcq_prep          scp_tcq   part x1            2,428       2,960        431       0      104      0      15      0      348      29      0        0   4       meets
@@ -322,7 +325,7 @@ unit                  synth cells routed cells registers layouts
 scp_regs              12,823      17,286       3,266     1 of 1
 scp_sched             10,658      20,781       2,478     1 of 1
 scp_dma               124,161     209,091      27,737    6 of 6
-scp_dma, small build  60,129      94,743       14,604    1 of 1
+scp_dma, small build  60,129      95,995       14,604    1 of 1
 scp_tcq               210,043     275,013      28,536    10 of 10
 scp_sdh               13,872      18,667       3,179     1 of 1
 scp_bin               19,885      26,642       4,549     1 of 1
@@ -366,7 +369,7 @@ Layout                    Routed cells Verdict    Time
 ``scp_dma_landing``       5,496        equivalent 4 s
 ``scp_dma_rd_issue``      21,999       equivalent 48 s
 ``scp_dma_rd_slots``      3,829        equivalent 5 s
-``scp_dma_small``         94,743       equivalent 52 s
+``scp_dma_small``         95,995       equivalent 18 s
 ``scp_dma_wr``            13,012       equivalent 40 s
 ``scp_pack_ctl``          41,018       equivalent 589 s
 ``scp_pack_lane_writer``  21,601       equivalent 54 s
