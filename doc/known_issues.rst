@@ -5,7 +5,7 @@ Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. No test is listed in
 ``dv/tests/known_failing.txt``, and the regression of the CI run of commit
-``fd5e674`` passed all of its 127 runs.
+``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
 
 Missed targets
 --------------
@@ -18,15 +18,17 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI on eight cores misses its half-hour aim. The run of commit ``fd5e674``
-  passed in 1,949 s against 1,800 s, with one example simulation and one
-  equivalence job beside it, and its mutant rows ended about 250 s after the
-  regression.
-- CI on two cores misses its aim of 5,400 s. The 12,487 s of CPU time of the
-  eight-core run need at least 6,250 s on two idle cores, and the one two-core
-  run (commit ``8fcc46d``, on a loaded machine, with counters still in the
-  large testbench) took 7,836 s. A loaded two-core machine could pass the
-  7,200 s limit of a CI run.
+- CI on eight cores misses its half-hour aim. The run of commit ``0a09918``
+  took 1,924 s against 1,800 s, with the regression as its critical path
+  (1,915 s), and 10,746 s of CPU time against the aim of 9,000 s. The large
+  suite on the macro testbench, which counts cover points, takes about 13%
+  more CPU time than on the plain large testbench, which offsets most of what
+  the one large build saves.
+- CI on two cores has not been measured to the end. A run restricted to two
+  cores was stopped after 3,960 s with 42 of the 130 tests run, while the
+  mutant step, at lower priority, was still building its testbench. By CPU
+  time it needs at least 5,373 s against the aim of 5,400 s, and a loaded
+  two-core machine could pass the 7,200 s limit of a CI run.
 
 Sign-off
 --------
@@ -89,8 +91,8 @@ results document gives them in full.
 Coverage
 --------
 
-378 of the 387 cover points were hit in the regression of the CI run of
-commit ``fd5e674``. The nine others are listed with their reasons in
+379 of the 388 cover points were hit in the regression of the CI run of
+commit ``0a09918``. The nine others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 
@@ -115,6 +117,9 @@ coverage data.
   stop with a decode error before they write. Two encoder reports never met in
   one cycle, because each follows its own slot's length write on the one write
   address channel, and a read request slice never holds a request.
+- An allocation of a read slot in the cycle its client is flushed
+  (``alloc_in_flush``) is reached only by the DMA's unit testbench, and the
+  coverage report reads only the top-level suites.
 - A trellis traceback that starts as the levels of the block before leave
   (``trace_back_to_back``) is reached only by the trellis unit testbench, 10
   times with seed 1, and the coverage report reads only the top-level suites.

@@ -353,7 +353,8 @@ proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
 every routed netlist of the layouts above (RTL of commit ``41bcecd``), each
 job on one thread as its layout finished. ``scp_tcq_trellis_acs`` gave no
 answer within 1,800 s on one thread and was proved on two threads with a
-budget of 3,600 s.
+budget of 3,600 s, and ``scp_dma_small``'s second layout was proved on four
+threads.
 
 ========================= ============ ========== =====
 Layout                    Routed cells Verdict    Time
@@ -416,24 +417,27 @@ Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from the
-regression of the CI run of commit ``fd5e674`` (``make test COVERAGE=1`` and
-then ``make coverage-report``), 127 runs with none known failing. Lines and
+regression of the CI run of commit ``0a09918`` (``make test COVERAGE=1`` and
+then ``make coverage-report``), 130 runs with none known failing. Lines and
 branches come from the small build's runs alone, and the cover points from the
 small and macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.42% (1,374 of 1,396)
-branches             90%      97.89% (1,760 of 1,798)
-cover points hit     all      378 of 387
+lines                90%      98.44% (1,386 of 1,408)
+branches             90%      97.90% (1,770 of 1,808)
+cover points hit     all      379 of 388
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
 (94.66%) and ``scp_bacd`` in branches (95.24%). Lines and branches that are
 elaborated only in the large or macro build are not counted. The nine cover
 points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues.
+``dv/coverage/known_misses.txt`` and in the known issues. In the CI run the
+report failed on ``scp_dma_rd_slots.alloc_in_flush``, a cover point added
+with the registered read allocation that only the DMA's unit testbench
+reaches. With that point listed, the report on the same data passes.
 
 Mutants
 -------
