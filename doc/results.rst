@@ -17,7 +17,7 @@ input starvation counted against the unit. The ``throughput`` test of
 latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
 quantizer. Each range covers the lanes of a build. The logs are
 ``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
-The figures are from the regression of the CI run of commit ``fd5e674``.
+The figures are from the regression of the CI run of commit ``0a09918``.
 
 ============================================= ======== ============== ==============
 Figure                                        Target   Large build    Small build
