@@ -27,7 +27,7 @@ TCQ quantizer, coefficients a counted cycle   1.8      1.825 to 1.906 1.868 to 1
 encoder coder, bins a counted cycle           1.5      2.804 to 2.825 2.810 to 2.820
 decoder, bins a counted cycle                 1.2      2.611 to 2.637 2.626 to 2.637
 quantizer, coefficients an eligible cycle              1.904 to 1.962 1.904 to 1.923
-TCQ quantizer, coefficients an eligible cycle          1.904 to 1.948 1.904 to 1.919
+TCQ quantizer, coefficients an eligible cycle          1.904 to 1.947 1.904 to 1.919
 ============================================= ======== ============== ==============
 
 The rates over eligible cycles leave input starvation out and are printed as a
