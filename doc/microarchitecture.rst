@@ -193,7 +193,13 @@ group map of 256 entries. The
 groups of a block arrive in raster order, so group ``g`` of a block is map
 entry ``base + g``, where ``base`` is the map position when the block's header
 was taken. The group walk and the quantizer look each group up in the map, one
-cycle ahead of their reads. The quantizer frees a group's word when it has
+cycle ahead of their reads. Each of them holds its own copy of the map
+(``scp_tcq_map``) beside its lookup, so that no lookup runs from one part to
+another. The intake registers each new entry and sends it to both copies, which
+write it a cycle after the intake takes the word. A block's groups are looked
+up only after the block has landed, several cycles after its last entry,
+so the extra cycle never shows, and an assertion in each reader checks that no
+lookup meets an entry still being written. The quantizer frees a group's word when it has
 finished the group, and the walk frees the words of the groups ahead of the
 first coded group, which the quantizer never reads. Up to two words are freed
 a cycle.

@@ -45,6 +45,7 @@ rtl/enc/scp_tcq_trellis_store.sv
 rtl/enc/scp_tcq_trellis.sv
 rtl/enc/scp_tcq_weights.sv
 rtl/enc/scp_tcq.sv
+rtl/enc/scp_tcq_map.sv
 rtl/enc/scp_tcq_ingest.sv
 rtl/enc/scp_tcq_pool.sv
 rtl/enc/scp_tcq_prep.sv

@@ -140,35 +140,34 @@ module scp_tcq
   end
 
   // Intake
-  logic                            row_we;
-  logic         [             1:0] row_bank;
-  logic         [ POOL_ADDR_W-1:0] row_addr;
-  logic         [  ROW_WORD_W-1:0] row_data;
-  logic                            max_we;
-  logic         [ POOL_ADDR_W-1:0] max_waddr;
-  logic         [            31:0] max_wdata;
-  logic                            max_re;
-  logic         [ POOL_ADDR_W-1:0] max_raddr;
-  logic         [            31:0] max_rdata;
-  logic                            group_re;
-  logic         [ POOL_ADDR_W-1:0] group_addr;
-  logic         [GROUP_WORD_W-1:0] group_data;
-  logic         [             1:0] free_valid;
+  logic                                             row_we;
+  logic         [             1:0]                  row_bank;
+  logic         [ POOL_ADDR_W-1:0]                  row_addr;
+  logic         [  ROW_WORD_W-1:0]                  row_data;
+  logic                                             max_we;
+  logic         [ POOL_ADDR_W-1:0]                  max_waddr;
+  logic         [            31:0]                  max_wdata;
+  logic                                             max_re;
+  logic         [ POOL_ADDR_W-1:0]                  max_raddr;
+  logic         [            31:0]                  max_rdata;
+  logic                                             group_re;
+  logic         [ POOL_ADDR_W-1:0]                  group_addr;
+  logic         [GROUP_WORD_W-1:0]                  group_data;
+  logic         [             1:0]                  free_valid;
   logic         [             1:0][POOL_ADDR_W-1:0] free_word;
-  logic         [  MAP_ADDR_W-1:0] walk_map_addr;
-  logic         [ POOL_ADDR_W-1:0] walk_map_word;
-  logic         [  MAP_ADDR_W-1:0] quant_map_addr;
-  logic         [ POOL_ADDR_W-1:0] quant_map_word;
-  logic         [  MAP_ADDR_W-1:0] map_head;
-  logic                            map_alloc;
-  logic                            block_valid;
-  block_hdr_t                      block_hdr;
-  logic         [  MAP_ADDR_W-1:0] block_base;
-  logic                            block_take;
-  logic         [            31:0] landed;
-  logic                            ingest_done;
-  logic                            ingest_end_ok;
-  tile_status_t                    ingest_status;
+  logic                                             map_we;
+  logic         [  MAP_ADDR_W-1:0]                  map_waddr;
+  logic         [ POOL_ADDR_W-1:0]                  map_wdata;
+  logic         [  MAP_ADDR_W-1:0]                  map_head;
+  logic                                             map_alloc;
+  logic                                             block_valid;
+  block_hdr_t                                       block_hdr;
+  logic         [  MAP_ADDR_W-1:0]                  block_base;
+  logic                                             block_take;
+  logic         [            31:0]                  landed;
+  logic                                             ingest_done;
+  logic                                             ingest_end_ok;
+  tile_status_t                                     ingest_status;
 
   scp_tcq_ingest u_ingest (
       .clk_i          (clk_i),
@@ -178,12 +177,11 @@ module scp_tcq
       .rd_item_valid_i(rd_item_valid_i),
       .rd_item_ready_o(rd_item_ready_o),
       .rd_item_i      (rd_item_i),
-      .free_valid_i    (free_valid),
-      .free_word_i     (free_word),
-      .walk_map_addr_i (walk_map_addr),
-      .walk_map_word_o (walk_map_word),
-      .quant_map_addr_i(quant_map_addr),
-      .quant_map_word_o(quant_map_word),
+      .free_valid_i   (free_valid),
+      .free_word_i    (free_word),
+      .map_we_o       (map_we),
+      .map_waddr_o    (map_waddr),
+      .map_wdata_o    (map_wdata),
       .row_we_o       (row_we),
       .row_bank_o     (row_bank),
       .row_addr_o     (row_addr),
@@ -314,8 +312,9 @@ module scp_tcq
       .block_base_i (block_base),
       .block_last_i (block_last),
       .block_take_o (block_take),
-      .map_addr_o   (walk_map_addr),
-      .map_word_i   (walk_map_word),
+      .map_we_i     (map_we),
+      .map_waddr_i  (map_waddr),
+      .map_wdata_i  (map_wdata),
       .free_valid_o (free_valid[1]),
       .free_word_o  (free_word[1]),
       .max_re_o     (max_re),
@@ -340,14 +339,14 @@ module scp_tcq
       .rec_shift9_o (rec_shift9)
   );
 
-  logic                            tcq;
-  logic                            quant_eligible;
-  logic                            trellis_take_ok;
-  logic                            tap_valid;
-  scp_tcq_trellis_pkg::tap_t       tap;
-  logic                            quant_valid;
-  logic                            quant_ready;
-  tq_item_t                        quant_item;
+  logic                      tcq;
+  logic                      quant_eligible;
+  logic                      trellis_take_ok;
+  logic                      tap_valid;
+  scp_tcq_trellis_pkg::tap_t tap;
+  logic                      quant_valid;
+  logic                      quant_ready;
+  tq_item_t                  quant_item;
 
   // Register the mode, so that the output select does not run from a port. The frame
   // parameters are latched long before the first tile starts.
@@ -389,8 +388,9 @@ module scp_tcq
       .group_re_o     (group_re),
       .group_addr_o   (group_addr),
       .group_data_i   (group_data),
-      .map_addr_o     (quant_map_addr),
-      .map_word_i     (quant_map_word),
+      .map_we_i       (map_we),
+      .map_waddr_i    (map_waddr),
+      .map_wdata_i    (map_wdata),
       .free_valid_o   (free_valid[0]),
       .free_word_o    (free_word[0]),
       .item_valid_o   (quant_valid),
@@ -413,10 +413,10 @@ module scp_tcq
     trellis_tap.pair = tap.pair && tcq;
   end
 
-  logic        trellis_quant_ready;
-  logic        trellis_valid;
-  tq_item_t    trellis_item;
-  logic [31:0] merge_count;
+  logic            trellis_quant_ready;
+  logic            trellis_valid;
+  tq_item_t        trellis_item;
+  logic     [31:0] merge_count;
 
   scp_tcq_trellis u_trellis (
       .clk_i         (clk_i),
@@ -479,9 +479,9 @@ module scp_tcq
   `SCP_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
   `SCP_ASSERT_KNOWN(rd_item_ready_known, rd_item_ready_o)
   `SCP_ASSERT(retire_wait_met, block_take |-> prep_index_q <= retired_q + 32'(RETIRE_LAG - 1))
-  `SCP_ASSERT(merge_after_retire,
-              shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1)
-              && merge_count >= 32'(RETIRE_LAG))
+  `SCP_ASSERT(
+      merge_after_retire,
+      shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1) && merge_count >= 32'(RETIRE_LAG))
   // A TCQ block waiting for the context copy waits like one held by the retirement wait,
   // because blocks 0 to 3 are rated from the copied table
   assign perf_eligible_o = quant_eligible && (!tcq || shadow_ready_i);

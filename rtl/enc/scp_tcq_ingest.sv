@@ -5,42 +5,40 @@ module scp_tcq_ingest
 #(
     parameter int unsigned QUEUE_DEPTH = 8
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                tile_start_i,
-    input  logic         [            2:0][7:0][8*WEIGHT_W-1:0] weights_i,
-    input  logic                                                rd_item_valid_i,
-    output logic                                                rd_item_ready_o,
-    input  rd_item_t                                            rd_item_i,
-    input  logic         [            1:0]                      free_valid_i,
-    input  logic         [            1:0][ POOL_ADDR_W-1:0]    free_word_i,
-    input  logic         [ MAP_ADDR_W-1:0]                      walk_map_addr_i,
-    output logic         [POOL_ADDR_W-1:0]                      walk_map_word_o,
-    input  logic         [ MAP_ADDR_W-1:0]                      quant_map_addr_i,
-    output logic         [POOL_ADDR_W-1:0]                      quant_map_word_o,
-    output logic                                                row_we_o,
-    output logic         [            1:0]                      row_bank_o,
-    output logic         [POOL_ADDR_W-1:0]                      row_addr_o,
-    output logic         [ ROW_WORD_W-1:0]                      row_data_o,
-    output logic                                                max_we_o,
-    output logic         [POOL_ADDR_W-1:0]                      max_waddr_o,
-    output logic         [           31:0]                      max_wdata_o,
-    output logic                                                block_valid_o,
-    output block_hdr_t                                          block_hdr_o,
-    output logic         [ MAP_ADDR_W-1:0]                      block_base_o,
-    input  logic                                                block_pop_i,
-    output logic         [ MAP_ADDR_W-1:0]                      map_head_o,
-    output logic                                                alloc_o,
-    output logic         [           31:0]                      landed_o,
-    output logic                                                done_o,
-    output logic                                                end_ok_o,
-    output tile_status_t                                        status_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic                                                            tile_start_i,
+    input  logic         [            2:0][            7:0][8*WEIGHT_W-1:0] weights_i,
+    input  logic                                                            rd_item_valid_i,
+    output logic                                                            rd_item_ready_o,
+    input  rd_item_t                                                        rd_item_i,
+    input  logic         [            1:0]                                  free_valid_i,
+    input  logic         [            1:0][POOL_ADDR_W-1:0]                 free_word_i,
+    output logic                                                            map_we_o,
+    output logic         [ MAP_ADDR_W-1:0]                                  map_waddr_o,
+    output logic         [POOL_ADDR_W-1:0]                                  map_wdata_o,
+    output logic                                                            row_we_o,
+    output logic         [            1:0]                                  row_bank_o,
+    output logic         [POOL_ADDR_W-1:0]                                  row_addr_o,
+    output logic         [ ROW_WORD_W-1:0]                                  row_data_o,
+    output logic                                                            max_we_o,
+    output logic         [POOL_ADDR_W-1:0]                                  max_waddr_o,
+    output logic         [           31:0]                                  max_wdata_o,
+    output logic                                                            block_valid_o,
+    output block_hdr_t                                                      block_hdr_o,
+    output logic         [ MAP_ADDR_W-1:0]                                  block_base_o,
+    input  logic                                                            block_pop_i,
+    output logic         [ MAP_ADDR_W-1:0]                                  map_head_o,
+    output logic                                                            alloc_o,
+    output logic         [           31:0]                                  landed_o,
+    output logic                                                            done_o,
+    output logic                                                            end_ok_o,
+    output tile_status_t                                                    status_o
 );
 
   `include "scp_assert.svh"
 
   localparam int unsigned QueuePtrW = $clog2(QUEUE_DEPTH);
-  localparam int unsigned MapDepth = 2 * POOL_WORDS;
 
   typedef struct packed {
     logic [1:0]             bank;
@@ -61,8 +59,8 @@ module scp_tcq_ingest
   } max_tag_t;
 
   // Block queue
-  block_hdr_t                             queue_hdr_q   [QUEUE_DEPTH];
-  logic           [ MAP_ADDR_W-1:0]       queue_base_q  [QUEUE_DEPTH];
+  block_hdr_t                             queue_hdr_q  [QUEUE_DEPTH];
+  logic           [ MAP_ADDR_W-1:0]       queue_base_q [QUEUE_DEPTH];
   logic           [    QueuePtrW:0]       queue_wr_q;
   logic           [    QueuePtrW:0]       queue_rd_q;
   logic                                   queue_full;
@@ -70,9 +68,11 @@ module scp_tcq_ingest
   // Free pool words and the group map
   logic           [ POOL_WORDS-1:0]       free_q;
   logic                                   free_any;
-  logic           [POOL_ADDR_W-1:0]       map_q         [MapDepth];
   logic           [ MAP_ADDR_W-1:0]       map_head_q;
-  logic           [POOL_ADDR_W-1:0]       column_word_q [8];
+  logic                                   map_we_q;
+  logic           [ MAP_ADDR_W-1:0]       map_waddr_q;
+  logic           [POOL_ADDR_W-1:0]       map_wdata_q;
+  logic           [POOL_ADDR_W-1:0]       column_word_q[          8];
   logic                                   alloc;
   logic           [POOL_ADDR_W-1:0]       alloc_word;
   logic           [POOL_ADDR_W-1:0]       row_word;
@@ -218,12 +218,30 @@ module scp_tcq_ingest
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       column_word_q[column_q] <= alloc_word;
-      map_q[map_head_q] <= alloc_word;
     end
   end
 
-  assign walk_map_word_o  = map_q[walk_map_addr_i];
-  assign quant_map_word_o = map_q[quant_map_addr_i];
+  // Send each map entry to the copies in the group walk and the quantizer. They
+  // hold the map beside their own lookups, so that no lookup crosses this part,
+  // and they write it a cycle late. A block's groups are looked up only after
+  // the block has landed, several cycles after its last entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_we_q    <= 1'b0;
+      map_waddr_q <= '0;
+      map_wdata_q <= '0;
+    end else begin
+      map_we_q <= alloc;
+      if (alloc) begin
+        map_waddr_q <= map_head_q;
+        map_wdata_q <= alloc_word;
+      end
+    end
+  end
+
+  assign map_we_o    = map_we_q;
+  assign map_waddr_o = map_waddr_q;
+  assign map_wdata_o = map_wdata_q;
 
   // Mark taken words, and return freed ones, up to two a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin

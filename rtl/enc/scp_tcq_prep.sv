@@ -13,8 +13,9 @@ module scp_tcq_prep
     input  logic       [ MAP_ADDR_W-1:0] block_base_i,
     input  logic                         block_last_i,
     output logic                         block_take_o,
-    output logic       [ MAP_ADDR_W-1:0] map_addr_o,
-    input  logic       [POOL_ADDR_W-1:0] map_word_i,
+    input  logic                         map_we_i,
+    input  logic       [ MAP_ADDR_W-1:0] map_waddr_i,
+    input  logic       [POOL_ADDR_W-1:0] map_wdata_i,
     output logic                         free_valid_o,
     output logic       [POOL_ADDR_W-1:0] free_word_o,
     output logic                         max_re_o,
@@ -167,8 +168,21 @@ module scp_tcq_prep
   end
 
   // Find each group's pool word in the map, then read its maximum
-  assign map_addr_o = rec_base_o + MAP_ADDR_W'({walk_y_q, 3'b000} >> (2'd3 - width_log_q))
+  logic [ MAP_ADDR_W-1:0] map_addr;
+  logic [POOL_ADDR_W-1:0] map_word;
+
+  assign map_addr = rec_base_o + MAP_ADDR_W'({walk_y_q, 3'b000} >> (2'd3 - width_log_q))
       + MAP_ADDR_W'(walk_x_q);
+
+  scp_tcq_map u_map (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (map_we_i),
+      .waddr_i(map_waddr_i),
+      .wdata_i(map_wdata_i),
+      .raddr_i(map_addr),
+      .rdata_o(map_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,7 +199,7 @@ module scp_tcq_prep
     map_tag_q.x     <= walk_x_q;
     map_tag_q.y     <= walk_y_q;
     map_tag_q.last  <= (walk_group_q == '0);
-    map_tag_q.word  <= map_word_i;
+    map_tag_q.word  <= map_word;
     read_tag_q      <= map_tag_q;
   end
 
@@ -283,7 +297,7 @@ module scp_tcq_prep
   // Free the words of the groups ahead of the first coded one, which the
   // quantizer never reads
   assign free_valid_o = flag_valid && pending_q && !flag_nonzero && !found_q;
-  assign free_word_o  = flag_tag.word;
+  assign free_word_o = flag_tag.word;
 
   // Offer a coded block as soon as its last coded group is known. The walk
   // runs ahead of the quantizer from there, and the remaining flags follow.
@@ -298,6 +312,7 @@ module scp_tcq_prep
   `SCP_ASSERT(early_take_coded, rec_take_i && pending_q |-> found_q)
   `SCP_ASSERT(flag_in_block, flag_valid |-> pending_q)
   `SCP_ASSERT(shift_in_range, start |-> (shift9 >= 6'd10 && shift9 <= 6'd32))
+  `SCP_ASSERT(map_entry_written, walk_q && map_we_i |-> map_addr != map_waddr_i)
   `SCP_COVER(empty_block, rec_valid_q && !found_q)
   `SCP_COVER(early_take, rec_take_i && pending_q)
   `SCP_COVER(skipped_group_freed, free_valid_o)

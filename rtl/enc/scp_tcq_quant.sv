@@ -35,8 +35,9 @@ module scp_tcq_quant
     output logic                                                 group_re_o,
     output logic         [ POOL_ADDR_W-1:0]                      group_addr_o,
     input  logic         [GROUP_WORD_W-1:0]                      group_data_i,
-    output logic         [  MAP_ADDR_W-1:0]                      map_addr_o,
-    input  logic         [ POOL_ADDR_W-1:0]                      map_word_i,
+    input  logic                                                 map_we_i,
+    input  logic         [  MAP_ADDR_W-1:0]                      map_waddr_i,
+    input  logic         [ POOL_ADDR_W-1:0]                      map_wdata_i,
     output logic                                                 free_valid_o,
     output logic         [ POOL_ADDR_W-1:0]                      free_word_o,
     output logic                                                 item_valid_o,
@@ -80,6 +81,8 @@ module scp_tcq_quant
 
   logic  [            2:0] step_x;
   logic  [            2:0] step_y;
+  logic  [ MAP_ADDR_W-1:0] map_addr;
+  logic  [POOL_ADDR_W-1:0] map_word;
   logic                    group_coded;
   logic  [            1:0] need;
   logic                    room;
@@ -168,7 +171,7 @@ module scp_tcq_quant
         group_q <= group_q - 1'b1;
         x_q     <= step_x;
         y_q     <= step_y;
-        word_q  <= map_word_i;
+        word_q  <= map_word;
         if (group_q == '0) begin
           active_q <= 1'b0;
         end
@@ -204,12 +207,22 @@ module scp_tcq_quant
   // word is looked up in the map while this one is quantized.
   assign group_re_o = issue_pair && (pair_q == '0);
   assign group_addr_o = word_q;
-  assign map_addr_o = blk_base_q + MAP_ADDR_W'({step_y, 3'b000} >> (2'd3 - width_log_q))
+  assign map_addr = blk_base_q + MAP_ADDR_W'({step_y, 3'b000} >> (2'd3 - width_log_q))
       + MAP_ADDR_W'(step_x);
+
+  scp_tcq_map u_map (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (map_we_i),
+      .waddr_i(map_waddr_i),
+      .wdata_i(map_wdata_i),
+      .raddr_i(map_addr),
+      .rdata_o(map_word)
+  );
 
   // Free each group's word once it is done
   assign free_valid_o = group_done;
-  assign free_word_o = word_q;
+  assign free_word_o  = word_q;
 
   // Output reservations
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,6 +434,8 @@ module scp_tcq_quant
   `SCP_ASSERT(coded_last_group, take_coded |-> rec_flags_i[rec_group_i])
   `SCP_ASSERT(uncoded_no_flags, take_solo |-> rec_flags_i == '0)
   `SCP_ASSERT(shift_in_range, issue_pair |-> (blk_shift9_q >= 6'd10 && blk_shift9_q <= 6'd32))
+  `SCP_ASSERT(map_entry_written,
+              group_done && (group_q != '0) && map_we_i |-> map_addr != map_waddr_i)
   `SCP_COVER(zero_group, issue_zero)
   `SCP_COVER(back_to_back, take_coded && active_q)
 
