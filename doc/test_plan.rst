@@ -225,7 +225,9 @@ and compiles each testbench with N/2 jobs, and ``make mutants`` runs N/2 rows
 at a time, two at least in both cases. A mutant row compiles with two jobs on
 more than four cores and with one otherwise. Each step's log is printed when
 the step ends, with its time and the CPU time of every process that it
-started, and the run ends with its total time.
+started, and the run ends with its total time. The script installs the
+compilers and ccache when they are missing, and stops when Verilator, slang or
+SymbiYosys is missing.
 
 Line and branch counters are compiled into the small testbench alone
 (``small_COVERAGE`` in the ``Makefile``), because they more than double a
@@ -252,6 +254,37 @@ start-up (the ``__Slow`` files) is compiled without optimization
 are compiled without optimization. The mutant rows use a small testbench of
 their own without coverage, compiled one generated file at a time so that a
 fault recompiles only what it changes (Mutants).
+
+Three changes cut the CPU time of a run. The large suite moved to the macro
+testbench, so the plain large testbench is no longer built. The top-level
+testbenches compile in groups. The mutant step runs no test for a row proved
+equivalent or waived and runs eleven rows on the unit testbench that kills
+them (Mutants). The table compares the ``.ci/run`` of commit ``fd5e674``, the
+last before these changes, with that of commit ``0a09918``, both on eight
+cores.
+
+=========================== ============== ==============
+CPU time (s)                ``fd5e674``    ``0a09918``
+=========================== ============== ==============
+large testbench build       848            not built
+small testbench build       463            333
+macro testbench build       861            619
+mutant step                 4,238          2,251
+=========================== ============== ==============
+
+A cover point that no top-level suite reaches fails the coverage step until
+it is listed in ``dv/coverage/known_misses.txt``. In the run of commit
+``0a09918``, made from a clean clone with an empty home folder, the step
+failed on ``scp_dma_rd_slots.alloc_in_flush``, which was new and which only
+the DMA's unit testbench reaches. With the point listed for that reason, the
+report on the same data passed.
+
+To measure a run on two cores, restrict it with ``taskset -c 0,1 .ci/run``.
+The one such run, of commit ``41bcecd``, shared the machine with layouts on
+the other cores and was stopped before its end, with lint, elaboration and
+the proofs passed and the regression and the mutant step still running. The
+known issues (Missed targets) give how far it got and the CPU time that a
+two-core run needs.
 
 Rate-distortion sets
 --------------------
