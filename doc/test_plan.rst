@@ -255,29 +255,14 @@ are compiled without optimization. The mutant rows use a small testbench of
 their own without coverage, compiled one generated file at a time so that a
 fault recompiles only what it changes (Mutants).
 
-Three changes cut the CPU time of a run. The large suite moved to the macro
-testbench, so the plain large testbench is no longer built. The top-level
-testbenches compile in groups. The mutant step runs no test for a row proved
-equivalent or waived and runs eleven rows on the unit testbench that kills
-them (Mutants). The table compares the ``.ci/run`` of commit ``fd5e674``, the
-last before these changes, with that of commit ``0a09918``, both on eight
-cores.
-
-=========================== ============== ==============
-CPU time (s)                ``fd5e674``    ``0a09918``
-=========================== ============== ==============
-large testbench build       848            not built
-small testbench build       463            333
-macro testbench build       861            619
-mutant step                 4,238          2,251
-=========================== ============== ==============
-
-A cover point that no top-level suite reaches fails the coverage step until
-it is listed in ``dv/coverage/known_misses.txt``. In the run of commit
-``0a09918``, made from a clean clone with an empty home folder, the step
-failed on ``scp_dma_rd_slots.alloc_in_flush``, which was new and which only
-the DMA's unit testbench reaches. With the point listed for that reason, the
-report on the same data passed.
+Three changes cut the CPU time of a run. The large suite runs on the macro
+testbench, so the plain large testbench is not built. The top-level
+testbenches compile in eight groups of generated files, so that the headers
+are parsed once a group. The mutant step runs no test for a row proved
+equivalent or waived, and runs eleven rows on the unit testbench that kills
+them (Mutants). A cover point that no top-level suite reaches fails the
+coverage step until it is listed, with its reason, in
+``dv/coverage/known_misses.txt``.
 
 To measure a run on two cores, restrict it with ``taskset -c 0,1 .ci/run``.
 The one such run, of commit ``41bcecd``, shared the machine with layouts on
