@@ -132,9 +132,6 @@ Mutants
   runs no test for a proved or waived row and only checks that its line still
   holds the table's old text, so a later change elsewhere in a unit that holds
   a proved row needs ``make mutants-equiv`` again, which CI does not run.
-- The trellis unit testbench's script (``dv/unit/tcq/run_trellis.sh``) does
-  not yet build from a changed copy of the RTL. No mutant row names it, and a
-  row moved to it would run on the unchanged design and survive.
 - Row 20 (``scp_bin``) survives and is waived. A group reaches pass 2 only
   with a level above 3, so its sign count is never 0 or 31, and a proof would
   need that invariant across the group record of ``scp_bin_prep``.
