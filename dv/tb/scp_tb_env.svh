@@ -1258,6 +1258,8 @@ class scp_tb_env;
       vif.d_bins[i]    = 0;
       vif.d_cycles[i]  = 0;
       vif.d_counted[i] = 0;
+      vif.q_first[i]   = 0;
+      vif.q_last[i]    = 0;
     end
   endfunction
 
@@ -1268,6 +1270,7 @@ class scp_tb_env;
   `include "scp_tb_tests_reset.svh"
   `include "scp_tb_tests_cover.svh"
   `include "scp_tb_tests_slice.svh"
+  `include "scp_tb_tests_edges.svh"
 
   task run_test(string name);
     case (name)
@@ -1323,6 +1326,9 @@ class scp_tb_env;
       "reg_w1c_race": test_reg_w1c_race();
       "enc_fast_blocks": test_enc_fast_blocks();
       "report_together": test_report_together();
+      "dec_shape_overrun": test_dec_shape_overrun();
+      "dec_abort_in_flight": test_dec_abort_in_flight();
+      "throughput_small": test_throughput_small();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

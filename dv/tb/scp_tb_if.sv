@@ -45,7 +45,12 @@ interface scp_tb_if;
   longint unsigned q_counted[MaxLanes];
   longint unsigned c_counted[MaxLanes];
   longint unsigned d_counted[MaxLanes];
+  longint unsigned q_first[MaxLanes];
+  longint unsigned q_last[MaxLanes];
+  longint unsigned d_aborts_in_flight[MaxLanes];
+  int unsigned d_abort_slots[MaxLanes];
   bit counted_present;
+  bit aborts_present;
   bit levels_present;
 
   // Descriptors submitted since reset, for the memory's write-region check

@@ -243,6 +243,10 @@ module tb;
         bus.q_counted[i] += longint'(perf_q_counted[i]);
         bus.c_counted[i] += longint'(perf_c_counted[i]);
         bus.d_counted[i] += longint'(perf_d_counted[i]);
+        if (perf_q_coefs[i] != 0) begin
+          if (bus.q_first[i] == 0) bus.q_first[i] = bus.cycles;
+          bus.q_last[i] = bus.cycles;
+        end
       end
     end
   end
@@ -255,6 +259,19 @@ module tb;
           dut.gen_enc_lane[i].u_enc_lane.rd_item_ready_o &&
           dut.gen_enc_lane[i].u_enc_lane.rd_item_i.kind == RD_ITEM_HEADER) begin
         bus.q_stored[i] += longint'(dut.gen_enc_lane[i].u_enc_lane.rd_item_i.data[47:32]);
+      end
+    end
+  end
+
+  // Count decoder tiles stopped with reads of their substream still outstanding
+  initial bus.aborts_present = 1'b1;
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_aborts
+    always @(posedge bus.clk) begin
+      if (bus.rst_n && dut.rd_abort[1+NUM_LANES+i] && dut.u_dma.outstanding[1+NUM_LANES+i] != 0) begin
+        bus.d_aborts_in_flight[i]++;
+        if (int'(dut.u_dma.outstanding[1+NUM_LANES+i]) > bus.d_abort_slots[i]) begin
+          bus.d_abort_slots[i] = int'(dut.u_dma.outstanding[1+NUM_LANES+i]);
+        end
       end
     end
   end
