@@ -3,13 +3,27 @@ Known issues
 
 Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
-the results document gives the figures in full. No test is listed in
-``dv/tests/known_failing.txt``, and the regression of the CI run of commit
-``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
+the results document gives the figures in full. The regression of the CI run
+of commit ``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
+One test added later, ``throughput_small``, fails and is listed in
+``dv/tests/known_failing.txt``.
 
 Missed targets
 --------------
 
+- ``throughput_small`` fails. Tiles of 4x4 blocks alone, one tile of 1,024
+  blocks a lane at QP 24 with content that needs the example descriptor's bits
+  a sample, reach 1.300 and 1.348 coefficients a cycle with the uniform
+  quantizer, 1.319 and 1.551 with sign hiding, and 1.030 and 1.027 with TCQ
+  (seed 1 on the small testbench of ``make test``, commit ``826f716``, RTL of
+  commit ``41bcecd``). Each figure runs from a lane's first coefficient to its
+  last, and 1.384 is the rate at which eight lanes take 8K 4:2:2 at 60 frames a
+  second. The lag of four blocks (Design review, first review, finding 10) was
+  meant to hold this case. With ``+stall_detail`` the quantizer of lane 0 with
+  the uniform quantizer issued in 1,168 of the 12,606 cycles and counted about
+  1,770 idle cycles, so the rest went to retirement waits or to an output held
+  by its consumer, while the coder ran at 1.12 bins a cycle. Every frame matched
+  the model, so the lane is slow but codes correctly.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
   the synthetic set (``make rd``, commit ``be7d26b``). The best design attempt,
