@@ -37,7 +37,9 @@ First review
        level near 6.7 million.
      - Levels are clamped to signed 16 bits in the quantizer. The escape code
        is bounded and the decoder treats a larger level as a decode error.
-     - ``enc_cases`` (clamp at bit depth 16, QP 0, weight 1), ``dec_cases`` (clip), unit test ``bacd``
+     - ``enc_cases`` (clamp at bit depth 16, QP 0, weight 1), ``dec_cases`` (clip),
+       ``dec_stream_errors`` (levels 32,769 and +32,768 stop the tile, -32,768
+       decodes), unit test ``bacd``
    * - 3
      - A malformed decode stream writes outside its tile and buffer
      - high
@@ -46,7 +48,12 @@ First review
      - Decode descriptors carry both buffer sizes, setup checks header, slots
        and decoded bytes (their sum, and each a multiple of 8), and each
        block's size is checked against the tile's remaining bytes.
-     - ``dec_corrupt``, ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``, ``dec_byte_count`` (decoded bytes in the index above what the tile's blocks fill), ``dec_index_unaligned`` (decoded bytes that are not a multiple of 8, refused by the field range setup check), ``dec_escape_byte_count`` (decoded bytes 8 above what a tile ending through the tail escape fills)
+     - ``dec_shape_overrun`` (the failing case: the last of 64 tiles of one
+       4x4 block decodes a 64x64 header, coded or raw after a tail escape, at
+       the end of a buffer of exactly the directory and the decoded bytes),
+       ``dec_stream_errors`` (a second block, or a raw block after the escape,
+       past the tile's remaining decoded bytes), ``dec_corrupt``,
+       ``dec_setup``, ``dec_cases`` with the memory model's check of writes outside the expected regions, unit test ``bacd``, ``dec_byte_count`` (decoded bytes in the index above what the tile's blocks fill), ``dec_index_unaligned`` (decoded bytes that are not a multiple of 8, refused by the field range setup check), ``dec_escape_byte_count`` (decoded bytes 8 above what a tile ending through the tail escape fills)
    * - 4
      - Prefetched reads of an aborted tile feed the next tile
      - high
@@ -54,7 +61,11 @@ First review
        bad, and the lane drains the other slots into tile 11.
      - Slots of an aborted tile are discarded at their last beat, the landing
        buffer is flushed, and a lane is free only with no read outstanding.
-     - ``dec_corrupt`` (next tile checked after an abort with reads in flight), ``tile_start_read_error`` (decoder tiles stopped by a read error on their first bytes, with later tiles on the same lanes checked), unit test ``dma`` (read ranges aborted at random in mixed traffic)
+     - ``dec_abort_in_flight`` (the failing case: the first tile on every lane
+       has an illegal first block and spans at least four bursts, reads take
+       150 cycles, and the test fails unless every decoder lane stops a tile
+       with reads outstanding), ``dec_corrupt`` (next tile checked after an
+       abort), ``tile_start_read_error`` (decoder tiles stopped by a read error on their first bytes, with later tiles on the same lanes checked), unit test ``dma`` (read ranges aborted at random in mixed traffic)
    * - 5
      - The decoder cannot tell which context table a stream used
      - medium
@@ -72,7 +83,7 @@ First review
      - Pending arrays and shadow are reset from the table during the
        tile-start copy.
      - unit test ``ctx`` (two tiles on one table and on two tables),
-       ``tcq_trellis`` (random tiles that alternate two tables, so each tile
+       unit test ``tcq_trellis`` (random tiles that alternate two tables, so each tile
        start reloads another shadow), ``enc_tcq_frames`` (16 tiles of 9
        blocks, so every lane codes several tiles in turn)
    * - 7
@@ -106,7 +117,13 @@ First review
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
      - The lag is four blocks, with pools for four small blocks.
-     - ``throughput`` and ``throughput_tcq`` (quantizer coefficients a cycle on every lane), ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` leaves only after block ``k - 4`` retired)
+     - ``throughput_small`` (the failing case: one tile of 1,024 4x4 blocks a
+       lane at QP 24 and the example's bits a sample, with each lane's rate
+       taken from its first coefficient to its last and held to the 8K60 rate
+       of 1.384 coefficients a cycle, which it misses, see Known issues),
+       ``throughput`` and ``throughput_tcq``
+       (quantizer coefficients a cycle on every lane, whose counted cycles
+       leave out the retirement waits), unit test ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` leaves only after block ``k - 4`` retired)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium
@@ -114,7 +131,9 @@ First review
      - Carry-save compares in parallel with the adds, worst-case metric
        width, uncoded state outside the modular ring, and a synthesis run of
        the trellis on its own.
-     - ``make synth-unit UNIT=scp_tcq`` (the trellis alone at 2.78 ns), ``tcq_trellis`` (wide metrics at QP 63 and bit depth 16, 64-wide blocks at QP 0, an exact tie), ``enc_tcq_sweep_depth16`` (64-wide blocks at bit depth 16 and QP 0 to 4)
+     - ``make synth-unit UNIT=scp_tcq_trellis`` (the trellis alone meets
+       2.78 ns with 40 ps to spare by the layout estimate, commit ``a142b78``,
+       RTL of commit ``41bcecd``), unit test ``tcq_trellis`` (wide metrics at QP 63 and bit depth 16, 64-wide blocks at QP 0, an exact tie), ``enc_tcq_sweep_depth16`` (64-wide blocks at bit depth 16 and QP 0 to 4)
    * - 12
      - Read slots sized for latency only, and headers left out of bandwidth
      - medium

@@ -38,11 +38,11 @@ Feature                              Top-level tests
 Encode and decode of whole frames    ``smoke``, ``enc_frames``, ``dec_frames``,
 with random parameters               ``enc_dec``, ``enc_tcq_frames``, ``enc_tcq_dec``
 Every block shape from 4x4 to 64x64  ``enc_sweep``, ``dec_cases``, ``rate_escape_mid``,
-                                     ``enc_tcq_sweep``
-Bit depths 8 to 16, QP 0 to 63,      ``enc_sweep``, ``enc_tcq_sweep``, ``enc_frames``
-chroma formats, scaling lists
-Uniform, sign-hiding and TCQ         ``enc_sweep``, ``enc_cases``, ``enc_tcq_sweep``,
-quantizers                           ``enc_tcq_rate``
+                                     ``enc_tcq_sweep_shapes``
+Bit depths 8 to 16, QP 0 to 63,      ``enc_sweep``, ``enc_tcq_sweep_qps``,
+chroma formats, scaling lists        ``enc_tcq_sweep_depth16``, ``enc_frames``
+Uniform, sign-hiding and TCQ         ``enc_sweep``, ``enc_cases``,
+quantizers                           ``enc_tcq_sweep_cases``, ``enc_tcq_rate``
 Coder corner cases (carry through    ``enc_cases``
 0xFF runs, budget out in mid-group,
 sign hiding at distance 3 and 4,
@@ -59,11 +59,15 @@ Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
                                      ``dec_stream_errors``, ``dec_byte_count``,
                                      ``dec_index_unaligned``,
-                                     ``dec_escape_byte_count``
+                                     ``dec_escape_byte_count``,
+                                     ``dec_shape_overrun``,
+                                     ``dec_abort_in_flight``
 Context table banks                  ``busy_bank``
 AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_start_read_error``,
-                                     ``enc_copy_read_error``
+                                     ``enc_copy_read_error``,
+                                     ``tile_write_error``,
+                                     ``escape_read_error``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
@@ -71,7 +75,8 @@ Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
 table read and table copy, lanes of
 one direction reporting together)
 Small blocks back to back            ``enc_fast_blocks``
-Throughput targets                   ``throughput``, ``throughput_tcq``
+Throughput targets                   ``throughput``, ``throughput_tcq``,
+                                     ``throughput_small``
 ==================================== =====================================================
 
 Throughput
@@ -89,6 +94,17 @@ the eligible cycles. It fails when any rate of any lane is below its target
 (1.8 coefficients, 1.5 bins and 1.2 bins a cycle) or when a lane did no work.
 Run it with ``+stall_detail`` to break the quantizer's counted cycles without
 a coefficient down by cause.
+
+Note that the quantizer's counted cycles leave out the cycles in which a
+landed block waits for the retirement of block ``k - 4``, so these figures do
+not show a lane held up by its retirement lag. ``throughput_small`` measures
+that case. It encodes one tile of 1,024 4x4 blocks a lane, once with each
+quantizer, at QP 24 and 10 bits in 4:2:2, with content whose need at QP 24
+meets the example descriptor's bits a sample, rate control on and the memory
+as above. A lane's rate is its stored coefficients over the cycles from its
+first coefficient to its last, with every wait included. The test fails when a
+lane is below 1.384 coefficients a cycle, the rate at which eight lanes at
+2.78 ns take 8K 4:2:2 at 60 frames a second (and two lanes 4K).
 
 Netlist checks
 --------------
