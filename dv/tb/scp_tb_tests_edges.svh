@@ -8,6 +8,7 @@
   localparam int unsigned ABORT_BLOCKS = 6;
   localparam int unsigned ABORT_ROUNDS = 3;
   localparam int unsigned ABORT_BURSTS = 4;
+  localparam int unsigned ABORT_LATENCY = 150;
 
   // 8K 4:2:2 at 60 frames/s on eight lanes at 2.78 ns, which is also 4K on two lanes
   localparam real REALTIME_QUANT = 66_355_200.0 * 60.0 * 2.78e-9 / 8.0;
@@ -114,8 +115,12 @@
     longint unsigned aborts;
     start_tests();
     if (!vif.aborts_present) fail("the decoder lanes' aborts cannot be observed on this build");
-    vif.min_latency = 150;
-    vif.max_latency = 150;
+
+    // Lanes copy their context tables one at a time, so the last lane of a round starts to decode
+    // well after the first. Reads take 150 cycles for every lane of the build, so that each lane
+    // still has reads out when its first block fails.
+    vif.min_latency = ABORT_LATENCY * num_lanes;
+    vif.max_latency = ABORT_LATENCY * num_lanes;
     vif.ready_percent = 100;
     vif.gap_percent = 0;
     burst = 16 * longint'(beat_bytes);
