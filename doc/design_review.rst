@@ -63,8 +63,8 @@ First review
        buffer is flushed, and a lane is free only with no read outstanding.
      - ``dec_abort_in_flight`` (the failing case: the first tile on every lane
        has an illegal first block and spans at least four bursts, reads take
-       150 cycles, and the test fails unless every decoder lane stops a tile
-       with reads outstanding), ``dec_corrupt`` (next tile checked after an
+       150 cycles for every lane of the build, and the test fails unless every
+       decoder lane stops a tile with reads outstanding), ``dec_corrupt`` (next tile checked after an
        abort), ``tile_start_read_error`` (decoder tiles stopped by a read error on their first bytes, with later tiles on the same lanes checked), unit test ``dma`` (read ranges aborted at random in mixed traffic)
    * - 5
      - The decoder cannot tell which context table a stream used

@@ -16,7 +16,9 @@ Missed targets
   a sample, reach 1.300 and 1.348 coefficients a cycle with the uniform
   quantizer, 1.319 and 1.551 with sign hiding, and 1.030 and 1.027 with TCQ
   (seed 1 on the small testbench of ``make test``, commit ``826f716``, RTL of
-  commit ``41bcecd``). Each figure runs from a lane's first coefficient to its
+  commit ``41bcecd``). On the large testbench the eight lanes reach 1.250 to
+  1.629, 1.247 to 1.585 and 0.964 to 1.171, and 17 of the 24 figures miss
+  (seed 1, same commit). Each figure runs from a lane's first coefficient to its
   last, and 1.384 is the rate at which eight lanes take 8K 4:2:2 at 60 frames a
   second. The lag of four blocks (Design review, first review, finding 10) was
   meant to hold this case. With ``+stall_detail`` the quantizer of lane 0 with
@@ -24,6 +26,12 @@ Missed targets
   1,770 idle cycles, so the rest went to retirement waits or to an output held
   by its consumer, while the coder ran at 1.12 bins a cycle. Every frame matched
   the model, so the lane is slow but codes correctly.
+- In the same test the TCQ frame sends 38 of its 2,048 blocks through the tail
+  escape on the small build and 642 of 8,192 on the large build, although its
+  content needs the budget at QP 24. The raw headers that the cap check keeps in
+  reserve cost 8 bits a block, two thirds of the 12 bits a 4x4 block gets at the
+  example's bits a sample, so a tile of small blocks has little room for rate
+  control to recover.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
   the synthetic set (``make rd``, commit ``be7d26b``). The best design attempt,
