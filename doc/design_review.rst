@@ -110,7 +110,10 @@ First review
        781 kbit cap.
      - A terminate-coded tail flag and raw 8-bit headers after the escape
        bring the reserve to 32 + 8 bits a block, and the frame is accepted.
-     - ``desc_errors`` (budget error at setup), ``rate_escape_first``, ``rate_escape_mid``, ``rate_cap_edge``, ``enc_rate``
+     - ``desc_errors`` (budget error at setup), ``rate_escape_first`` (the
+       smallest cap that the reserve of 32 bits and 8 bits a block allows is
+       accepted), ``throughput_small`` (tiles of 1,024 4x4 blocks at the
+       example's bits a sample are accepted), ``rate_escape_mid``, ``rate_cap_edge``, ``enc_rate``
    * - 10
      - A retirement lag of two blocks serializes small blocks
      - high
