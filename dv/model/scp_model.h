@@ -103,7 +103,8 @@ enum scp_param {
 enum scp_shape {
   SCP_SHAPE_RANDOM = 0,   /* any lw, lh in 2..6, uniform */
   SCP_SHAPE_DENSE = 1,    /* dense test frame: also sets 10 bits, QP 4, 4:2:2, uniform */
-  SCP_SHAPE_FIXED = 2     /* every block SCP_P_LW x SCP_P_LH */
+  SCP_SHAPE_FIXED = 2,    /* every block SCP_P_LW x SCP_P_LH */
+  SCP_SHAPE_RUNS = 3      /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
 };
 
 /* A directed case overrides the parameters it depends on */

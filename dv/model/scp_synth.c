@@ -101,7 +101,7 @@ static int params_valid(const int *p) {
   if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
-  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_FIXED) return 0;
+  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_RUNS) return 0;
   if (p[SCP_P_WEIGHT] < 0 || p[SCP_P_WEIGHT] > 255) return 0;
   if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED &&
       (p[SCP_P_LW] < 2 || p[SCP_P_LW] > 6 || p[SCP_P_LH] < 2 || p[SCP_P_LH] > 6)) {
@@ -127,6 +127,34 @@ static void draw_shape(const int *p, scp_rng *rng, int *lw, int *lh) {
   } else {
     *lw = 2 + (int)(scp_rng_next(rng) % 5);
     *lh = 2 + (int)(scp_rng_next(rng) % 5);
+  }
+}
+
+/* Alternate runs of large and small blocks. A large block stores 64 groups, and one block in
+   eight of a small run is drawn from every shape. */
+static void draw_run_shape(scp_rng *rng, int *run_left, int *run_large, int *lw, int *lh) {
+  static const int large_lw[4] = {6, 6, 5, 5};
+  static const int large_lh[4] = {6, 5, 6, 5};
+  static const int small_lw[3] = {2, 3, 2};
+  static const int small_lh[3] = {2, 2, 3};
+  int pick;
+
+  if (*run_left == 0) {
+    *run_large = !*run_large;
+    *run_left = 1 + (int)(scp_rng_next(rng) % (*run_large ? 5u : 24u));
+  }
+  (*run_left)--;
+  if (*run_large) {
+    pick = (int)(scp_rng_next(rng) % 4);
+    *lw = large_lw[pick];
+    *lh = large_lh[pick];
+  } else if (scp_rng_next(rng) % 8 == 0) {
+    *lw = 2 + (int)(scp_rng_next(rng) % 5);
+    *lh = 2 + (int)(scp_rng_next(rng) % 5);
+  } else {
+    pick = (int)(scp_rng_next(rng) % 3);
+    *lw = small_lw[pick];
+    *lh = small_lh[pick];
   }
 }
 
@@ -253,6 +281,8 @@ static uint64_t write_frame(frame_plan *plan) {
     uint64_t bits = 64;
     uint8_t entry[16];
     int k;
+    int run_left;
+    int run_large;
 
     if (steer) {
       scp_bitbuf_free(&steer->enc.out);
@@ -267,6 +297,8 @@ static uint64_t write_frame(frame_plan *plan) {
     }
     data += 8 * (scp_rng_next(&aux) % 4);
     start = data;
+    run_left = 0;
+    run_large = t & 1;
     for (k = 0; k < p[SCP_P_BLOCKS]; k++) {
       uint8_t header[8];
       uint8_t values[2 * SCP_MAX_STORED];
@@ -274,7 +306,11 @@ static uint64_t write_frame(frame_plan *plan) {
       int lh;
 
       memset(blk, 0, sizeof(*blk));
-      draw_shape(p, &rng, &lw, &lh);
+      if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
+        draw_run_shape(&rng, &run_left, &run_large, &lw, &lh);
+      } else {
+        draw_shape(p, &rng, &lw, &lh);
+      }
       scp_block_shape(blk, lw, lh);
       blk->comp = p[SCP_P_CHROMA] == 0 ? 0 : (int[]){0, 0, 1, 2}[k & 3];
       blk->row_start = k == 0 || (p[SCP_P_ROW_EVERY] > 0 && k % p[SCP_P_ROW_EVERY] == 0);

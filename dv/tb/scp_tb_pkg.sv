@@ -97,6 +97,7 @@ package scp_tb_pkg;
   localparam int SHAPE_RANDOM = 0;
   localparam int SHAPE_DENSE = 1;
   localparam int SHAPE_FIXED = 2;
+  localparam int SHAPE_RUNS = 3;
 
   localparam int CASE_NONE = 0;
   localparam int CASE_CARRY = 1;
