@@ -37,6 +37,7 @@ module scp_tb_axi_mem #(
 
   localparam int unsigned BeatBytes = AXI_DATA_W / 8;
   localparam int unsigned Words = AXI_DATA_W / 64;
+  localparam int unsigned WriteLimit = 16;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
@@ -68,6 +69,13 @@ module scp_tb_axi_mem #(
       end
     end
     return 1'b0;
+  endfunction
+
+  // W ready is low for the first write_hold_cycles of every period
+  function automatic bit write_held();
+    if (bus.write_hold_cycles == 0) return 1'b0;
+    return cycle % (longint'(bus.write_hold_cycles) + longint'(bus.write_open_cycles)) <
+        longint'(bus.write_hold_cycles);
   endfunction
 
   function automatic longint unsigned latency();
@@ -205,6 +213,10 @@ module scp_tb_axi_mem #(
       // Retire the read beat just taken
       if (axi_rvalid_o && axi_rready_i) begin
         read_beats++;
+        // Count the beat when write data waits or every write response is outstanding
+        if ((axi_wvalid_i && !axi_wready_o) || writes.size() + responses.size() >= WriteLimit) begin
+          bus.blocked_read_beats++;
+        end
         reads[read_index].done++;
         if (reads[read_index].done == reads[read_index].beats) reads.delete(read_index);
         read_index = -1;
@@ -250,13 +262,13 @@ module scp_tb_axi_mem #(
           end
           writes[0].done++;
           if (axi_wlast_i) begin
-            writes[0].due = cycle + latency();
+            writes[0].due = cycle + latency() + longint'(bus.write_response_delay);
             responses.push_back(writes[0]);
             writes.delete(0);
           end
         end
       end
-      axi_wready_o <= rng.chance(bus.ready_percent);
+      axi_wready_o <= rng.chance(bus.ready_percent) && !write_held();
 
       // Return write responses in order
       if (axi_bvalid_o && axi_bready_i) responses.delete(0);

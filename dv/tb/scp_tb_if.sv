@@ -32,9 +32,15 @@ interface scp_tb_if;
   bit error_on_read[MaxErrorRanges];
   bit error_on_write[MaxErrorRanges];
 
+  // Write side held off in long stretches, and write responses delayed
+  int unsigned write_hold_cycles = 0;
+  int unsigned write_open_cycles = 0;
+  int unsigned write_response_delay = 0;
+
   // Observations
   int unsigned outstanding;
   longint unsigned cycles;
+  longint unsigned blocked_read_beats;
   longint unsigned q_coefs[MaxLanes];
   longint unsigned q_cycles[MaxLanes];
   longint unsigned q_stored[MaxLanes];
