@@ -237,6 +237,22 @@ module scp_tb_cover_top
     end
   end
 
+  // Count the cycles of one write data wait and the read beats taken during it
+  localparam int unsigned LongWriteWait = 1000;
+  localparam int unsigned ReadsAheadBeats = 128;
+  int unsigned write_wait_cycles;
+  int unsigned write_wait_reads;
+
+  always @(posedge clk_i) begin
+    if (!rst_n_i || !axi_wvalid_i || axi_wready_i) begin
+      write_wait_cycles <= 0;
+      write_wait_reads  <= 0;
+    end else begin
+      write_wait_cycles <= write_wait_cycles + 1;
+      write_wait_reads  <= write_wait_reads + 32'(axi_rvalid_i && axi_rready_i);
+    end
+  end
+
   // Remember the activity of the last cycle before each reset
   logic rst_n_q;
   logic reset_hit;
@@ -286,6 +302,9 @@ module scp_tb_cover_top
   cover property (@(posedge clk_i) disable iff (!rst_n_i) axi_awvalid_i && !axi_awready_i);
   write_data_stalled :
   cover property (@(posedge clk_i) disable iff (!rst_n_i) axi_wvalid_i && !axi_wready_i);
+  reads_during_long_write_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_n_i)
+      write_wait_cycles >= LongWriteWait && write_wait_reads >= ReadsAheadBeats);
   reads_at_limit :
   cover property (@(posedge clk_i) disable iff (!rst_n_i) reads_open == MaxReads);
   read_out_of_order_burst :
