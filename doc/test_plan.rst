@@ -17,7 +17,9 @@ the model's:
 The memory model answers with a random latency of 1 to 150 cycles and random
 ready and gap patterns, returns the read bursts of different IDs interleaved,
 and can answer a chosen address range with an error. It checks that every
-byte written lies in a region that the frame's descriptor names. Concurrent
+byte written lies in a region that the frame's descriptor names. A test can
+also make it hold write data off in long stretches and delay write responses,
+so that the lanes read far ahead of their output. Concurrent
 assertions in the RTL check handshakes, FIFOs and invariants in every run.
 
 Tests are tasks of the testbench selected with ``+test=NAME`` and are listed
@@ -71,6 +73,10 @@ Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
 table read and table copy, lanes of
 one direction reporting together)
 Small blocks back to back            ``enc_fast_blocks``
+Quantizer group map wrapping within  ``enc_map_wrap``
+and across tiles, with the output
+held off and small blocks queued,
+for each quantizer
 Throughput targets                   ``throughput``, ``throughput_tcq``
 ==================================== =====================================================
 
@@ -139,8 +145,9 @@ Monitor                     Cover points
                             access in the first cycle after the internal reset releases.
                             Backpressure on AR, AW and W, 16 reads outstanding, read bursts
                             returned out of order and interleaved, read and write error
-                            responses, APB wait states and error responses, every lane of
-                            the build busy
+                            responses, 128 read beats taken during one write data wait of
+                            1,000 cycles or more, APB wait states and error responses, every
+                            lane of the build busy
 ``scp_tb_cover_enc``        Every block shape, component, QP range, coded and empty block,
                             each quantizer crossed with every shape, QP held at 63, QP held
                             at 0, QP reaching 0, QP rising and falling between blocks, a

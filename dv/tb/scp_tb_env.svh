@@ -1265,6 +1265,7 @@ class scp_tb_env;
   `include "scp_tb_tests_gaps.svh"
   `include "scp_tb_tests_faults.svh"
 `include "scp_tb_tests_tcq.svh"
+  `include "scp_tb_tests_map.svh"
   `include "scp_tb_tests_reset.svh"
   `include "scp_tb_tests_cover.svh"
   `include "scp_tb_tests_slice.svh"
@@ -1315,6 +1316,7 @@ class scp_tb_env;
       "enc_tcq_dec": test_enc_tcq_dec();
       "enc_tcq_rate": test_enc_tcq_rate();
       "throughput_tcq": test_throughput_tcq();
+      "enc_map_wrap": test_enc_map_wrap();
       "dec_stream_errors": test_dec_stream_errors();
       "dec_byte_count": test_dec_byte_count();
       "dec_index_unaligned": test_dec_index_unaligned();
