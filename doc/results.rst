@@ -182,41 +182,43 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 36 ps (1,025,392 cells)   41bcecd
+small build                     0 ps or more 37 ps (1,016,297 cells)   9487f57
 (``make synth-small``)
-large build, worst part         0 ps or more 23 ps, the top            41bcecd
-top, large build                0 ps or more 23 ps (345,627 cells)     41bcecd
+large build, worst part         0 ps or more 23 ps, the top            9487f57
+top, large build                0 ps or more 23 ps (345,627 cells)     9487f57
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more 104 ps (345,773 cells)    41bcecd
+top, large build, lane models   0 ps or more 53 ps (345,731 cells)     9487f57
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 34 ps (354,665 cells)     41bcecd
+``scp_enc_lane``, large build   0 ps or more 58 ps (356,580 cells)     9487f57
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 43 ps (88,881 cells)      41bcecd
+``scp_dec_lane``, large build   0 ps or more 43 ps (88,881 cells)      9487f57
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
 ``scp_tcq_trellis_trace`` alone 0 ps or more 6 ps (3,594 cells)        8523074
 ``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (31,925 cells)       8523074
-``scp_tcq_trellis`` alone       0 ps or more 6 ps (148,414 cells)      8523074
+``scp_tcq_trellis`` alone       0 ps or more 40 ps (152,931 cells)     a142b78
 ``scp_bacd`` alone              0 ps or more 16 ps                     a315349
 ``scp_deq`` alone               0 ps or more 159 ps                    c8fb231
 ``scp_ctx`` alone               0 ps or more 30 ps                     c77edb4
 ``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
 =============================== ============ ========================= =======
 
-The two builds were synthesized from the RTL of commit ``41bcecd``. The figures of units
+The two builds were synthesized from the RTL of commit ``9487f57``. The figures of units
 alone name the commit that recorded them. The trellis's parts alone were
 synthesized with the step register at the add-compare-select's inputs and the
 registered survivor writes and block reports, whose RTL the release holds.
 
 The small build's worst path runs in the add-compare-select of an encoder
-lane (``a_step_q`` to ``sums_q``), and the encoder lane alone has its worst
-path there too (``step_q`` to ``a_second_q``). The large build's top has its
+lane (``a_lag_q`` to ``a_second_q``), and the encoder lane alone has its worst
+path there too (``a_step_q`` to ``metric_q``). The large build's top has its
 worst path from the packer's report RAM into its directory offsets
 (``u_pack.u_ctl.dir_off_q``), and with the lane models from a lane's read
 request slice into the DMA's read issue. By ideal clocks and wires counted by
-fan-out alone the small build's worst slack is -337 ps, which is the figure
-before any repair and not the target's measure. Figures moved by about 50 ps
-between runs after small RTL changes.
+fan-out alone the small build's worst slack is -451 ps, which is the figure
+before any repair and not the target's measure. Figures move by tens of ps
+between runs after small RTL changes. The crossing run gave 104 ps at commit
+``41bcecd`` and 53 ps at ``9487f57``, where only the encoder lane's model
+changed.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -270,49 +272,49 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives every layout of ``make pnr`` on the RTL of commit ``41bcecd``
-with the layout settings of commit ``dce9dbf`` (``make pnr-table``), four at a
-time with one core each on a machine shared with the CI run, with slacks in
-ps. Setup is the worst setup slack and hold the worst hold slack at the corner
-named, and TNS the sum of the negative slacks. 29 of the 30 layouts meet, and
-the known issues give the cause of the miss. ``scp_dma_small`` ran again
-after its line got a setup margin of 50 ps, with which it meets. Without it,
-the same netlist missed setup by 38 ps on a path from a lane read request
-input.
+The table gives every layout of ``make pnr`` on the RTL of commit ``9487f57``
+(``make pnr-table``), five at a time with one core each on a machine shared
+with other work, so the minutes are only a rough guide. Slacks are in ps.
+Setup is the worst setup slack and hold the worst hold slack at the corner
+named, and TNS the sum of the negative slacks. All 30 layouts meet.
+``scp_dma_small`` meets with the setup margin of 50 ps in its line of
+``syn/pnr_units.txt``. Without it, the same netlist missed setup by 38 ps on a
+path from a lane read request input (commit ``41bcecd``, whose DMA RTL is
+unchanged).
 
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
-scp_regs              scp_regs  whole              12,823      17,286       3,266     8      199      0      25      0      925      69      0        0   8       meets
-scp_sched             scp_sched whole              10,658      20,781       2,478     6      167      0      13      0      314      64      0        0   7       meets
-scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   7       meets
-scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   3       meets
+scp_regs              scp_regs  whole              12,823      17,286       3,266     8      199      0      25      0      925      69      0        0   4       meets
+scp_sched             scp_sched whole              10,658      20,781       2,478     6      167      0      13      0      314      64      0        0   18      meets
+scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   3       meets
+scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   4       meets
 scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   4       meets
 scp_dma_block_parse   scp_dma   part x17           1,254       1,707        215       0      12       0      10      0      241      23      0        0   3       meets
 scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   4       meets
-scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   6       meets
-scp_dma_small         scp_dma   whole, small build 60,129      95,995       14,604    20     20       0      12      0      298      63      0        0   12      meets
-scp_tcq_ingest        scp_tcq   part x1            16,979      20,095       2,994     0      -6       -22    15      0      219      48      0        0   6       misses
-scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   7       meets
-scp_tcq_prep          scp_tcq   part x1            2,428       2,960        431       0      104      0      15      0      348      29      0        0   4       meets
-scp_tcq_quant         scp_tcq   part x1            25,797      31,500       6,336     0      26       0      9       0      253      36      0        0   6       meets
-scp_tcq_trellis_front scp_tcq   part x1            31,925      45,823       3,638     0      74       0      14      0      846      46      0        0   8       meets
-scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,358     0      112      0      14      0      1095     49      0        0   17      meets
+scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   3       meets
+scp_dma_small         scp_dma   whole, small build 60,129      95,995       14,604    20     20       0      12      0      298      63      0        0   29      meets
+scp_tcq_ingest        scp_tcq   part x1            8,756       11,233       1,218     0      258      0      13      0      360      45      0        0   9       meets
+scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   6       meets
+scp_tcq_prep          scp_tcq   part x1            9,349       10,355       2,223     0      68       0      17      0      328      51      0        0   8       meets
+scp_tcq_quant         scp_tcq   part x1            32,481      39,308       8,128     0      57       0      10      0      272      34      0        0   15      meets
+scp_tcq_trellis_front scp_tcq   part x1            31,925      45,823       3,638     0      74       0      14      0      846      46      0        0   33      meets
+scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,358     0      112      0      14      0      1095     49      0        0   40      meets
 scp_tcq_trellis_trace scp_tcq   part x1            3,594       4,405        793       0      67       0      22      0      269      54      0        0   3       meets
 scp_tcq_trellis_out   scp_tcq   part x1            8,164       11,987       2,450     0      30       0      16      0      257      50      0        0   4       meets
-scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
-scp_tcq_trellis_store scp_tcq   part x1            5,292       14,063       1,320     24     454      0      3       0      1070     61      0        0   4       meets
+scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   4       meets
+scp_tcq_trellis_store scp_tcq   part x1            5,292       14,063       1,320     24     454      0      3       0      1070     61      0        0   10      meets
 scp_sdh               scp_sdh   whole              13,872      18,667       3,179     0      113      0      12      0      298      39      0        0   4       meets
-scp_bin               scp_bin   whole              19,885      26,642       4,549     8      307      0      11      0      416      59      0        0   8       meets
-scp_ctx               scp_ctx   whole              99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   14      meets
-scp_ctx_dec           scp_ctx   whole              72,623      81,123       20,139    0      407      0      24      0      1005     65      0        0   12      meets
-scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
-scp_rc                scp_rc    whole              12,328      14,237       1,635     0      62       0      20      0      857      57      0        0   7       meets
-scp_pack_ctl          scp_pack  part x1            33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   8       meets
-scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   6       meets
-scp_pack_small        scp_pack  whole, small build 46,302      56,335       12,415    3      148      0      14      0      392      64      0        0   10      meets
-scp_bacd              scp_bacd  whole              22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   5       meets
-scp_deq               scp_deq   whole              14,138      17,611       3,179     8      116      0      15      0      292      47      0        0   7       meets
+scp_bin               scp_bin   whole              19,885      26,642       4,549     8      307      0      11      0      416      59      0        0   9       meets
+scp_ctx               scp_ctx   whole              99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   32      meets
+scp_ctx_dec           scp_ctx   whole              72,623      81,123       20,139    0      407      0      24      0      1005     65      0        0   27      meets
+scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   3       meets
+scp_rc                scp_rc    whole              12,328      14,237       1,635     0      62       0      20      0      857      57      0        0   17      meets
+scp_pack_ctl          scp_pack  part x1            33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   16      meets
+scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   10      meets
+scp_pack_small        scp_pack  whole, small build 46,302      56,335       12,415    3      148      0      14      0      392      64      0        0   21      meets
+scp_bacd              scp_bacd  whole              22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   11      meets
+scp_deq               scp_deq   whole              14,138      17,611       3,179     8      116      0      15      0      292      47      0        0   4       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
 The unit table adds each part as many times as the unit holds it and leaves
@@ -326,7 +328,7 @@ scp_regs              12,823      17,286       3,266     1 of 1
 scp_sched             10,658      20,781       2,478     1 of 1
 scp_dma               124,161     209,091      27,737    6 of 6
 scp_dma, small build  60,129      95,995       14,604    1 of 1
-scp_tcq               210,043     275,013      28,536    10 of 10
+scp_tcq               215,425     281,354      30,344    10 of 10
 scp_sdh               13,872      18,667       3,179     1 of 1
 scp_bin               19,885      26,642       4,549     1 of 1
 scp_ctx               171,824     200,438      47,407    2 of 2
@@ -339,8 +341,15 @@ scp_deq               14,138      17,611       3,179     1 of 1
 ===================== =========== ============ ========= ========
 
 The own logic of ``scp_tcq`` and ``scp_tcq_trellis``, synthesized with their
-parts as black boxes, is 2,058 cells with 297 registers and 93 cells with 14
-registers.
+parts as black boxes at commit ``41bcecd``, is 2,058 cells with 297 registers
+and 93 cells with 14 registers. Commit ``9487f57`` changes only the wiring of
+the group map in ``scp_tcq``.
+
+At commit ``9487f57`` the group map moved out of ``scp_tcq_ingest`` into a
+copy in each of its two readers, which removed the intake's path from its map
+address inputs to its map word outputs (6 ps short at commit ``41bcecd``).
+The three parts together grew from 45,204 to 50,586 cells and from 9,761 to
+11,569 registers, one more copy of the map's 1,792 bits.
 
 Equivalence of routed netlists
 ------------------------------
@@ -350,46 +359,46 @@ RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
 every layout. The registers are taken as free rather than paired, and the
 proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
 (``EQUIV_BUDGET``), and only a proof passes. The table gives the verdict on
-every routed netlist of the layouts above (RTL of commit ``41bcecd``), each
-job on one thread as its layout finished. ``scp_tcq_trellis_acs`` gave no
-answer within 1,800 s on one thread and was proved on two threads with a
-budget of 3,600 s, and ``scp_dma_small``'s second layout was proved on four
-threads.
+every routed netlist of the layouts above (RTL of commit ``9487f57``), each
+job on one thread as its layout finished, on a machine loaded past its cores.
+``scp_tcq_trellis_acs`` ran on two threads with a budget of 3,600 s, which it
+needs. ``scp_pack_ctl`` gave no answer within 1,800 s on one thread and was
+proved on two threads with a budget of 3,600 s.
 
-========================= ============ ========== =====
+========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
-========================= ============ ========== =====
-``scp_bacd``              26,051       equivalent 170 s
-``scp_bace``              2,595        equivalent 5 s
-``scp_bin``               26,642       equivalent 239 s
-``scp_ctx``               119,315      equivalent 161 s
-``scp_ctx_dec``           81,123       equivalent 97 s
-``scp_deq``               17,611       equivalent 22 s
-``scp_dma_block_parse``   1,707        equivalent 4 s
-``scp_dma_block_writer``  5,975        equivalent 6 s
+========================= ============ ========== =======
+``scp_bacd``              26,051       equivalent 468 s
+``scp_bace``              2,595        equivalent 4 s
+``scp_bin``               26,642       equivalent 60 s
+``scp_ctx``               119,315      equivalent 315 s
+``scp_ctx_dec``           81,123       equivalent 64 s
+``scp_deq``               17,611       equivalent 29 s
+``scp_dma_block_parse``   1,707        equivalent 16 s
+``scp_dma_block_writer``  5,975        equivalent 14 s
 ``scp_dma_landing``       5,496        equivalent 4 s
-``scp_dma_rd_issue``      21,999       equivalent 48 s
+``scp_dma_rd_issue``      21,999       equivalent 33 s
 ``scp_dma_rd_slots``      3,829        equivalent 5 s
-``scp_dma_small``         95,995       equivalent 18 s
-``scp_dma_wr``            13,012       equivalent 40 s
-``scp_pack_ctl``          41,018       equivalent 589 s
-``scp_pack_lane_writer``  21,601       equivalent 54 s
-``scp_pack_small``        56,335       equivalent 813 s
-``scp_rc``                14,237       equivalent 81 s
-``scp_regs``              17,286       equivalent 29 s
-``scp_sched``             20,781       equivalent 13 s
-``scp_sdh``               18,667       equivalent 46 s
-``scp_tcq_ingest``        20,095       equivalent 66 s
-``scp_tcq_pool``          23,961       equivalent 24 s
-``scp_tcq_prep``          2,960        equivalent 12 s
-``scp_tcq_quant``         31,500       equivalent 52 s
-``scp_tcq_trellis_acs``   113,463      equivalent 709 s
-``scp_tcq_trellis_front`` 45,823       equivalent 313 s
+``scp_dma_small``         95,995       equivalent 118 s
+``scp_dma_wr``            13,012       equivalent 21 s
+``scp_pack_ctl``          41,018       equivalent 780 s
+``scp_pack_lane_writer``  21,601       equivalent 135 s
+``scp_pack_small``        56,335       equivalent 860 s
+``scp_rc``                14,237       equivalent 256 s
+``scp_regs``              17,286       equivalent 22 s
+``scp_sched``             20,781       equivalent 26 s
+``scp_sdh``               18,667       equivalent 39 s
+``scp_tcq_ingest``        11,233       equivalent 57 s
+``scp_tcq_pool``          23,961       equivalent 28 s
+``scp_tcq_prep``          10,355       equivalent 35 s
+``scp_tcq_quant``         39,308       equivalent 114 s
+``scp_tcq_trellis_acs``   113,463      equivalent 2,666 s
+``scp_tcq_trellis_front`` 45,823       equivalent 751 s
 ``scp_tcq_trellis_out``   11,987       equivalent 11 s
-``scp_tcq_trellis_store`` 14,063       equivalent 4 s
-``scp_tcq_trellis_trace`` 4,405        equivalent 7 s
-``scp_tcq_weights``       6,756        equivalent 3 s
-========================= ============ ========== =====
+``scp_tcq_trellis_store`` 14,063       equivalent 10 s
+``scp_tcq_trellis_trace`` 4,405        equivalent 6 s
+``scp_tcq_weights``       6,756        equivalent 4 s
+========================= ============ ========== =======
 
 A copy of a routed ``scp_sdh`` with one ``AND2`` cell changed into an ``OR2``
 was found not equivalent, and the checker named that cell as the cause.
@@ -398,16 +407,17 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` at commit
-``41bcecd`` (1,025,392 cells, 36 ps to spare by the layout estimate, 914 s of
+``9487f57`` (1,016,297 cells, 37 ps to spare by the layout estimate, 903 s of
 CPU time and 5.0 GB). The test plan (Netlist checks) describes the runs, which
-used the testbench of the same commit on a machine shared with the layouts.
+used the testbench of the same commit on a machine shared with the layouts,
+so their times are long.
 
 ============================================ ======= ============== ======= ========
 Target                                       Result  Cycles         Time    Memory
 ============================================ ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)              passed  19,697         202 s   1.9 GB
-``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,313        619 s   2.4 GB
-``make gls-reset``                           passed  524 checked    21 s    1.5 GB
+``make gls`` (``smoke`` seed 1)              passed  19,697         416 s   2.5 GB
+``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,313        1,884 s 2.4 GB
+``make gls-reset``                           passed  524 checked    73 s    1.4 GB
 ============================================ ======= ============== ======= ========
 
 Both tests took as many cycles on the netlist as on the RTL of the same
@@ -448,7 +458,7 @@ testbench that kills them. Rows 9, 10, 18, 23, 36, 38 and 39 survive and are
 proved equivalent to the design, and rows 20 and 34 are waived, so CI runs no
 test for these nine and checks only that their lines hold the table's old
 text. ``make mutants-equiv`` proved all seven rows on the RTL of commit
-``41bcecd`` in about 10 minutes, one job at a time beside the layouts.
+``9487f57`` in 599 s, one job at a time beside the layouts.
 
 Example frame
 -------------
