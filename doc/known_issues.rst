@@ -11,30 +11,19 @@ One test added later, ``throughput_small``, fails and is listed in
 Missed targets
 --------------
 
-- ``throughput_small`` fails. Tiles of 4x4 blocks alone, one tile of 1,024
-  blocks a lane at QP 24 with content that needs the example descriptor's bits
-  a sample, reach 1.300 and 1.348 coefficients a cycle with the uniform
-  quantizer, 1.319 and 1.551 with sign hiding, and 1.030 and 1.027 with TCQ
-  (seed 1 on the small testbench of ``make test``, commit ``826f716``, RTL of
-  commit ``41bcecd``). On the large testbench the eight lanes reach 1.250 to
-  1.629, 1.247 to 1.585 and 0.964 to 1.171, and 17 of the 24 figures miss
-  (seed 1, same commit). Each figure runs from a lane's first coefficient to its
-  last, and 1.384 is the rate at which eight lanes take 8K 4:2:2 at 60 frames a
-  second. The lag of four blocks (Design review, first review, finding 10) was
-  meant to hold this case. With ``+stall_detail`` the quantizer of lane 0 with
-  the uniform quantizer issued in 1,168 of the 12,606 cycles and counted about
-  1,770 idle cycles, so the rest went to retirement waits or to an output held
-  by its consumer, while the coder ran at 1.12 bins a cycle. Every frame matched
-  the model, so the lane is slow but codes correctly.
-- In the same test the TCQ frame sends 38 of its 2,048 blocks through the tail
-  escape on the small build and 642 of 8,192 on the large build, although its
-  content needs the budget at QP 24. The raw headers that the cap check keeps in
-  reserve cost 8 bits a block, two thirds of the 12 bits a 4x4 block gets at the
-  example's bits a sample, so a tile of small blocks has little room for rate
-  control to recover.
+- ``throughput_small`` fails. Tiles of 4x4 blocks alone at the example's bits
+  a sample reach 1.03 to 1.55 coefficients a cycle on the small build and 0.96
+  to 1.63 on the large build (seed 1), against the 1.384 at which eight lanes
+  take 8K 4:2:2 at 60 frames a second. The lag of four blocks does not cover
+  this case, because per-block retirement waits and the coder's 1.1 bins a
+  cycle on such blocks hold the quantizer. Every frame matches the model.
+- In the same test the TCQ frame sends 38 of its 2,048 blocks through the
+  tail escape on the small build and 642 of 8,192 on the large build. The cap
+  check keeps 8 bits a raw header in reserve, two thirds of the 12 bits that a
+  4x4 block gets at the example's rate, so rate control has little room.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
-  the synthetic set (``make rd``, commit ``be7d26b``). The best design attempt,
+  the synthetic set (``make rd``, commit ``9487f57``). The best design attempt,
   a lambda scaled by 284/256 (commit ``dbd022c``), gives 72.6%. The
   floating-point reference trellis itself reaches only 81.2% (82.1% on the
   synthetic set), and the integer trellis's rate estimates make most of the
@@ -55,26 +44,16 @@ Missed targets
 Sign-off
 --------
 
-The sign-off figures below are of the RTL of commit ``41bcecd``, and the
-results document gives them in full.
+The sign-off figures below are of the RTL of commit ``9487f57``, and the
+results document gives them in full. Every one of the 30 layouts of
+``make pnr`` meets, and every routed netlist is proved equal to its RTL.
 
-- ``make pnr`` lays out 30 layouts, and 29 meet: every net routed, no router
-  DRC violation and no negative setup or hold slack at WC and BC.
-- ``scp_tcq_ingest`` misses setup at WC by 6 ps (TNS -22 ps), on the map
-  word outputs (``quant_map_word_o``, ``walk_map_word_o``). The map read is a
-  256-entry multiplexer from the map address inputs to the word outputs, a
-  path from input port to output port that gets only the 20% of the cycle
-  that the two port budgets leave. Inside ``scp_tcq`` it runs from a register
-  of the quantizer or the group walk to a register of the same part, and the
-  whole encoder lane meets. Passing the map out of the intake and reading it
-  in the two consumers would remove the path without a cycle. A layout with a
-  setup margin of 50 ps gave -8 ps.
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
   a lane read request input through the read issue's address adder, which
   gets 60% of the cycle after the input budget. In the design the request
   comes from the top's register slice, and the large build's crossing run
-  meets on this path with 104 ps.
+  meets on this path with 53 ps.
 - The logic of ``scp_tcq``'s own top module (2,058 cells and 297 registers,
   synthesized with its parts as black boxes) and of ``scp_tcq_trellis``'s
   (93 cells and 14 registers) is not covered by a layout. The logic between
@@ -86,13 +65,13 @@ results document gives them in full.
   registers directly at the 20 ps minimum input delay, and the flow's own
   repair stops at a fifth of the cells.
 - The synthesis margins are thin. By the layout estimate the small build meets
-  2.78 ns with 36 ps to spare (``make synth-small``), the large build's top
-  with 23 ps (``make synth-large-top``), and the trellis's parts alone with
-  6 ps (``make synth-unit``). Figures moved by up to 50 ps between runs after
+  2.78 ns with 37 ps to spare (``make synth-small``), the large build's top
+  with 23 ps (``make synth-large-top``), and the trellis's front alone with
+  4 ps (``make synth-unit``). Figures move by tens of ps between runs after
   small RTL changes.
 - The lane boundary is registered only at the read requests and the reports.
   The other lane ports are timed across the boundary by
-  ``make synth-large-crossing`` (104 ps to spare), not by a layout.
+  ``make synth-large-crossing`` (53 ps to spare), not by a layout.
 - Tiling the 128-word register-file arrays from 64x64 files, which removed the
   router faults at the 128x64 file's pin edge, doubles the register files of
   those arrays. Counted from the wrapper's choice, the large build's macro
@@ -150,7 +129,7 @@ Mutants
 -------
 
 - Rows 9, 10, 18, 23, 36, 38 and 39 survive their tests and are proved
-  equivalent by ``make mutants-equiv`` on the RTL of commit ``41bcecd``. CI
+  equivalent by ``make mutants-equiv`` on the RTL of commit ``9487f57``. CI
   runs no test for a proved or waived row and only checks that its line still
   holds the table's old text, so a later change elsewhere in a unit that holds
   a proved row needs ``make mutants-equiv`` again, which CI does not run.
@@ -196,6 +175,9 @@ Weaknesses found by review
   not found in 6,750 model frames.
 - The quantizer keeps quantizing the blocks of a tile after its tail escape.
   Their levels are dropped, which is harmless but costs time.
+- The quantizer's group map is held twice, once beside the group walk and
+  once beside the quantizer, so that neither lookup crosses a part. It costs
+  1,792 registers an encoder lane more than a single map with two read ports.
 - The input pool's group maxima (128 words of 32 bits) take 4,096 registers,
   because the RAM wrapper builds arrays of up to 4,096 bits from flops. A
   macro for that array needs a change to the wrapper, which other units share.

@@ -54,7 +54,9 @@ pictures, is the product's measure of both targets. The synthetic set (2,400
 blocks) holds the synthetic test frames, whose nonzero coefficients have
 uniform magnitudes of up to 4095, and is kept beside it. The three quantizers
 of a block start from the same coder and context state, and each block's rate
-is taken in fractional bits. The figures are from commit ``be7d26b``.
+is taken in fractional bits. The tables are from commit ``be7d26b``, and
+``make rd`` at commit ``9487f57`` gave the same four target figures (1.045%
+and 72.1% on the transform set, 0.217% and 80.9% on the synthetic set).
 
 =============================================== ======== ========= =========
 Figure                                          Target   Transform Synthetic
