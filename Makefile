@@ -80,7 +80,7 @@ UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_BUILD_JOBS ?= 2
 UNIT_RUN = env UNIT_BUILD_JOBS=$(UNIT_BUILD_JOBS) bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test rd coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
+.PHONY: all lint test sim elab model-test rd soak coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
 	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
@@ -231,6 +231,13 @@ example: $(BUILD_DIR)/large/Vtb
 		+timeout=4000000000 $(EXAMPLE_FLAGS); echo $$? > $(BUILD_DIR)/logs/example.status; } \
 		| tee $(BUILD_DIR)/logs/example.log
 	@exit $$(cat $(BUILD_DIR)/logs/example.status)
+
+# Seeds that failed a soak on new seeds, run as the regression runs its suites, outside CI
+SOAK_CASES := dv/tests/cases/soak.txt
+soak: $(MODEL_LIB)
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/soak-logs --known $(KNOWN_FAILING) \
+		--build large-macro "$(MAKE) -s $(BUILD_DIR)/large-macro/Vtb" --build-of large large-macro \
+		--suite large $(SOAK_CASES) "$(call SIM_RUN,large-macro,0)"
 
 # Trellis rate-distortion figures against their targets, outside CI
 rd:
