@@ -3,13 +3,31 @@ Known issues
 
 Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
-the results document gives the figures in full. No test is listed in
-``dv/tests/known_failing.txt``, and the regression of the CI run of commit
-``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
+the results document gives the figures in full. The regression of the CI run
+of commit ``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
+The only runs listed in ``dv/tests/known_failing.txt`` are four seeds of the
+throughput tests outside the regression, which miss the quantizer's target on
+the large build (Missed targets).
 
 Missed targets
 --------------
 
+- The quantizer misses 1.8 coefficients a counted cycle on one lane of the
+  large build in four of ten soak runs of the throughput tests on new seeds.
+  ``throughput_tcq`` seeds 201, 203 and 204 give 1.780 (lane 7), 1.780 (lane 5)
+  and 1.797 (lane 7), and ``throughput`` seed 203 gives 1.764 (lane 5)
+  (``make soak``, commit ``cb417ef``, RTL of commit ``41bcecd``). The same
+  lanes give 1.868 or more over their eligible cycles, so the loss lies in the
+  cycles that the eligible count leaves out. Seeds 202 and 205 of both tests and
+  ``throughput`` seeds 201 and 204 passed on the large build, and seeds 101 to
+  105 of both tests on the small build. A seed changes only the content of the
+  dense frame. Every failing frame matches the model byte for byte, the coder
+  and decoder meet their targets, and a random start state gives the same
+  figures. Rerun with ``+stall_detail``, the slow lane of ``throughput`` seed
+  203 spends most of its idle counted cycles waiting while the data of its
+  current block lands from memory. The slow lane of ``throughput_tcq`` seed 201
+  spends most of them with a block ready that the quantizer has not yet taken,
+  which lanes 0, 1 and 4 of the same frame almost never do.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
   the synthetic set (``make rd``, commit ``be7d26b``). The best design attempt,
