@@ -5,15 +5,24 @@ Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. The regression of the CI run
 of commit ``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
-One test added later, ``throughput_small``, fails and is listed in
-``dv/tests/known_failing.txt``.
+The runs listed in ``dv/tests/known_failing.txt`` are ``throughput_small``
+and four soak seeds of the throughput tests (Missed targets).
 
 Missed targets
 --------------
 
+- The quantizer misses 1.8 coefficients a counted cycle on one lane of the
+  large build in four of ten soak runs of the throughput tests: 1.764 to 1.797
+  with ``throughput`` seed 203 and ``throughput_tcq`` seeds 201, 203 and 204
+  (``make soak``, commit ``cb417ef``, RTL of commit ``41bcecd``). Over
+  eligible cycles the same lanes give 1.868 or more, so the loss lies in
+  waits for a block's data to land and in blocks not yet taken, which the
+  counted cycles charge to the quantizer. Every frame matches the model, and
+  seed 1 of the regression and the small build's seeds 101 to 105 meet 1.8.
 - ``throughput_small`` fails. Tiles of 4x4 blocks alone at the example's bits
-  a sample reach 1.03 to 1.55 coefficients a cycle on the small build and 0.96
-  to 1.63 on the large build (seed 1), against the 1.384 at which eight lanes
+  a sample reach 1.03 to 1.55 coefficients a cycle on the small build (seed 1,
+  commit ``a2e398c``) and 0.96 to 1.63 on the large build (seed 1, commit
+  ``826f716``, RTL of commit ``41bcecd``), against the 1.384 at which eight lanes
   take 8K 4:2:2 at 60 frames a second. The lag of four blocks does not cover
   this case, because per-block retirement waits and the coder's 1.1 bins a
   cycle on such blocks hold the quantizer. Every frame matches the model.
