@@ -4,7 +4,7 @@ Known issues
 Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. The regression of the CI run
-of commit ``0a09918`` (RTL of commit ``41bcecd``) passed all of its 130 runs.
+of commit ``a2e398c`` (RTL of commit ``9487f57``) passed all of its 136 runs.
 The runs listed in ``dv/tests/known_failing.txt`` are ``throughput_small``
 and four soak seeds of the throughput tests (Missed targets).
 
@@ -38,17 +38,15 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI on eight cores misses its half-hour aim. The run of commit ``0a09918``
-  took 1,924 s against 1,800 s, with the regression as its critical path
-  (1,915 s), and 10,746 s of CPU time against the aim of 9,000 s. The large
-  suite on the macro testbench, which counts cover points, takes about 13%
-  more CPU time than on the plain large testbench, which offsets most of what
-  the one large build saves.
-- CI on two cores has not been measured to the end. A run restricted to two
-  cores was stopped after 3,960 s with 42 of the 130 tests run, while the
-  mutant step, at lower priority, was still building its testbench. By CPU
-  time it needs at least 5,373 s against the aim of 5,400 s, and a loaded
-  two-core machine could pass the 7,200 s limit of a CI run.
+- CI on eight cores misses its half-hour aim. The run of commit ``a2e398c``
+  took 2,397 s against 1,800 s, with the regression as its critical path
+  (2,385 s), and 12,048 s of CPU time against 9,000 s. It shared the machine
+  with other runs for its first 12 minutes, and the regression grew by six
+  runs, among them ``enc_map_wrap`` (350 s of CPU time on the large build).
+- CI on two cores has not been measured to the end. By CPU time it needs at
+  least 6,024 s against the aim of 5,400 s, which leaves little room under the
+  7,200 s limit of a CI run on a loaded two-core machine. The one two-core run,
+  of commit ``41bcecd``, was stopped after 3,960 s with 42 of 130 tests run.
 
 Sign-off
 --------
@@ -101,8 +99,8 @@ results document gives them in full. Every one of the 30 layouts of
 Coverage
 --------
 
-379 of the 388 cover points were hit in the regression of the CI run of
-commit ``0a09918``. The nine others are listed with their reasons in
+381 of the 389 cover points were hit in the regression of the CI run of
+commit ``a2e398c``. The eight others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 
@@ -130,9 +128,6 @@ coverage data.
 - An allocation of a read slot in the cycle its client is flushed
   (``alloc_in_flush``) is reached only by the DMA's unit testbench, and the
   coverage report reads only the top-level suites.
-- A trellis traceback that starts as the levels of the block before leave
-  (``trace_back_to_back``) is reached only by the trellis unit testbench, 10
-  times with seed 1, and the coverage report reads only the top-level suites.
 
 Mutants
 -------

@@ -17,7 +17,8 @@ input starvation counted against the unit. The ``throughput`` test of
 latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
 quantizer. Each range covers the lanes of a build. The logs are
 ``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
-The figures are from the regression of the CI run of commit ``0a09918``.
+The figures are from the regression of the CI run of commit ``a2e398c``, and
+``make soak`` runs the seeds that miss (Known issues).
 
 ============================================= ======== ============== ==============
 Figure                                        Target   Large build    Small build
@@ -429,27 +430,26 @@ Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from the
-regression of the CI run of commit ``0a09918`` (``make test COVERAGE=1`` and
-then ``make coverage-report``), 130 runs with none known failing. Lines and
-branches come from the small build's runs alone, and the cover points from the
-small and macro builds.
+regression of the CI run of commit ``a2e398c`` (``make test COVERAGE=1`` and
+then ``make coverage-report``), 136 runs and two known failing runs, which
+write no coverage data. Lines and branches come from the small build's runs
+alone, and the cover points from the small and macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.44% (1,386 of 1,408)
-branches             90%      97.90% (1,770 of 1,808)
-cover points hit     all      379 of 388
+lines                90%      98.44% (1,388 of 1,410)
+branches             90%      97.91% (1,776 of 1,814)
+cover points hit     all      381 of 389
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
 (94.66%) and ``scp_bacd`` in branches (95.24%). Lines and branches that are
-elaborated only in the large or macro build are not counted. The nine cover
+elaborated only in the large or macro build are not counted. The eight cover
 points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues. In the CI run the
-report failed on ``scp_dma_rd_slots.alloc_in_flush``, a cover point added
-with the registered read allocation that only the DMA's unit testbench
-reaches. With that point listed, the report on the same data passes.
+``dv/coverage/known_misses.txt`` and in the known issues.
+``scp_tcq_trellis.trace_back_to_back``, which only the trellis unit testbench
+reached before, is now hit by ``enc_map_wrap`` on both builds.
 
 Mutants
 -------

@@ -287,6 +287,21 @@ them (Mutants). A cover point that no top-level suite reaches fails the
 coverage step until it is listed, with its reason, in
 ``dv/coverage/known_misses.txt``.
 
+The table gives the run of commit ``a2e398c`` from a clean clone with an
+empty home folder on eight cores, which it shared with other runs for its
+first 12 minutes. It took 2,397 s and 12,048 s of CPU time in all.
+
+========== ================================================ ======== ============
+Step       Result                                           Time (s) CPU time (s)
+========== ================================================ ======== ============
+lint       passed, Verilator and slang, both builds         380      105
+elab       passed, both builds                              15       4
+formal     passed, scheduler and packer proofs              534      206
+test       136 passed, 0 failed, 2 known failing            2,385    9,290
+mutants    43 rows, 34 killed, 7 proved, 2 waived           1,154    2,432
+coverage   passed                                           11       11
+========== ================================================ ======== ============
+
 To measure a run on two cores, restrict it with ``taskset -c 0,1 .ci/run``.
 The one such run, of commit ``41bcecd``, shared the machine with layouts on
 the other cores and was stopped before its end, with lint, elaboration and
