@@ -52,7 +52,11 @@ context, bypass bins are marked ``B`` and terminate bins ``T``.
       qp_delta_sign                B   (1 negative)
       |qp_delta| - 1               B   EG0
     cbf                            ctx CBF + (component != 0)
-    if cbf:
+    if cbf and ts_on and lw <= 5 and lh <= 5:
+      ts_flag                      ctx TS_FLAG + (component != 0)
+    if cbf and ts_flag:
+      transform-skip groups
+    elif cbf:
       last_x_prefix                ctx, TU
       last_y_prefix                ctx, TU
       last_x_suffix                B   FL
@@ -60,6 +64,10 @@ context, bypass bins are marked ``B`` and terminate bins ``T``.
       residual groups
   end_of_tile                      T   (1)
   flush
+
+``ts_on`` is the frame's transform-skip enable and ``ts_flag`` is 0 wherever it
+is not coded. A frame without the enable has exactly the syntax of a frame
+coded before transform skip existed.
 
 ``qp_delta`` is the block QP minus the previous block's QP. Before block 0 the
 previous QP is the tile's start QP, which is the frame's initial QP. A block QP
@@ -172,6 +180,85 @@ The context is ``GT1 + o``, ``PAR + o`` or ``GT3 + o`` for luma and the same plu
 for chroma. ``P - Z`` is the sum of ``max(0, p1 - 1)`` (the VVC paper, equations
 (9) to (14)).
 
+Transform-skip groups
+~~~~~~~~~~~~~~~~~~~~~
+
+A block with ``ts_flag = 1`` holds residual samples instead of transform
+coefficients (the transform skip mode of the VVC paper, section II-A) and is
+coded with the transform skip residual coding of the VVC paper, section
+III-G, in the form below. Its dimensions are 4 to 32, so ``N = W * H`` and
+every sample is stored. There is no last position. Groups are coded in
+ascending ``g`` from 0 to ``G - 1`` (``G = N / 16``) and the positions of a group
+in ascending ``n`` from 0 to 15, so in ascending ``S``. The budget is
+``rem = (7 N) >> 2`` and counts every bin of ``sig``, ``sign``, ``gt1``,
+``par``, ``gt3``, ``gt5``, ``gt7`` and ``gt9``. ``ts_flag`` and the coded-group
+flags do not count. The TCQ state stays 0.
+
+For each group ``g`` from 0 to ``G - 1``:
+
+1. Coded-group flag, context ``TS_CGF + 3 (component != 0) + cg(left) +
+   cg(above)``, with ``cg`` the flag of the group to the left and of the group
+   above (0 outside the array). For ``g = G - 1`` when every earlier flag of the
+   block is 0, the flag is 1 and not coded. A group with flag 0 is all zero.
+2. Pass 1. Positions ``n`` from 0 to 15, while ``rem >= 4`` at the start of the
+   position:
+
+   - ``sig``, context ``TS_SIG + 3 (component != 0) + u``. It is never
+     inferred.
+   - If ``sig``: ``sign`` (1 negative), context ``TS_SIGN + 3 (component != 0)
+     + v``, then ``gt1`` (``|q| > 1``), context ``TS_GT1 + 3 (component != 0) +
+     u``. If ``gt1``: ``par`` (``(|q| - 2) & 1``), context ``TS_PAR + (component !=
+     0)``.
+   - Each coded bin takes one from ``rem``.
+
+   The first position at which ``rem < 4`` and every later position of the
+   block are coded in the bypass pass instead. This can happen in the middle
+   of a group.
+3. Pass 2. For every pass-1 position of the group with ``gt1 = 1``, in
+   ascending ``n``, when ``rem >= 4`` at the start of the position: ``gt3``
+   (``|q| > 3``), context ``TS_GT3 + (component != 0)``, then while the last
+   flag coded is 1, ``gt5``, ``gt7`` and ``gt9`` (``|q| > 5``, ``> 7``, ``> 9``),
+   contexts ``TS_GT5``, ``TS_GT7`` and ``TS_GT9`` plus ``(component != 0)``.
+   Each bin takes one from ``rem``. A pass-2 position met with ``rem < 4``, and
+   every later one of the group, codes no flag. Let ``j`` be the number of
+   flags coded for the position (0 to 4) and ``e`` whether the last of them is
+   0.
+4. Pass 3. For every pass-1 position of the group with ``gt1 = 1`` and not
+   ``e``, in ascending ``n``: ``(|q| - 2 - 2 j) >> 1`` with Rice parameter 1 in
+   bypass.
+5. Bypass pass. For every bypass-pass position of the group, in ascending
+   ``n``: ``|q|`` with Rice parameter 1 in bypass, then for ``|q| > 0`` a bypass
+   sign bin (1 negative).
+
+A pass-1 position with ``gt1 = 1`` has ``|q| = 2 + par + 2 (j - 1)`` when ``e``,
+and ``|q| = 2 + par + 2 j + 2 r`` otherwise, with ``r`` its pass-3 value. Levels
+are coded as they are, with no prediction from the neighbours.
+
+The template of ``(x, y)`` is its left neighbour ``(x - 1, y)`` and its above
+neighbour ``(x, y - 1)``, each counting as zero outside the block. Both come
+before the position in the order above, and a neighbour in the same group is
+a pass-1 position whenever the position itself is, so its ``sig`` and ``sign``
+are known. ``u`` is the number of nonzero neighbours (0 to 2). With ``a`` and
+``b`` the signs of the left and above levels (-1, 0 or 1):
+
+- ``v = 0`` when ``a = b = 0`` or ``a = -b``;
+- ``v = 1`` otherwise when ``a >= 0`` and ``b >= 0``;
+- ``v = 2`` otherwise.
+
+The contexts are placed so that the two candidates of every bin whose value
+chooses the next context lie in different banks: after ``sig`` the next
+``sig`` or ``gt3`` (bank 0), the next group's flag (bank 1), or a ``sign``
+(bank 3); after ``gt1`` the next position's bin (bank 0 or 1) or a ``par``
+(bank 3); after ``gt3``, ``gt5`` or ``gt7`` the next ``gt3`` or flag (bank 0 or
+1) or the next greater-than flag (bank 3); after a coded-group flag the next
+group's flag (bank 1) or a ``sig`` (bank 0); after ``ts_flag`` a coded-group
+flag or ``sig`` (bank 1 or 0) or the last position (bank 2). The one pair in a
+single bank is the coded-group flag of group ``G - 2`` when every earlier flag
+is 0. Its value 1 leads to ``sig`` at ``n = 0`` of group ``G - 2`` and its value
+0 to ``sig`` at ``n = 0`` of group ``G - 1``, whose template lies wholly in
+uncoded groups in both cases, so both are the same context ``TS_SIG + 3
+(component != 0)``.
+
 Context map
 ~~~~~~~~~~~
 
@@ -190,8 +277,20 @@ Bank  Name       Index   Use
 2     CBF        306     coded-block flag, luma then chroma
 2     ROW_START  308     row start
 2     QP_DELTA   309     QP change present
-3                384     reserved
+0     TS_SIG     60      transform-skip sig, 3 luma then 3 chroma
+0     TS_GT3     66      transform-skip gt3, luma then chroma
+1     TS_CGF     224     transform-skip coded-group flag, 3 luma then 3 chroma
+2     TS_FLAG    310     transform-skip flag, luma then chroma
+3     TS_SIGN    384     transform-skip sign, 3 luma then 3 chroma
+3     TS_GT1     390     transform-skip gt1, 3 luma then 3 chroma
+3     TS_PAR     396     transform-skip par, luma then chroma
+3     TS_GT5     398     transform-skip gt5, luma then chroma
+3     TS_GT7     400     transform-skip gt7, luma then chroma
+3     TS_GT9     402     transform-skip gt9, luma then chroma
 ===== ========== ======= ==================================================
+
+Entries 68 to 127, 230 to 255, 312 to 383 and 404 to 511 are reserved. Their
+table entries are loaded and never used.
 
 Binarizations
 ~~~~~~~~~~~~~
@@ -239,10 +338,19 @@ Class QP
 Sixteen QPs change the quantizer step by a factor of about 6, so inside one
 class the share of zero and small levels, which sets most initial states,
 moves little, and the class is a shift of the QP. The default tables and their
-identifiers (``0x7AB1C000`` plus the class) are in ``sw/scp_ctx_tables.h``,
+identifiers (``0x7AB1C100`` plus the class) are in ``sw/scp_ctx_tables.h``,
 which ``make ctx-tables`` generates from the C model's synthetic frames. The
 hardware does not know the classes. A bank holds whatever table firmware
 wrote, and the frame header records its identifier.
+
+Bits ``[11:8]`` of an identifier give the table's content version. Version 0
+tables (the defaults ``0x7AB1C000`` plus the class, of streams coded before
+transform skip) hold no transform-skip entries, and version 1 tables hold
+them. The version 1 defaults keep every entry of the version 0 defaults bit
+for bit, so a version 1 stream without transform skip decodes alike with
+either table, and only their transform-skip entries are trained, on synthetic
+frames with overlay tiles. A frame with transform skip needs a table of
+version 1 or more (see the interface specification).
 
 Arithmetic coder
 ----------------
@@ -355,6 +463,17 @@ A group whose ``max(|c| * recip)`` times ``Qs`` is below ``2^shift - (171 <<
 (shift - 9))`` quantizes to zero. The quantizer may use this to skip groups; it
 never changes a level.
 
+A transform-skip block is quantized in this way whatever the frame's quantizer
+mode, with the flat weight ``w = 16`` (``recip = 4096``), ``gamma = 0``, and
+``shift = 26 + p``, where ``p`` and ``m`` are taken from ``QP' = max(QP, 4)``.
+This is the inverse of equation (5) of the VVC paper, so the shift depends on
+neither the bit depth nor the block size, and the step is at least 1. A level
+therefore never exceeds the sample it came from, so the clamp never acts on a
+transform-skip block at bit depths up to 15. No sign hiding and no trellis
+apply to it, and in a TCQ frame it keeps its place in block order. Its group
+maxima are taken with ``w = 16``. The coded QP of the block is ``QP``, not
+``QP'``.
+
 Sign hiding
 -----------
 
@@ -390,7 +509,9 @@ For the cap check every block carries a bound ``W`` on its coded bits:
 
 ``G = L + 1`` is the number of groups coded, ``P = S_last + 1``, ``rem0`` the block's
 budget and ``bitlen(a)`` the number of bits of ``a``. A block with ``cbf = 0`` has
-``W = 264``.
+``W = 264``. A transform-skip block takes ``G = N / 16``, ``P = N`` and the sum over
+all of its positions, so its bound is ``7 (32 + N / 16 + rem0) + 40`` plus the sum
+of ``byp(|q|)`` over its ``N`` positions.
 
 Dequantizer
 -----------
@@ -406,6 +527,10 @@ With the uniform and sign-hiding quantizers ``b = B + beta - 5``, ``p = QP div 6
 and ``m = QP mod 6``. With TCQ, ``q`` is replaced by ``q* = 2 q - (s >> 1) sgn(q)``
 where ``s`` is the TCQ state at the position, ``b = B + beta - 4``,
 ``p = (QP + 1) div 6`` and ``m = (QP + 1) mod 6`` (the VVC paper, section II-B).
+A transform-skip block is reconstructed by equation (5) of the VVC paper,
+``t = ((a[0][m] << (p + 4)) * q + 512) >> 10`` with ``p`` and ``m`` of
+``QP' = max(QP, 4)``, which is equation (4) with ``w = 16``, ``gamma = 0`` and
+``b = 10``, and with no TCQ in any frame.
 The result is clipped to -32768 to 32767. Positions outside the stored region
 are not written. Positions of the stored region without a nonzero level are 0.
 
@@ -421,7 +546,8 @@ The decoder stops a tile with a decode error at the first of:
 - a block whose ``8 + 2 N`` bytes exceed the tile's remaining decoded bytes;
 - a bit needed past the tile's bytes;
 - a QP change prefix with 6 ones, 15 ones in the Exp-Golomb part of a Rice
-  escape (after its six leading ones), or a block QP outside 0 to 63;
+  escape (after its six leading ones), transform-skip levels included, or a
+  block QP outside 0 to 63;
 - an end-of-tile bin of 0;
 - decoded bytes at the end of the tile that differ from the index.
 

@@ -179,7 +179,8 @@ Word  Name              Content
 0     ``CTRL``          [0] direction (0 encode, 1 decode), [1] table bank,
                         [3:2] chroma format (0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4),
                         [5:4] quantizer (0 uniform, 1 sign hiding, 2 TCQ),
-                        [6] scaling lists on, [12:8] bit depth, [21:16] initial QP
+                        [6] scaling lists on, [7] transform skip on,
+                        [12:8] bit depth, [21:16] initial QP
 1     ``SIZE``          [15:0] width, [31:16] height, in samples
 2     ``TILES``         [7:0] tile columns, [15:8] tile rows
 3     ``BUDGET``        frame budget in bits
@@ -199,7 +200,11 @@ from the frame header.
 Validation of an encode descriptor fails, with a descriptor error, when the
 bit depth is outside 8 to 16, the quantizer field is 3, the initial QP exceeds
 63, width or height is zero, the tile count (columns times rows) is 0 or above
-64, or an address is not a multiple of 32. Validation of a decode descriptor
+64, or an address is not a multiple of 32. With transform skip on it also
+fails when the bit depth is 16, because a residual sample of 16-bit video does
+not fit the signed 16-bit storage, or when the content version of the named
+bank's identifier (bits [11:8], see the coding specification) is 0, because
+such a table has no transform-skip contexts. Validation of a decode descriptor
 fails when an address is not a multiple of 32 or the stream size is below the
 frame header size (2,304 bytes).
 
@@ -229,27 +234,34 @@ Offset Size  Field
 0      1     log2 width, 2 to 6
 1      1     log2 height, 2 to 6
 2      1     component, 0 (Y), 1 (Cb), 2 (Cr)
-3      1     flags: [0] row start, others zero
+3      1     flags: [0] row start, [1] transform skip, others zero
 4      2     stored coefficient count
 6      2     zero
 ====== ===== ========================================================
 
 A dimension of 64 stores only its first 32 rows or columns. The stored
 coefficient count is therefore ``min(W,32) * min(H,32)``, at least 16, and a
-block occupies ``8 + 2 * stored`` bytes. Coefficients outside the stored region
+block occupies ``8 + 2 * stored`` bytes. A transform-skip block (flags bit 1)
+holds residual samples instead of coefficients. Both of its dimensions are 4
+to 32, so every one of its ``W * H`` samples is stored. Coefficients outside the stored region
 are zero by definition (the zero-out rule of *Quantization and Entropy Coding in
 the Versatile Video Coding (VVC) Standard*, section III-B).
 
 A block header is bad when a log2 dimension is outside 2 to 6, the component is
-above 2 or is not 0 in a 4:0:0 frame, a flag bit other than bit 0 is set, or the
-stored count differs from the count given by the shape. A directory entry is
+above 2 or is not 0 in a 4:0:0 frame, a flag bit other than bits 0 and 1 is
+set, the stored count differs from the count given by the shape, or flags bit
+1 is set with a log2 dimension of 6 or in a frame without transform skip. A directory entry is
 inconsistent when its block count is reached before its data bytes are used,
 or its data bytes end inside a block.
 
 The decoder writes the directory at the start of the buffer and tile ``t``'s data
 at offset ``16 T + sum over i < t of decoded bytes of tile i``, where ``T`` is the
 tile count and the decoded bytes come from the stream index. Its directory
-entries give the blocks, bytes and coefficients actually written.
+entries give the blocks, bytes and coefficients actually written. Each block
+header it writes carries the row start of the decoded block, and flags bit 1
+set exactly when the block was coded with ``ts_flag = 1``. A block with no
+nonzero level, escaped blocks of the tail escape included, is written with bit
+1 clear, because its residual is zero either way.
 
 Scaling matrices
 ----------------
@@ -268,7 +280,7 @@ part, the scaling matrices and a 64-entry tile index.
 Offset Size  Field
 ====== ===== ========================================================
 0      4     magic ``0x43504353``
-4      2     version, 1
+4      2     version, 1, or 2 with transform skip on
 6      2     header bytes, 2,304
 8      2     width
 10     2     height
@@ -284,7 +296,8 @@ Offset Size  Field
 24     4     frame budget in bits
 28     4     tile cap in bytes
 32     4     bytes written, header included
-36     28    zero
+36     1     transform skip on, 0 or 1
+37     27    zero
 64     192   scaling matrices as above (weights 16 when off)
 256    2048  tile index, 64 entries of 32 bytes, unused entries zero
 ====== ===== ========================================================
@@ -323,12 +336,15 @@ error and the first failing code in ``STATUS``:
 ======================= ===========================================================
 Code                    Check
 ======================= ===========================================================
-1 magic                 magic, version and header bytes as above
+1 magic                 magic, version 1 or 2, and header bytes as above
 2 field range           chroma, bit depth 8 to 16, quantizer 0 to 2, QP 0 to 63,
                         tile count 1 to 64 and equal to columns times rows,
                         every first and final QP 0 to 63, every decoded byte
-                        count a multiple of 8
-3 table identifier      the header's identifier equals that of the named bank
+                        count a multiple of 8, transform skip on equal to the
+                        version minus 1, and off at bit depth 16
+3 table identifier      the header's identifier equals that of the named bank,
+                        and with version 2 its content version (bits [11:8])
+                        is not 0
 4 slot range            every slot offset, plus 4, plus its tile bytes, is at most
                         the stream size, and slot offsets are at least 2,304
 5 coefficient size      ``16 T`` plus the sum of decoded bytes, in 40 bits, is at

@@ -538,7 +538,7 @@ module scp_bacd_hdr
 
   // Only the chroma format is used
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.dir, cfg_i.bank, cfg_i.quant, cfg_i.scaling_en, cfg_i.bit_depth,
+  assign unused_inputs = ^{cfg_i.dir, cfg_i.ts_en, cfg_i.bank, cfg_i.quant, cfg_i.scaling_en, cfg_i.bit_depth,
                            cfg_i.init_qp, cfg_i.width, cfg_i.height, cfg_i.tile_cols,
                            cfg_i.tile_rows, cfg_i.tile_count, cfg_i.budget_bits, cfg_i.coef_base,
                            cfg_i.stream_base, cfg_i.scaling_base, cfg_i.record_base,

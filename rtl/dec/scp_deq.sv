@@ -252,7 +252,7 @@ module scp_deq
   end
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.dir, cfg_i.bank, cfg_i.chroma, cfg_i.init_qp, cfg_i.width,
+  assign unused_cfg = ^{cfg_i.dir, cfg_i.ts_en, cfg_i.bank, cfg_i.chroma, cfg_i.init_qp, cfg_i.width,
                         cfg_i.height, cfg_i.tile_cols, cfg_i.tile_rows, cfg_i.tile_count,
                         cfg_i.budget_bits, cfg_i.coef_base, cfg_i.stream_base, cfg_i.scaling_base,
                         cfg_i.record_base, cfg_i.stream_size, cfg_i.coef_size, cfg_i.table_id,

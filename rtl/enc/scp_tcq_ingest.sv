@@ -123,7 +123,8 @@ module scp_tcq_ingest
   assign hdr_in.log2w = raw.log2w[2:0];
   assign hdr_in.log2h = raw.log2h[2:0];
   assign hdr_in.comp = comp_e'(raw.comp[1:0]);
-  assign hdr_in.row_start = raw.flags[0];
+  assign hdr_in.ts = raw.flags[HDR_FLAG_TS];
+  assign hdr_in.row_start = raw.flags[HDR_FLAG_ROW_START];
   assign hdr_in.stored = raw.stored[10:0];
   assign width_log_in = (raw.log2w[2:0] > 3'd5) ? 2'd3 : 2'(raw.log2w[2:0] - 3'd2);
 

@@ -55,6 +55,8 @@ package scp_pkg;
   localparam int unsigned RECORD_BYTES = 544;
   localparam logic [31:0] STREAM_MAGIC = 32'h4350_4353;
   localparam logic [15:0] STREAM_VERSION = 16'h0001;
+  localparam logic [15:0] STREAM_VERSION_TS = 16'h0002;
+  localparam int unsigned HDR_TS_BYTE = 36;
   localparam logic [31:0] BLOCK_ID = 32'h5343_0100;
 
   // Tail escape and reserve, in bits
@@ -99,7 +101,26 @@ package scp_pkg;
   localparam int unsigned CTX_CBF = 256 + 50;
   localparam int unsigned CTX_ROW_START = 256 + 52;
   localparam int unsigned CTX_QP_DELTA = 256 + 53;
-  // Bank 3 is reserved
+
+  // Transform-skip contexts, in spare entries of every bank, so that the two
+  // candidates of each branching bin lie in different banks
+  localparam int unsigned CTX_TS_SIG = 0 + 60;
+  localparam int unsigned CTX_TS_GT3 = 0 + 66;
+  localparam int unsigned CTX_TS_CGF = 128 + 96;
+  localparam int unsigned CTX_TS_FLAG = 256 + 54;
+  localparam int unsigned CTX_TS_SIGN = 384 + 0;
+  localparam int unsigned CTX_TS_GT1 = 384 + 6;
+  localparam int unsigned CTX_TS_PAR = 384 + 12;
+  localparam int unsigned CTX_TS_GT5 = 384 + 14;
+  localparam int unsigned CTX_TS_GT7 = 384 + 16;
+  localparam int unsigned CTX_TS_GT9 = 384 + 18;
+  localparam int unsigned CTX_TS_CHROMA3 = 3;
+
+  // Table identifier content version, bits [11:8]; 0 has no transform-skip entries
+  localparam int unsigned TABLE_VERSION_LSB = 8;
+  localparam int unsigned TABLE_VERSION_W = 4;
+  localparam int unsigned TS_MAX_LOG2 = 5;
+  localparam int unsigned TS_QP_FLOOR = 4;
 
   typedef enum logic [1:0] {
     CHROMA_400 = 2'd0,
@@ -174,7 +195,7 @@ package scp_pkg;
     logic [QP_W-1:0]  init_qp;
     logic [2:0]       rsvd15;
     logic [4:0]       bit_depth;
-    logic             rsvd7;
+    logic             ts_en;
     logic             scaling_en;
     quant_e           quant;
     chroma_e          chroma;
@@ -189,6 +210,7 @@ package scp_pkg;
     chroma_e               chroma;
     quant_e                quant;
     logic                  scaling_en;
+    logic                  ts_en;
     logic [4:0]            bit_depth;
     logic [QP_W-1:0]       init_qp;
     logic [15:0]           width;
@@ -250,10 +272,14 @@ package scp_pkg;
   } block_hdr_raw_t;
 
   // Block header as carried inside a lane
+  localparam int unsigned HDR_FLAG_ROW_START = 0;
+  localparam int unsigned HDR_FLAG_TS = 1;
+
   typedef struct packed {
     logic [2:0]  log2w;
     logic [2:0]  log2h;
     comp_e       comp;
+    logic        ts;
     logic        row_start;
     logic [10:0] stored;
   } block_hdr_t;
@@ -554,6 +580,11 @@ package scp_pkg;
     sw = (log2w > 3'd5) ? 4'd5 : {1'b0, log2w};
     sh = (log2h > 3'd5) ? 4'd5 : {1'b0, log2h};
     return 11'(1) << (sw + sh);
+  endfunction
+
+  // Transform skip allowed for the shape: both dimensions 4 to 32
+  function automatic logic ts_shape_ok(input logic [2:0] log2w, input logic [2:0] log2h);
+    return (log2w <= 3'(TS_MAX_LOG2)) && (log2h <= 3'(TS_MAX_LOG2));
   endfunction
 
   function automatic logic comp_legal(input chroma_e chroma, input logic [7:0] comp);
