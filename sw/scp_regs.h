@@ -54,6 +54,9 @@
 #define SCP_TABLE_SHIFT0(s)        (((s) & 0xFu) << 16)
 #define SCP_TABLE_SHIFT1(s)        (((s) & 0xFu) << 20)
 #define SCP_TABLE_ENTRY(p, s0, s1) (SCP_TABLE_PROB(p) | SCP_TABLE_SHIFT0(s0) | SCP_TABLE_SHIFT1(s1))
+/* Content version of a table identifier; 0 has no transform-skip contexts */
+#define SCP_TABLE_ID_VERSION(id)   (((id) >> 8) & 0xFu)
+#define SCP_TABLE_ID_TS_MIN        1u
 
 /* Descriptor words */
 #define SCP_DESC_WORDS             16u
@@ -78,6 +81,7 @@
 #define SCP_CTRL_CHROMA(c)         (((c) & 0x3u) << 2)
 #define SCP_CTRL_QUANT(q)          (((q) & 0x3u) << 4)
 #define SCP_CTRL_SCALING_EN        (1u << 6)
+#define SCP_CTRL_TS_EN             (1u << 7)
 #define SCP_CTRL_BIT_DEPTH(d)      (((d) & 0x1Fu) << 8)
 #define SCP_CTRL_INIT_QP(q)        (((q) & 0x3Fu) << 16)
 
@@ -140,6 +144,8 @@
 #define SCP_BLK_FLAGS              3u
 #define SCP_BLK_STORED             4u
 #define SCP_BLK_FLAG_ROW_START     (1u << 0)
+#define SCP_BLK_FLAG_TS            (1u << 1)
+#define SCP_BLK_TS_MAX_LOG2        5u
 
 /* Scaling matrices */
 #define SCP_SCALING_BYTES          192u
@@ -149,6 +155,7 @@
 #define SCP_HDR_BYTES              2304u
 #define SCP_HDR_MAGIC_VALUE        0x43504353u
 #define SCP_HDR_VERSION_VALUE      1u
+#define SCP_HDR_VERSION_TS_VALUE   2u
 #define SCP_HDR_MAGIC              0u
 #define SCP_HDR_VERSION            4u
 #define SCP_HDR_HEADER_BYTES       6u
@@ -166,6 +173,7 @@
 #define SCP_HDR_BUDGET             24u
 #define SCP_HDR_CAP                28u
 #define SCP_HDR_BYTES_WRITTEN      32u
+#define SCP_HDR_TS_EN              36u
 #define SCP_HDR_SCALING            64u
 #define SCP_HDR_INDEX              256u
 

@@ -53,6 +53,8 @@ module scp_dma
 
     // Frame chroma format for the block header check
     input chroma_e chroma_i,
+    // Frame transform-skip enable for the same check
+    input logic    ts_en_i,
 
     // Read clients
     input  logic     [NUM_RD-1:0] rd_req_valid_i,
@@ -256,6 +258,7 @@ module scp_dma
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .chroma_i    (chroma_i),
+        .ts_en_i     (ts_en_i),
         .open_i      (open[c]),
         .req_i       (rd_req_i[c]),
         .abort_i     (rd_abort_i[c]),

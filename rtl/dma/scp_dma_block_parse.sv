@@ -6,6 +6,7 @@ module scp_dma_block_parse
     input logic    clk_i,
     input logic    rst_ni,
     input chroma_e chroma_i,
+    input logic    ts_en_i,
 
     // Range control
     input  logic    open_i,
@@ -40,6 +41,7 @@ module scp_dma_block_parse
 
   block_hdr_raw_t                 hdr;
   logic                           hdr_bad;
+  logic                           ts_bad;
   logic           [          3:0] stored_w;
   logic           [          3:0] stored_h;
   logic           [         15:0] shape_stored;
@@ -57,6 +59,8 @@ module scp_dma_block_parse
 
   // Check the header word
   assign hdr = block_hdr_raw_t'(word_i);
+  assign ts_bad = hdr.flags[HDR_FLAG_TS] &&
+      (!ts_en_i || (hdr.log2w[2:0] > 3'(TS_MAX_LOG2)) || (hdr.log2h[2:0] > 3'(TS_MAX_LOG2)));
   assign stored_w = (hdr.log2w[2:0] > 3'd5) ? 4'd5 : {1'b0, hdr.log2w[2:0]};
   assign stored_h = (hdr.log2h[2:0] > 3'd5) ? 4'd5 : {1'b0, hdr.log2h[2:0]};
   assign shape_stored = 16'(1) << (stored_w + stored_h);
@@ -64,7 +68,7 @@ module scp_dma_block_parse
       || (hdr.log2h < 8'd2) || (hdr.log2h > 8'd6)
       || !comp_legal(
       chroma_i, hdr.comp
-  ) || (hdr.flags[7:1] != '0) || (hdr.stored != shape_stored);
+  ) || (hdr.flags[7:2] != '0) || (hdr.stored != shape_stored) || ts_bad;
   // Bytes 6 and 7 are not part of the header check
   logic unused_hdr_rsvd;
   assign unused_hdr_rsvd = ^hdr.rsvd;

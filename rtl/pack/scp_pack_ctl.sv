@@ -364,7 +364,10 @@ module scp_pack_ctl #(
       RegHeader: begin
         if (32'(s2_word_q) < FixedWords) begin
           unique case (s2_word_q[2:0])
-            3'd0: word = {16'(HeaderBytes), STREAM_VERSION, STREAM_MAGIC};
+            3'd0:
+            word = {
+              16'(HeaderBytes), cfg_i.ts_en ? STREAM_VERSION_TS : STREAM_VERSION, STREAM_MAGIC
+            };
             3'd1:
             word = {
               8'(cfg_i.scaling_en),
@@ -383,7 +386,7 @@ module scp_pack_ctl #(
               8'(cfg_i.init_qp)
             };
             3'd3: word = {finish_q.cap_bytes, cfg_i.budget_bits};
-            3'd4: word = {32'h0, total_q};
+            3'd4: word = {24'h0, 7'h0, cfg_i.ts_en, total_q};
             default: word = '0;
           endcase
         end else if (32'(s2_word_q) < IndexWord) begin

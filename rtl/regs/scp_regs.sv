@@ -106,6 +106,7 @@ module scp_regs
   frame_cfg_t cfg_q;
   logic frame_start_q;
   logic desc_ok;
+  logic ts_ok;
   logic [15:0] grid;
   logic [31:0] complete_q;
   frame_status_t last_status_q;
@@ -295,6 +296,10 @@ module scp_regs
     end
   end
 
+  // Transform skip needs a residual that fits 16 bits and a table with its contexts
+  assign ts_ok = (cfg_q.bit_depth != 5'd16) &&
+      (cfg_q.table_id[TABLE_VERSION_LSB+:TABLE_VERSION_W] != '0);
+
   // Latch and check the descriptor
   always_comb begin
     grid = 16'(cfg_q.tile_cols) * 16'(cfg_q.tile_rows);
@@ -307,7 +312,7 @@ module scp_regs
           (cfg_q.width != '0) && (cfg_q.height != '0) && (grid != '0) &&
           (grid <= 16'(MAX_TILES)) && (cfg_q.coef_base[4:0] == '0) &&
           (cfg_q.stream_base[4:0] == '0) && (cfg_q.scaling_base[4:0] == '0) &&
-          (cfg_q.record_base[4:0] == '0);
+          (cfg_q.record_base[4:0] == '0) && (!cfg_q.ts_en || ts_ok);
     end
   end
 
@@ -343,6 +348,7 @@ module scp_regs
               cfg_q.chroma <= take_ctrl.chroma;
               cfg_q.quant <= take_ctrl.quant;
               cfg_q.scaling_en <= take_ctrl.scaling_en;
+              cfg_q.ts_en <= take_ctrl.ts_en;
               cfg_q.bit_depth <= take_ctrl.bit_depth;
               cfg_q.init_qp <= take_ctrl.init_qp;
               cfg_q.width <= take_words[1][15:0];

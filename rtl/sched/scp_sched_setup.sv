@@ -94,6 +94,8 @@ module scp_sched_setup
   logic [63:0] hdr_word1_q;
   logic [63:0] hdr_word2_q;
   logic [31:0] hdr_budget_q;
+  logic [7:0] hdr_ts_q;
+  logic hdr_version_ts;
   logic [7:0] hdr_chroma, hdr_depth, hdr_quant, hdr_qp;
   logic hdr_scaling_on;
   logic [7:0] hdr_cols, hdr_rows, hdr_count;
@@ -139,6 +141,7 @@ module scp_sched_setup
   assign hdr_rows = hdr_word2_q[23:16];
   assign hdr_count = hdr_word2_q[31:24];
   assign hdr_table_id = hdr_word2_q[63:32];
+  assign hdr_version_ts = (hdr_word0_q[47:32] == STREAM_VERSION_TS);
 
   // Start the cap division with the frame
   assign budget_bytes = {3'b000, cfg_i.budget_bits[31:3]};
@@ -380,6 +383,7 @@ module scp_sched_setup
       hdr_word0_q <= '0;
       hdr_word1_q <= '0;
       hdr_word2_q <= '0;
+      hdr_ts_q <= '0;
       hdr_budget_q <= '0;
       weight_zero_q <= 1'b0;
       slot_stage_q <= 1'b0;
@@ -395,6 +399,7 @@ module scp_sched_setup
       hdr_word0_q <= '0;
       hdr_word1_q <= '0;
       hdr_word2_q <= '0;
+      hdr_ts_q <= '0;
       weight_zero_q <= 1'b0;
       slot_stage_q <= 1'b0;
       slot_fail_q <= 1'b0;
@@ -463,6 +468,7 @@ module scp_sched_setup
                 WordW'(1): hdr_word1_q <= item_data_q;
                 WordW'(2): hdr_word2_q <= item_data_q;
                 WordW'(3): hdr_budget_q <= item_data_q[31:0];
+                WordW'(HDR_TS_BYTE / 8): hdr_ts_q <= item_data_q[8*(HDR_TS_BYTE%8)+:8];
                 default: begin
                   if ((item_word_q >= WordW'(HdrScaleFirst)) && hdr_scaling_on) begin
                     for (int b = 0; b < 8; b++) begin
@@ -510,12 +516,14 @@ module scp_sched_setup
   logic budget_fail;
 
   assign magic_fail = (hdr_word0_q[31:0] != STREAM_MAGIC) ||
-      (hdr_word0_q[47:32] != STREAM_VERSION) ||
+      ((hdr_word0_q[47:32] != STREAM_VERSION) && !hdr_version_ts) ||
       (hdr_word0_q[63:48] != 16'(STREAM_HDR_BYTES));
   assign range_fail = (hdr_chroma > 8'd3) || (hdr_depth < 8'd8) || (hdr_depth > 8'd16) ||
       (hdr_quant > 8'd2) || (hdr_qp > 8'(QP_MAX)) || (hdr_count == 8'd0) ||
-      (hdr_count > 8'(MAX_TILES)) || (grid_q != {8'd0, hdr_count}) || qp_fail_q || align_fail_q;
-  assign table_fail = (hdr_table_id != cfg_i.table_id);
+      (hdr_count > 8'(MAX_TILES)) || (grid_q != {8'd0, hdr_count}) || qp_fail_q || align_fail_q ||
+      (hdr_ts_q != {7'd0, hdr_version_ts}) || (hdr_version_ts && (hdr_depth == 8'd16));
+  assign table_fail = (hdr_table_id != cfg_i.table_id) ||
+      (hdr_version_ts && (cfg_i.table_id[TABLE_VERSION_LSB+:TABLE_VERSION_W] == '0));
   assign coef_fail = (coef_need_q > SumW'(cfg_i.coef_size));
   assign weight_fail = weight_zero_q && (decode ? hdr_scaling_on : cfg_i.scaling_en);
   assign budget_fail = budget_short_q || (cap_q < 32'd64) || (blocks_need_q > {1'b0, cap_q});
@@ -564,6 +572,7 @@ module scp_sched_setup
           lane_cfg_q.bit_depth <= hdr_depth[4:0];
           lane_cfg_q.quant <= quant_e'(hdr_quant[1:0]);
           lane_cfg_q.scaling_en <= hdr_scaling_on;
+          lane_cfg_q.ts_en <= hdr_version_ts;
           lane_cfg_q.init_qp <= hdr_qp[QP_W-1:0];
           lane_cfg_q.width <= hdr_word1_q[15:0];
           lane_cfg_q.height <= hdr_word1_q[31:16];

@@ -43,6 +43,7 @@ module tb_scp_dma;
   logic axi_arvalid_o, axi_arready_i, axi_arlock_o;
   logic axi_rvalid_i, axi_rready_o, axi_rlast_i;
   chroma_e chroma_i;
+  logic ts_en_i;
 
   logic [NUM_RD-1:0] rd_req_valid_i, rd_req_ready_o, rd_item_valid_o, rd_item_ready_i;
   logic [NUM_RD-1:0] rd_abort_i, rd_busy_o;
@@ -141,6 +142,7 @@ module tb_scp_dma;
       .axi_rresp_i    (axi_rresp_i),
       .axi_rlast_i    (axi_rlast_i),
       .chroma_i       (chroma_i),
+      .ts_en_i        (ts_en_i),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),
@@ -355,7 +357,8 @@ module tb_scp_dma;
     block_hdr_raw_t h = block_hdr_raw_t'(w);
     if (h.log2w < 2 || h.log2w > 6 || h.log2h < 2 || h.log2h > 6) return 1;
     if (chroma_i == CHROMA_400 ? h.comp != 0 : h.comp > 2) return 1;
-    if (h.flags[7:1] != 0) return 1;
+    if (h.flags[7:2] != 0) return 1;
+    if (h.flags[1] && (!ts_en_i || h.log2w > 5 || h.log2h > 5)) return 1;
     return h.stored != ((h.log2w > 5 ? 32 : (1 << h.log2w)) * (h.log2h > 5 ? 32 : (1 << h.log2h)));
   endfunction
 
@@ -435,6 +438,7 @@ module tb_scp_dma;
       h.log2h = 8'(lh);
       h.comp = (chroma_i == CHROMA_400) ? 8'd0 : 8'($urandom_range(2));
       h.flags = 8'($urandom_range(1));
+      if (ts_en_i && lw <= 5 && lh <= 5) h.flags[1] = 1'($urandom_range(1));
       h.stored = 16'(stored);
       rd_mem[pos>>3] = h;
       pos += 8;
@@ -488,6 +492,8 @@ module tb_scp_dma;
         req.block_count = count;
         if (fault == 1 && count != 0) begin
           rd_mem[(req.addr>>3)+0] = rd_mem[req.addr>>3] | 64'h0000_0000_0400_0000;
+        end else if (fault == 6 && count != 0) begin
+          rd_mem[(req.addr>>3)+0] = rd_mem[req.addr>>3] | 64'h0000_0000_0200_0000;
         end else if (fault == 2 && count != 0) begin
           req.block_count = count - 1;
         end else if (fault == 3) begin
@@ -682,6 +688,18 @@ module tb_scp_dma;
     req.mode = RD_MODE_RAW;
     req.addr = RD_BASE + c * REGION_BYTES + 8 * $urandom_range(15);
     req.bytes = 16384;
+
+    // Drop read faults left in the region by earlier phases, since this range expects none
+    begin
+      longint unsigned stale[$];
+      foreach (rd_err_beat[k]) begin
+        if ((k << BEAT_SHIFT) >= RD_BASE + c * REGION_BYTES &&
+            (k << BEAT_SHIFT) < RD_BASE + (c + 1) * REGION_BYTES)
+          stale.push_back(k);
+      end
+      foreach (stale[i]) rd_err_beat.delete(stale[i]);
+    end
+
     rd_req_valid_drv[c] <= 1'b1;
     rd_req_drv[c] <= req;
     rd_item_ready_drv[c] <= 1'b0;
@@ -946,6 +964,7 @@ module tb_scp_dma;
     process::self().srandom(seed);
     $display("tb_scp_dma: seed %0d, %0d lanes, %0d-bit bus", seed, NUM_LANES, AXI_DATA_W);
     chroma_i = CHROMA_420;
+    ts_en_i = 1'b0;
     quiet_inputs();
     clear_write_books();
     apply_reset();
@@ -959,8 +978,9 @@ module tb_scp_dma;
     check_writes("phase 1");
     end_phase("phase 1");
 
-    $display("phase 2: slow memory, write errors, monochrome headers");
+    $display("phase 2: slow memory, write errors, monochrome and transform-skip headers");
     chroma_i = CHROMA_400;
+    ts_en_i = 1'b1;
     clear_write_books();
     rd_ready_pct  = 40;
     max_latency   = 150;
