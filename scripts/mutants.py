@@ -91,6 +91,17 @@ def candidates(unit):
     return found
 
 
+def added_lines(path, since):
+    """Line numbers of a file that are new since a commit."""
+    out = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                         check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
+
+
 def shuf(items, count, seed):
     """Draw lines with shuf, seeded so a draw can be repeated."""
     if not items or count <= 0:
@@ -134,22 +145,28 @@ def write_table(rows):
 
 def draw(args):
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
+    units = args.unit.split(",")
+    if any(row["unit"] in units for row in rows):
         print(f"mutants: {args.unit} already has rows; later draws only add rows with --more")
         if not args.more:
             return 1
-    pool = candidates(args.unit)
+    pool = [item + (unit,) for unit in units for item in candidates(unit)]
+    # Keep only the lines that a feature added, when asked
+    if args.since:
+        fresh = {path: added_lines(path, args.since) for path in {item[0] for item in pool}}
+        pool = [item for item in pool if item[1] in fresh[item[0]]]
+    print(f"mutants: {len(pool)} candidate lines in {args.unit}")
     control = [item for item in pool if item[3] == "control"]
     data = [item for item in pool if item[3] == "data"]
     half = args.count // 2
     seed = args.seed + zlib.crc32(args.unit.encode())
     picked = shuf(control, args.count - half, seed) + shuf(data, half, seed + 1)
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for index, (path, number, text, kind) in enumerate(picked):
+    for index, (path, number, text, kind, unit) in enumerate(picked):
         change = mutate(text, (seed + index) % len(OPERATORS))
         old, new = change
         column = text.index(old)
-        rows.append({"id": str(next_id), "unit": args.unit, "file": path, "line": str(number),
+        rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                      "kind": kind, "old": text.strip(),
                      "new": (text[:column] + new + text[column + len(old):]).strip(),
                      "test": args.test})
@@ -564,7 +581,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="verb", required=True)
     one = sub.add_parser("draw")
-    one.add_argument("--unit", required=True)
+    one.add_argument("--unit", required=True, help="a unit, or several comma separated")
+    one.add_argument("--since", default="", help="draw only from lines added since this commit")
     one.add_argument("--count", type=int, required=True)
     one.add_argument("--seed", type=int, required=True)
     one.add_argument("--test", required=True)
