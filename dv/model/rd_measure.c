@@ -229,7 +229,7 @@ static void run_synthetic(const rd_cases *cases, rd_set *set) {
     for (shape = 0; shape < SHAPES; shape++) {
       double cost[MAX_BLOCKS][RUNS];
       int share[MAX_BLOCKS];
-      int p[32];
+      int p[SCP_PARAM_SLOTS];
       int desc[16];
       scp_image image;
       int count;

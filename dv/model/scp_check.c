@@ -7,7 +7,7 @@
 #include "scp_internal.h"
 #include "scp_model.h"
 
-#define DEFAULT_TABLE_ID0 0x7AB10000u
+#define DEFAULT_TABLE_ID0 0x7AB10100u
 
 uint32_t scp_tables[2][SCP_TABLE_ENTRIES];
 uint32_t scp_table_ids[2];
@@ -255,6 +255,10 @@ long long scp_model_result(int what) {
       return (long long)scp_last.bins;
     case SCP_R_CTX_BINS:
       return (long long)scp_last.ctx_bins;
+    case SCP_R_BYPASS_BINS:
+      return (long long)scp_last.bypass_bins;
+    case SCP_R_TS_BLOCKS:
+      return scp_last.ts_blocks;
     default:
       return -1;
   }
@@ -277,6 +281,14 @@ long long scp_model_tile_result(int tile, int what) {
       return t->final_qp;
     case SCP_T_ESCAPED:
       return t->escaped;
+    case SCP_T_BINS:
+      return (long long)t->bins;
+    case SCP_T_CTX_BINS:
+      return (long long)t->ctx_bins;
+    case SCP_T_BYPASS_BINS:
+      return (long long)t->bypass_bins;
+    case SCP_T_TS_BLOCKS:
+      return t->ts_blocks;
     default:
       return -1;
   }
@@ -332,4 +344,20 @@ int scp_model_block_levels(int tile, int block, int levels[1024]) {
   if (!blk) return -1;
   for (i = 0; i < blk->stored; i++) levels[i] = blk->escaped ? 0 : blk->level[i];
   return blk->stored;
+}
+
+int scp_model_block_ts(int tile, int block) {
+  const scp_block *blk = find_block(tile, block);
+  if (!blk) return -1;
+  return blk->escaped ? 0 : blk->ts;
+}
+
+int scp_model_block_bins(int tile, int block, int bins[4]) {
+  const scp_block *blk = find_block(tile, block);
+  if (!blk) return -1;
+  bins[SCP_BB_ALL] = blk->escaped ? 0 : (int)blk->bins;
+  bins[SCP_BB_CTX] = blk->escaped ? 0 : (int)blk->coded_ctx_bins;
+  bins[SCP_BB_BYPASS] = blk->escaped ? 0 : (int)blk->coded_bypass_bins;
+  bins[SCP_BB_BUDGET] = blk->escaped ? 0 : blk->ctx_bins;
+  return 4;
 }

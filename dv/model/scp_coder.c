@@ -260,6 +260,7 @@ void scp_enc_bypass(scp_encoder *enc, int bin) {
   enc->bits_left -= 1;
   enc->bitpos++;
   enc->bins++;
+  enc->bypass_bins++;
   if (enc->steer_tracking) {
     enc->steer_margin = 2 * enc->steer_margin - (bin ? (int64_t)enc->range : 0);
     steer_keep(enc, enc->steer_margin >= 0 && enc->steer_margin < (int64_t)enc->range);
@@ -384,6 +385,7 @@ int scp_dec_ctx(scp_decoder *dec, scp_context *ctx) {
   }
   scp_ctx_update(ctx, bin);
   dec->bins++;
+  dec->ctx_bins++;
   if (!dec->error) check_dec_range(dec);
   return bin;
 }
@@ -396,6 +398,7 @@ int scp_dec_bypass(scp_decoder *dec) {
     dec->offset -= dec->range;
   }
   dec->bins++;
+  dec->bypass_bins++;
   if (!dec->error) check_dec_range(dec);
   return bin;
 }

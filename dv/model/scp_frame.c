@@ -32,6 +32,7 @@ void scp_frame_from_desc(scp_frame *frame, const int desc[16], int ring_index) {
   frame->chroma = (int)((ctrl >> 2) & 3);
   frame->quant = (int)((ctrl >> 4) & 3);
   frame->scaling = (int)((ctrl >> 6) & 1);
+  frame->ts_on = (int)((ctrl >> 7) & 1);
   frame->bit_depth = (int)((ctrl >> 8) & 31);
   frame->init_qp = (int)((ctrl >> 16) & 63);
   frame->width = desc[1] & 0xFFFF;
@@ -106,13 +107,14 @@ static void setup_failed(scp_frame *frame, scp_image *image, uint32_t status) {
 
 /* Encoder tile */
 
-static int header_bad(const uint8_t *raw, int chroma) {
+static int header_bad(const uint8_t *raw, int chroma, int ts_on) {
   int lw = raw[0];
   int lh = raw[1];
   int stored;
   if (lw < 2 || lw > 6 || lh < 2 || lh > 6) return 1;
   if (raw[2] > 2 || (chroma == 0 && raw[2] != 0)) return 1;
-  if (raw[3] & 0xFE) return 1;
+  if (raw[3] & 0xFC) return 1;
+  if ((raw[3] & 2) && (!ts_on || lw > SCP_TS_MAX_LOG2 || lh > SCP_TS_MAX_LOG2)) return 1;
   stored = 1 << ((lw > 5 ? 5 : lw) + (lh > 5 ? 5 : lh));
   return (int)scp_get_le(raw + 4, 2) != stored;
 }
@@ -149,6 +151,26 @@ int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t targe
   if (up && qp < 63) return qp + 1;
   if (!up && down && qp > 0) return qp - 1;
   return qp;
+}
+
+/* Bins of one block, from the coder's counts before and after it */
+static void count_block_start(scp_block *blk, const scp_encoder *enc) {
+  blk->bins = (uint32_t)enc->bins;
+  blk->coded_ctx_bins = (uint32_t)enc->ctx_bins;
+  blk->coded_bypass_bins = (uint32_t)enc->bypass_bins;
+}
+
+static void count_block_end(scp_block *blk, const scp_encoder *enc) {
+  blk->bins = (uint32_t)enc->bins - blk->bins;
+  blk->coded_ctx_bins = (uint32_t)enc->ctx_bins - blk->coded_ctx_bins;
+  blk->coded_bypass_bins = (uint32_t)enc->bypass_bins - blk->coded_bypass_bins;
+}
+
+/* The parser clears the block, so the decoder's counts before it are kept aside */
+static void count_dec_block(scp_block *blk, const scp_decoder *dec, const scp_decoder *before) {
+  blk->bins = (uint32_t)(dec->bins - before->bins);
+  blk->coded_ctx_bins = (uint32_t)(dec->ctx_bins - before->ctx_bins);
+  blk->coded_bypass_bins = (uint32_t)(dec->bypass_bins - before->bypass_bins);
 }
 
 static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
@@ -188,13 +210,14 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       tile->status |= TS_READ_ERR;
       break;
     }
-    if (header_bad(raw, frame->chroma)) {
+    if (header_bad(raw, frame->chroma, frame->ts_on)) {
       tile->status |= TS_BAD_HEADER;
       break;
     }
     scp_block_shape(blk, raw[0], raw[1]);
     blk->comp = raw[2];
     blk->row_start = raw[3] & 1;
+    blk->ts = (raw[3] >> 1) & 1;
     if (8 + 2 * (uint64_t)blk->stored > remain) {
       tile->status |= TS_DIR_ERR;
       break;
@@ -219,6 +242,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   syn.quant = frame->quant;
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
+  syn.ts_on = frame->ts_on;
   for (k = 0; k < 4; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
   enc.stats = scp_ctx_stats;
   enc.trace_base = syn.ctx;
@@ -256,7 +280,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     if (frame->qp_seed) qp = (int)(scp_rng_next(&qp_rng) % 64);
     blk->qp = qp;
 
-    /* Quantize, the trellis with the contexts after block k - 4 */
+    /* Record the shadow of block k - 4 that the trellis reads */
     if (qparams->quant == QUANT_TCQ) {
       uint8_t pq[SCP_TABLE_ENTRIES];
       int i;
@@ -264,10 +288,15 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
         if (scp_shadow_entry(i) >= 0) blk->shadow[scp_shadow_entry(i)] = pq[i];
       }
+    }
+
+    /* Quantize, transform-skip blocks uniformly in every mode */
+    if (qparams->quant == QUANT_TCQ && !blk->ts) {
       scp_trellis_block(qparams, blk, shadow[k & 3], scp_opt_exact_trellis, NULL);
     } else {
       scp_quantize(qparams, blk);
     }
+    if (!blk->cbf) blk->ts = 0;
     blk->wbound = scp_wbound(blk);
 
     /* Check the cap */
@@ -289,9 +318,12 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       break;
     }
 
+    count_block_start(blk, &enc);
     scp_encode_block(&syn, &enc, blk);
+    count_block_end(blk, &enc);
     memcpy(shadow[k & 3], syn.ctx, sizeof(syn.ctx));
     tile->final_qp = blk->qp;
+    tile->ts_blocks += (uint32_t)blk->ts;
   }
   free(shadow);
   if (!tile->escaped) {
@@ -315,8 +347,13 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   }
   tile->bytes = (uint32_t)tile->sub_bytes;
   tile->slot_offset = SCP_HEADER_BYTES + (uint64_t)t * frame->cap;
+  tile->bins = enc.bins;
+  tile->ctx_bins = enc.ctx_bins;
+  tile->bypass_bins = enc.bypass_bins;
   frame->bins += enc.bins;
   frame->ctx_bins += enc.ctx_bins;
+  frame->bypass_bins += enc.bypass_bins;
+  frame->ts_blocks += tile->ts_blocks;
   tile->range_fault = enc.range_fault;
   if (enc.longest_carry_run > frame->longest_carry_run) frame->longest_carry_run = enc.longest_carry_run;
 }
@@ -327,7 +364,7 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
 
   if (!header) abort();
   scp_put_le(header + 0, 0x43504353u, 4);
-  scp_put_le(header + 4, 1, 2);
+  scp_put_le(header + 4, frame->ts_on ? 2 : 1, 2);
   scp_put_le(header + 6, SCP_HEADER_BYTES, 2);
   scp_put_le(header + 8, (uint64_t)frame->width, 2);
   scp_put_le(header + 10, (uint64_t)frame->height, 2);
@@ -343,6 +380,7 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
   scp_put_le(header + 24, frame->budget, 4);
   scp_put_le(header + 28, frame->cap, 4);
   scp_put_le(header + 32, frame->bytes_written, 4);
+  header[36] = (uint8_t)frame->ts_on;
   memcpy(header + 64, frame->weight, 192);
   for (t = 0; t < frame->tiles; t++) {
     const scp_tile *tile = &frame->tile[t];
@@ -376,6 +414,13 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
       frame->height == 0 ||
       frame->tiles == 0 || frame->tiles > SCP_MAX_TILES || (frame->coef_base & 31) ||
       (frame->stream_base & 31) || (frame->scaling_base & 31) || (frame->record_base & 31)) {
+    frame->frame_status = FS_DESC_ERR;
+    frame->irq = 4;
+    return (int)frame->frame_status;
+  }
+
+  /* Refuse transform skip on 16-bit video and on a table without its contexts */
+  if (frame->ts_on && (frame->bit_depth == 16 || SCP_TABLE_VERSION(frame->table_id) == 0)) {
     frame->frame_status = FS_DESC_ERR;
     frame->irq = 4;
     return (int)frame->frame_status;
@@ -462,7 +507,9 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
   int c;
   int i;
 
-  if (scp_get_le(header, 4) != 0x43504353u || scp_get_le(header + 4, 2) != 1 ||
+  uint64_t version = scp_get_le(header + 4, 2);
+
+  if (scp_get_le(header, 4) != 0x43504353u || version < 1 || version > 2 ||
       scp_get_le(header + 6, 2) != SCP_HEADER_BYTES) {
     return 1;
   }
@@ -476,8 +523,10 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
     if (entry[16] > 63 || entry[17] > 63) return 2;
     if (scp_get_le(entry + 12, 4) & 7) return 2;
   }
+  if (header[36] != version - 1 || (header[36] && header[13] == 16)) return 2;
 
   if ((uint32_t)scp_get_le(header + 20, 4) != scp_table_ids[frame->bank]) return 3;
+  if (version == 2 && SCP_TABLE_VERSION(scp_table_ids[frame->bank]) == 0) return 3;
 
   for (t = 0; t < tiles; t++) {
     const uint8_t *entry = header + 256 + 32 * t;
@@ -508,7 +557,7 @@ static void write_block(uint8_t *out, const scp_block *blk) {
   out[0] = (uint8_t)blk->lw;
   out[1] = (uint8_t)blk->lh;
   out[2] = (uint8_t)blk->comp;
-  out[3] = (uint8_t)blk->row_start;
+  out[3] = (uint8_t)(blk->row_start | blk->ts << 1);
   scp_put_le(out + 4, (uint64_t)blk->stored, 2);
   for (i = 0; i < blk->stored; i++) scp_put_le(out + 8 + 2 * i, (uint16_t)blk->out[i], 2);
 }
@@ -538,6 +587,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   syn.quant = frame->quant;
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
+  syn.ts_on = frame->ts_on;
 
   scp_dec_start_mem(&dec, frame->stream_base + slot + 4, sub_bytes);
   if (dec.error) error = 1;
@@ -553,8 +603,11 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
 
   for (k = 0; k < count && !error && !ended && !read_error; k++) {
     scp_block *blk = tile_block(tile, tile->block_count);
+    scp_decoder before = dec;
     int result = scp_decode_block(&syn, &dec, blk, expected - tile->decoded_bytes);
     uint64_t block_bytes;
+
+    count_dec_block(blk, &dec, &before);
 
     if (result < 0) {
       error = 1;
@@ -620,6 +673,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
     tile->decoded_bytes += (uint32_t)block_bytes;
     tile->coef_count += (uint32_t)blk->stored;
     tile->final_qp = blk->qp;
+    tile->ts_blocks += (uint32_t)blk->ts;
     tile->block_count++;
   }
   tile->range_fault = dec.range_fault;
@@ -631,7 +685,13 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
 
   tile->blocks = (uint32_t)tile->block_count;
   tile->bytes = (uint32_t)sub_bytes;
+  tile->bins = dec.bins;
+  tile->ctx_bins = dec.ctx_bins;
+  tile->bypass_bins = dec.bypass_bins;
   frame->bins += dec.bins;
+  frame->ctx_bins += dec.ctx_bins;
+  frame->bypass_bins += dec.bypass_bins;
+  frame->ts_blocks += tile->ts_blocks;
   if (tile->decoded_bytes) {
     char label[32];
     snprintf(label, sizeof(label), "tile %d blocks", t);
@@ -677,6 +737,7 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
   frame->bit_depth = header[13];
   frame->quant = header[14];
   frame->scaling = header[15] != 0;
+  frame->ts_on = header[36];
   frame->init_qp = header[16];
   frame->tile_cols = header[17];
   frame->tile_rows = header[18];

@@ -26,6 +26,21 @@
 #define CTX_CBF 306
 #define CTX_ROW_START 308
 #define CTX_QP_DELTA 309
+#define CTX_TS_SIG 60
+#define CTX_TS_GT3 66
+#define CTX_TS_CGF 224
+#define CTX_TS_FLAG 310
+#define CTX_TS_SIGN 384
+#define CTX_TS_GT1 390
+#define CTX_TS_PAR 396
+#define CTX_TS_GT5 398
+#define CTX_TS_GT7 400
+#define CTX_TS_GT9 402
+
+/* Transform skip */
+#define SCP_TS_MAX_LOG2 5
+#define SCP_TS_QP_FLOOR 4
+#define SCP_TABLE_VERSION(id) (((id) >> 8) & 15u)
 
 /* Tile status bits */
 #define TS_READ_ERR 0x01
@@ -116,6 +131,7 @@ typedef struct {
   uint64_t bitpos;
   uint64_t bins;
   uint64_t ctx_bins;
+  uint64_t bypass_bins;
   uint32_t longest_carry_run;
   int range_fault;
   int steer;
@@ -151,6 +167,8 @@ typedef struct {
   unsigned offset;
   int error;
   uint64_t bins;
+  uint64_t ctx_bins;
+  uint64_t bypass_bins;
   int range_fault;
 } scp_decoder;
 
@@ -177,10 +195,14 @@ typedef struct {
   int qp;
   int escaped;
   int cbf;
+  int ts;
   int last_scan;
   uint32_t wbound;
   uint64_t bitpos;
   int ctx_bins;
+  uint32_t bins;
+  uint32_t coded_ctx_bins;
+  uint32_t coded_bypass_bins;
   int pass3_scan;
   int pass3_mid_group;
   uint8_t shadow[SCP_SHADOW_ENTRIES];
@@ -262,9 +284,12 @@ typedef struct {
   int chroma;
   int prev_qp;
   int steer;
+  int ts_on;
 } scp_syntax;
 
 void scp_encode_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk);
+/* 1 for a context of the transform-skip rows of the context map */
+int scp_ts_context(int ctx);
 
 /* Returns 0 for a block, 1 for the tail flag set, -1 on a decode error */
 int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t remaining);
@@ -287,6 +312,10 @@ typedef struct {
   int block_count;
   int block_capacity;
   int range_fault;
+  uint64_t bins;
+  uint64_t ctx_bins;
+  uint64_t bypass_bins;
+  uint32_t ts_blocks;
   scp_block *blocks_data;
 } scp_tile;
 
@@ -296,6 +325,7 @@ typedef struct {
   int chroma;
   int quant;
   int scaling;
+  int ts_on;
   int bit_depth;
   int init_qp;
   int width;
@@ -322,6 +352,8 @@ typedef struct {
   int record_written;
   uint64_t bins;
   uint64_t ctx_bins;
+  uint64_t bypass_bins;
+  uint32_t ts_blocks;
   uint32_t longest_carry_run;
   uint32_t qp_seed;
   scp_tile tile[SCP_MAX_TILES];

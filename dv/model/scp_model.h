@@ -51,7 +51,9 @@ void scp_model_clear_faults(void);
  * testbench must mirror every table or identifier write that it makes over
  * APB. scp_model_reset_tables loads the default table (scp_table.c, made by
  * table_gen from the model's own frames, shift0 4 and shift1 7 everywhere)
- * into both banks, with identifiers 0x7AB10000 and 0x7AB10001.
+ * into both banks, with identifiers 0x7AB10100 and 0x7AB10101. Bits [11:8]
+ * of an identifier are the table's content version, and version 1 holds the
+ * transform-skip contexts.
  */
 void scp_model_reset_tables(void);
 unsigned int scp_model_table_word(int bank, int index);
@@ -64,7 +66,9 @@ int scp_model_qp_class(int qp);
 unsigned int scp_model_class_table_word(int qp_class, int index);
 unsigned int scp_model_class_table_id(int qp_class);
 
-/* Frame parameter slots (params[32]) */
+/* Frame parameter slots (params[SCP_PARAM_SLOTS]), unused slots zero */
+#define SCP_PARAM_SLOTS 48
+
 enum scp_param {
   SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */
   SCP_P_CHROMA = 1,       /* 0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4 */
@@ -97,14 +101,30 @@ enum scp_param {
   SCP_P_AMPLITUDE = 28,   /* coefficient amplitude, 0 gives the dense 4095 */
   SCP_P_QP_MODE = 29,     /* decode only: 0 rate control, 1 random QP per block */
   SCP_P_COEF_SIZE = 30,   /* decode only: output buffer size, 0 gives exact fit */
-  SCP_P_WEIGHT = 31       /* encode: every scaling weight, 0 draws them at random */
+  SCP_P_WEIGHT = 31,      /* encode: every scaling weight, 0 draws them at random */
+  SCP_P_TS = 32,          /* transform skip on (descriptor CTRL[7]) */
+  SCP_P_TS_SHARE = 33,    /* overlay tiles: percent of transform-skip blocks, 0 gives 50 */
+  SCP_P_TS_LW = 34,       /* overlay tiles: log2 width of every transform-skip block, 0 draws it */
+  SCP_P_TS_LH = 35,       /* overlay tiles: log2 height of every transform-skip block, 0 draws it */
+  SCP_P_TS_CONTENT = 36   /* overlay tiles: enum scp_ts_content */
 };
 
 enum scp_shape {
   SCP_SHAPE_RANDOM = 0,   /* any lw, lh in 2..6, uniform */
   SCP_SHAPE_DENSE = 1,    /* dense test frame: also sets 10 bits, QP 4, 4:2:2, uniform */
   SCP_SHAPE_FIXED = 2,    /* every block SCP_P_LW x SCP_P_LH */
-  SCP_SHAPE_RUNS = 3      /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
+  SCP_SHAPE_RUNS = 3,     /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
+  SCP_SHAPE_OVERLAY = 4,  /* overlay tiles, transform-skip blocks flagged when SCP_P_TS is set */
+  SCP_SHAPE_TS_DENSE = 5  /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
+};
+
+/* Content of the transform-skip blocks of overlay tiles */
+enum scp_ts_content {
+  SCP_TS_CONTENT_MIXED = 0, /* each block draws one of the kinds below */
+  SCP_TS_CONTENT_FLAT = 1,  /* one level over the block */
+  SCP_TS_CONTENT_EDGE = 2,  /* two levels split by a vertical or horizontal edge */
+  SCP_TS_CONTENT_BOX = 3,   /* a rectangle of one level on another */
+  SCP_TS_CONTENT_GLYPH = 4  /* 2x2 cells, each a level of a palette of 2 to 4 */
 };
 
 /* A directed case overrides the parameters it depends on */
@@ -119,7 +139,9 @@ enum scp_case {
   SCP_CASE_ESCAPE = 7,    /* tight budget that forces the tail escape */
   SCP_CASE_BAD_HEADER = 8,/* a bad block header in the middle of tile 0 */
   SCP_CASE_DIR_SHORT = 9, /* tile 0 data bytes end inside a block */
-  SCP_CASE_DEQ_CLIP = 10  /* bit depth 16, QP 63, weight 255, dequantizer clip */
+  SCP_CASE_DEQ_CLIP = 10, /* bit depth 16, QP 63, weight 255, dequantizer clip */
+  SCP_CASE_TS_64 = 11,    /* transform skip on, a flagged block with a 64 dimension in tile 0 */
+  SCP_CASE_TS_OFF = 12    /* transform skip off, a flagged block in tile 0 */
 };
 
 enum scp_corrupt {
@@ -132,7 +154,11 @@ enum scp_corrupt {
   SCP_CORRUPT_SLOT = 6,       /* a slot past the stream size */
   SCP_CORRUPT_COEF_SIZE = 7,  /* coefficient buffer one byte too small */
   SCP_CORRUPT_MAGIC = 8,
-  SCP_CORRUPT_WEIGHT = 9      /* a zero weight in the header with scaling on */
+  SCP_CORRUPT_WEIGHT = 9,     /* a zero weight in the header with scaling on */
+  SCP_CORRUPT_TS_BYTE = 10,   /* header byte 36 toggled, check code 2 */
+  SCP_CORRUPT_TS_VERSION = 11,/* header version 3, check code 1 */
+  SCP_CORRUPT_TS_DEPTH = 12,  /* bit depth 16 in a header with transform skip, check code 2 */
+  SCP_CORRUPT_TS_TABLE = 13   /* content version 0 in the header and in the model's bank identifier */
 };
 
 /* Frame generation
@@ -145,9 +171,12 @@ enum scp_corrupt {
  * a decode descriptor. Both clear the written marks of the frame's buffers.
  * Both return 0, or -1 when params are out of range or the model cannot
  * encode the frame (a budget below the setup limit, for example).
+ * SCP_CORRUPT_TS_TABLE also sets the model's identifier of the named bank, so
+ * the testbench must write scp_model_table_id(bank) to the bank's identifier
+ * register before it submits the frame.
  */
-int scp_model_make_encode(const int params[32], int desc[16]);
-int scp_model_make_decode(const int params[32], int desc[16]);
+int scp_model_make_encode(const int params[SCP_PARAM_SLOTS], int desc[16]);
+int scp_model_make_decode(const int params[SCP_PARAM_SLOTS], int desc[16]);
 
 /* Checks
  *
@@ -179,8 +208,10 @@ enum scp_result {
   SCP_R_TILES = 5,         /* tile count */
   SCP_R_ESCAPED = 6,       /* blocks sent through the tail escape */
   SCP_R_CAP = 7,           /* tile cap in bytes (encode) */
-  SCP_R_BINS = 8,          /* bins coded, all tiles */
-  SCP_R_CTX_BINS = 9       /* context-coded bins, all tiles */
+  SCP_R_BINS = 8,          /* bins coded or decoded, all tiles */
+  SCP_R_CTX_BINS = 9,      /* context-coded bins, all tiles */
+  SCP_R_BYPASS_BINS = 10,  /* bypass bins, all tiles */
+  SCP_R_TS_BLOCKS = 11     /* blocks coded or decoded with ts_flag 1, all tiles */
 };
 long long scp_model_result(int what);
 
@@ -190,7 +221,11 @@ enum scp_tile_result {
   SCP_T_BLOCKS = 2,        /* blocks coded or written */
   SCP_T_FIRST_QP = 3,
   SCP_T_FINAL_QP = 4,
-  SCP_T_ESCAPED = 5
+  SCP_T_ESCAPED = 5,
+  SCP_T_BINS = 6,          /* every bin, terminate bins included */
+  SCP_T_CTX_BINS = 7,
+  SCP_T_BYPASS_BINS = 8,
+  SCP_T_TS_BLOCKS = 9
 };
 long long scp_model_tile_result(int tile, int what);
 
@@ -214,6 +249,23 @@ int scp_model_block_input(int tile, int block, int coefs[1024]);
  * Returns 208, or -1 when the last frame run was not a TCQ encode.
  */
 int scp_model_block_shadow(int tile, int block, int shadow[208]);
+/*
+ * Transform-skip flag of a block as coded (0 for cbf 0 and escaped blocks),
+ * or -1 when the block does not exist.
+ */
+int scp_model_block_ts(int tile, int block);
+/*
+ * Bins of a block from its tail flag to its last residual bin, by kind
+ * (enum scp_block_bins). Returns 4, or -1 when the block does not exist.
+ */
+int scp_model_block_bins(int tile, int block, int bins[4]);
+
+enum scp_block_bins {
+  SCP_BB_ALL = 0,          /* every bin, the tail flag included */
+  SCP_BB_CTX = 1,          /* context-coded bins */
+  SCP_BB_BYPASS = 2,       /* bypass bins */
+  SCP_BB_BUDGET = 3        /* context-coded bins counted against the block's budget */
+};
 
 enum scp_block_info {
   SCP_B_LW = 0,
@@ -265,6 +317,16 @@ int scp_model_quantize(const int cfg[8], const int weights[64], const int coefs[
 int scp_model_wbound(int lw, int lh, const int levels[1024]);
 int scp_model_dequantize(const int cfg[8], const int weights[64], const int levels[1024],
                          int coefs[1024]);
+
+/*
+ * Transform-skip blocks (dimensions 4 to 32) with the settings of cfg that
+ * apply to them (shape, QP, component), whatever cfg names as quantizer.
+ * scp_model_ts_quantize returns the level count N (-2 for bad settings),
+ * scp_model_ts_wbound W (-1 for a bad shape) and scp_model_ts_dequantize N.
+ */
+int scp_model_ts_quantize(const int cfg[8], const int samples[1024], int levels[1024]);
+int scp_model_ts_wbound(int lw, int lh, const int levels[1024]);
+int scp_model_ts_dequantize(const int cfg[8], const int levels[1024], int samples[1024]);
 
 /*
  * The integer trellis of one block from a given rate shadow (208 entries as

@@ -55,11 +55,11 @@ import "DPI-C" function int unsigned scp_model_class_table_id(input int qp_class
 
 // Frames and checks
 import "DPI-C" function int scp_model_make_encode(
-  input  int params[32],
+  input  int params[48],
   output int desc  [16]
 );
 import "DPI-C" function int scp_model_make_decode(
-  input  int params[32],
+  input  int params[48],
   output int desc  [16]
 );
 import "DPI-C" function int scp_model_check_encode(
@@ -122,6 +122,15 @@ import "DPI-C" function int scp_model_block_shadow(
   input int block,
   output int shadow[208]
 );
+import "DPI-C" function int scp_model_block_ts(
+  input int tile,
+  input int block
+);
+import "DPI-C" function int scp_model_block_bins(
+  input  int tile,
+  input  int block,
+  output int bins[4]
+);
 import "DPI-C" function int scp_model_quantize(
   input int cfg[8],
   input int weights[64],
@@ -139,6 +148,21 @@ import "DPI-C" function int scp_model_dequantize(
   input int weights[64],
   input int levels[1024],
   output int coefs[1024]
+);
+import "DPI-C" function int scp_model_ts_quantize(
+  input int cfg[8],
+  input int samples[1024],
+  output int levels[1024]
+);
+import "DPI-C" function int scp_model_ts_wbound(
+  input int lw,
+  input int lh,
+  input int levels[1024]
+);
+import "DPI-C" function int scp_model_ts_dequantize(
+  input int cfg[8],
+  input int levels[1024],
+  output int samples[1024]
 );
 import "DPI-C" function int scp_model_trellis(
   input int cfg[8],

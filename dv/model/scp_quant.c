@@ -127,6 +127,11 @@ static void hide_group(hiding_group *g) {
 
 /* Forward quantizer */
 
+/* QP of a transform-skip block's step, at least the floor that keeps the step at 1 or more */
+static int ts_qp(const scp_block *blk) {
+  return blk->qp < SCP_TS_QP_FLOOR ? SCP_TS_QP_FLOOR : blk->qp;
+}
+
 void scp_quantize_residuals(const scp_qparams *qp, scp_block *blk, int *residual) {
   int beta = beta_of(blk);
   int gamma = 2 * beta - blk->lw - blk->lh;
@@ -136,10 +141,18 @@ void scp_quantize_residuals(const scp_qparams *qp, scp_block *blk, int *residual
   int ws = 1 << blk->lws;
   int i;
 
+  /* Flat weight, square scale and a shift free of bit depth and size */
+  if (blk->ts) {
+    gamma = 0;
+    p = ts_qp(blk) / 6;
+    m = ts_qp(blk) % 6;
+    shift = 26 + p;
+  }
+
   for (i = 0; i < blk->stored; i++) {
     int x = i & (ws - 1);
     int y = i >> blk->lws;
-    int64_t w = scp_weight(qp, blk, x, y);
+    int64_t w = blk->ts ? 16 : scp_weight(qp, blk, x, y);
     int64_t recip = (131072 + w) / (2 * w);
     int64_t c = blk->coef[i];
     int64_t a = (c < 0 ? -c : c) * forward_scale[gamma][m] * recip;
@@ -167,7 +180,7 @@ void scp_quantize(const scp_qparams *qp, scp_block *blk) {
   int residual[SCP_MAX_STORED];
 
   scp_quantize_residuals(qp, blk, residual);
-  if (qp->quant == QUANT_SDH && blk->cbf) {
+  if (qp->quant == QUANT_SDH && blk->cbf && !blk->ts) {
     int groups = (blk->last_scan >> 4) + 1;
     int g;
     for (g = 0; g < groups; g++) {
@@ -202,15 +215,37 @@ uint32_t scp_wbound(const scp_block *blk) {
   if (!blk->cbf) return 264;
   positions = blk->last_scan + 1;
   groups = (blk->last_scan >> 4) + 1;
+
+  /* A transform-skip block codes every group and position, whatever its last position */
+  if (blk->ts) {
+    positions = blk->stored;
+    groups = blk->stored >> 4;
+  }
   context_bins = 4 * positions < rem0 ? 4 * positions : rem0;
   bound = (uint32_t)(7 * (32 + groups + context_bins) + 40);
-  for (s = 0; s <= blk->last_scan; s++) {
+  for (s = 0; s < positions; s++) {
     scp_pos p = scp_scan_pos(blk->lws, blk->lhs, s);
     int32_t level = blk->level[(p.y << blk->lws) + p.x];
     uint32_t magnitude = (uint32_t)(level < 0 ? -level : level);
     bound += magnitude ? (uint32_t)(12 + 2 * bit_length(magnitude)) : 6;
   }
   return bound;
+}
+
+/* Transform-skip reconstruction, equation (5) */
+
+static void dequantize_ts(scp_block *blk) {
+  int p = ts_qp(blk) / 6;
+  int m = ts_qp(blk) % 6;
+  int64_t scale = inverse_scale[0][m] << (p + 4);
+  int i;
+
+  for (i = 0; i < blk->stored; i++) {
+    int64_t t = (scale * blk->level[i] + 512) >> 10;
+    if (t < -32768) t = -32768;
+    if (t > 32767) t = 32767;
+    blk->out[i] = (int16_t)t;
+  }
 }
 
 /* Dequantizer, equation (4) */
@@ -230,6 +265,11 @@ void scp_dequantize(const scp_qparams *qp, scp_block *blk) {
   int ws = 1 << blk->lws;
   int s;
   int i;
+
+  if (blk->ts) {
+    dequantize_ts(blk);
+    return;
+  }
 
   memset(state, 0, sizeof(state));
   if (tcq && blk->last_scan >= 0) {

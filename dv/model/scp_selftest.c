@@ -601,8 +601,8 @@ static void test_blocks(void) {
 }
 
 /* Frame parameters for a test */
-static void base_params(int p[32], int seed) {
-  memset(p, 0, 32 * sizeof(int));
+static void base_params(int p[SCP_PARAM_SLOTS], int seed) {
+  memset(p, 0, SCP_PARAM_SLOTS * sizeof(int));
   p[SCP_P_SEED] = seed;
   p[SCP_P_CHROMA] = 2;
   p[SCP_P_BIT_DEPTH] = 10;
@@ -613,7 +613,7 @@ static void base_params(int p[32], int seed) {
   p[SCP_P_SHAPE] = SCP_SHAPE_RANDOM;
 }
 
-static void random_params(int p[32], int seed) {
+static void random_params(int p[SCP_PARAM_SLOTS], int seed) {
   base_params(p, seed);
   p[SCP_P_CHROMA] = (int)draw(4);
   p[SCP_P_BIT_DEPTH] = 8 + (int)draw(9);
@@ -632,7 +632,7 @@ static void random_params(int p[32], int seed) {
 }
 
 /* Encode a frame with the model, store it, decode it and compare */
-static int round_trip(const int p[32], long *escaped) {
+static int round_trip(const int p[SCP_PARAM_SLOTS], long *escaped) {
   int desc[16];
   int dec_desc[16];
   scp_frame *enc = calloc(1, sizeof(scp_frame));
@@ -709,7 +709,7 @@ done:
 static void test_frames(void) {
   int round;
   long escaped = 0;
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   printf("frame round trip through memory, random parameters\n");
   for (round = 0; round < 300; round++) {
     random_params(p, 1000 + round);
@@ -801,7 +801,7 @@ static void test_rate_rule(void) {
 
 /* Directed cases of the test plan */
 static void test_cases(void) {
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   int desc[16];
   int levels[1024];
   long escaped = 0;
@@ -915,7 +915,7 @@ static void test_corruption(void) {
   for (kind = 1; kind <= SCP_CORRUPT_WEIGHT; kind++) {
     int round;
     for (round = 0; round < 60; round++) {
-      int p[32];
+      int p[SCP_PARAM_SLOTS];
       int desc[16];
       int clean[16];
       scp_frame *frame = calloc(1, sizeof(scp_frame));
@@ -1000,7 +1000,7 @@ static void test_corruption(void) {
 
   /* Decoded bytes that are not a multiple of 8 fail the field range check */
   {
-    int p[32];
+    int p[SCP_PARAM_SLOTS];
     int desc[16];
     uint8_t value[4];
     uint64_t entry;
@@ -1109,7 +1109,7 @@ static void test_unit_trellis(void) {
   int cfg[8];
   int i;
 
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   int desc[16];
   int shadow[208];
   int info[8];
@@ -1184,7 +1184,7 @@ static void test_unit_trellis(void) {
 
 /* The checks pass on the model's own output and catch planted faults */
 static void test_checks(void) {
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   int desc[16];
   scp_image image;
   scp_frame *frame = calloc(1, sizeof(scp_frame));
@@ -1260,7 +1260,7 @@ static uint64_t input_block(const scp_frame *frame, int t, int k) {
 }
 
 static void test_faults(void) {
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   int desc[16];
   scp_frame *clean = calloc(1, sizeof(scp_frame));
   scp_frame *frame = calloc(1, sizeof(scp_frame));
@@ -1456,6 +1456,638 @@ static void test_transform(void) {
   free(blk);
 }
 
+/* Transform skip */
+
+static const int ts_scale[6] = {40, 45, 51, 57, 64, 72};
+
+/* Equation (5) written out again, with the QP floor */
+static int ts_reconstruct(int qp, int32_t level) {
+  int floor_qp = qp < 4 ? 4 : qp;
+  int64_t t = (((int64_t)ts_scale[floor_qp % 6] << (floor_qp / 6 + 4)) * level + 512) >> 10;
+  return t < -32768 ? -32768 : t > 32767 ? 32767 : (int)t;
+}
+
+/* Context sequence of one transform-skip block coded in a frame with the enable */
+static int ts_trace_block(int comp, const int *raster, int count, int *trace) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  scp_syntax *syn = calloc(1, sizeof(scp_syntax));
+  scp_encoder enc;
+  int i;
+
+  scp_ctx_init(syn->ctx, scp_tables[0]);
+  syn->chroma = 2;
+  syn->ts_on = 1;
+  scp_block_shape(blk, 2, 2);
+  blk->comp = comp;
+  blk->ts = 1;
+  for (i = 0; i < count; i += 2) blk->level[raster[i]] = raster[i + 1];
+  blk->last_scan = scp_last_scan(blk);
+  blk->cbf = 1;
+  memset(&enc, 0, sizeof(enc));
+  enc.trace = trace;
+  enc.trace_capacity = 256;
+  enc.trace_base = syn->ctx;
+  scp_enc_start(&enc);
+  scp_encode_block(syn, &enc, blk);
+  scp_bitbuf_free(&enc.out);
+  free(blk);
+  free(syn);
+  return enc.trace_count;
+}
+
+static void test_ts_hand_worked(void) {
+  /* 1 at (0,0), -3 at (1,0) and 12 at (0,1): the budget runs out before the gt3 of -3 */
+  static const int levels[6] = {0, 1, 1, -3, 4, 12};
+  static const int luma[32] = {308, 309, 306, 310, 60,  384, 390, 61,  385, 391, 396,
+                               61,  385, 391, 396, 61,  62,  61,  60,  60,  60,  60,
+                               60,  60,  60,  60,  60,  60,  66,  398, 400, 402};
+  int chroma[32];
+  int trace[256];
+  int cfg[8];
+  int in[1024];
+  int out[1024];
+  int count;
+  int i;
+
+  printf("transform skip worked by hand\n");
+  count = ts_trace_block(0, levels, 6, trace);
+  expect_trace("4x4 transform skip luma", trace, count, luma, 32);
+
+  /* Chroma moves every residual context by its chroma offset */
+  for (i = 0; i < 32; i++) {
+    int ctx = luma[i];
+    if (ctx == 306 || ctx == 310 || ctx == 66 || ctx == 396 || ctx >= 398) ctx += 1;
+    else if (ctx >= 60 && ctx < 66) ctx += 3;
+    else if (ctx >= 384 && ctx < 396) ctx += 3;
+    chroma[i] = ctx;
+  }
+  count = ts_trace_block(1, levels, 6, trace);
+  expect_trace("4x4 transform skip chroma", trace, count, chroma, 32);
+
+  /* Step 1 up to QP 4, so levels equal samples and come back exactly */
+  memset(cfg, 0, sizeof(cfg));
+  cfg[SCP_U_LW] = 5;
+  cfg[SCP_U_LH] = 2;
+  for (i = 0; i < 128; i++) in[i] = (i & 1 ? -1 : 1) * (int)((i * 2654435761u) % 32768u);
+  in[5] = -32768;
+  for (cfg[SCP_U_QP] = 0; cfg[SCP_U_QP] <= 4; cfg[SCP_U_QP]++) {
+    int same = 1;
+    EXPECT(scp_model_ts_quantize(cfg, in, out) == 128, "ts quantize count");
+    for (i = 0; i < 128; i++) same &= out[i] == in[i];
+    EXPECT(same, "ts levels differ from samples at QP %d", cfg[SCP_U_QP]);
+    scp_model_ts_dequantize(cfg, out, out);
+    for (i = 0, same = 1; i < 128; i++) same &= out[i] == in[i];
+    EXPECT(same, "ts reconstruction differs from samples at QP %d", cfg[SCP_U_QP]);
+  }
+
+  /* QP 10 halves: (3 * 2^26 + 171 * 2^18) >> 27 is 1, and 1 comes back as 2 */
+  cfg[SCP_U_QP] = 10;
+  in[0] = 3;
+  in[1] = -4;
+  in[2] = 32767;
+  scp_model_ts_quantize(cfg, in, out);
+  EXPECT(out[0] == 1 && out[1] == -2 && out[2] == 16383, "ts quantize at QP 10: %d %d %d", out[0],
+         out[1], out[2]);
+  scp_model_ts_dequantize(cfg, out, out);
+  EXPECT(out[0] == 2 && out[1] == -4 && out[2] == 32766, "ts dequantize at QP 10: %d %d %d", out[0],
+         out[1], out[2]);
+
+  /* QP 63 against the formula, and the clip */
+  cfg[SCP_U_QP] = 63;
+  memset(in, 0, sizeof(in));
+  in[0] = 1;
+  in[1] = -40000;
+  in[2] = 200;
+  scp_model_ts_dequantize(cfg, in, out);
+  EXPECT(out[0] == ts_reconstruct(63, 1) && out[0] == 912 && out[1] == -32768 && out[2] == 32767,
+         "ts dequantize at QP 63: %d %d %d", out[0], out[1], out[2]);
+
+  /* Bound of a 4x4 block: 7 (32 + 1 + 28) + 40, then byp of 1, -3, 12 and 13 zeros */
+  memset(in, 0, sizeof(in));
+  in[0] = 1;
+  in[1] = -3;
+  in[4] = 12;
+  EXPECT(scp_model_ts_wbound(2, 2, in) == 7 * 61 + 40 + 14 + 16 + 20 + 13 * 6, "ts bound %d",
+         scp_model_ts_wbound(2, 2, in));
+  EXPECT(scp_model_ts_wbound(6, 2, in) == -1, "ts bound of a 64 dimension");
+}
+
+/* Transform-skip and transform blocks in one tile, through syntax, coder and parser */
+static void test_ts_blocks(void) {
+  int round;
+  long blocks = 0;
+  long bypass_blocks = 0;
+  long limit_levels = 0;
+  printf("transform-skip block round trip, every shape, random levels and tables\n");
+
+  for (round = 0; round < 3000; round++) {
+    int count = 1 + (int)draw(6);
+    scp_block *blk = calloc((size_t)count, sizeof(scp_block));
+    scp_block *got = calloc(1, sizeof(scp_block));
+    scp_syntax *syn_enc = calloc(1, sizeof(scp_syntax));
+    scp_syntax *syn_dec = calloc(1, sizeof(scp_syntax));
+    uint32_t table[SCP_TABLE_ENTRIES];
+    scp_qparams qp;
+    scp_encoder enc;
+    scp_decoder dec;
+    int chroma = (int)draw(4);
+    int k;
+    int i;
+
+    for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+      table[i] = (round & 1) ? (1 + draw(32766)) | draw(8) << 16 | (4 + draw(4)) << 20 : 0x00744000u;
+    }
+    scp_ctx_init(syn_enc->ctx, table);
+    scp_ctx_init(syn_dec->ctx, table);
+    memset(&qp, 0, sizeof(qp));
+    qp.bit_depth = 10;
+    qp.quant = (int)draw(3);
+    syn_enc->quant = syn_dec->quant = qp.quant;
+    syn_enc->chroma = syn_dec->chroma = chroma;
+    syn_enc->ts_on = syn_dec->ts_on = 1;
+
+    memset(&enc, 0, sizeof(enc));
+    scp_bitbuf_init(&enc.out);
+    scp_enc_start(&enc);
+    for (k = 0; k < count; k++) {
+      int shape = (round * 5 + k) % 16;
+      int kind = (int)draw(4);
+      uint64_t start_bits = enc.bitpos;
+      uint64_t start_ctx = enc.ctx_bins;
+      uint64_t start_bins = enc.bins;
+      uint64_t start_bypass = enc.bypass_bins;
+      scp_block_shape(&blk[k], 2 + shape / 4, 2 + shape % 4);
+      blk[k].comp = chroma ? (int)draw(3) : 0;
+      blk[k].qp = (int)draw(64);
+      blk[k].ts = draw(4) != 0;
+
+      /* Zero groups, small levels, large levels and the 16-bit limits */
+      for (i = 0; i < blk[k].stored; i++) {
+        int32_t magnitude = kind == 0 ? (int32_t)draw(3) : kind == 1 ? (int32_t)draw(12)
+                            : kind == 2 ? (int32_t)draw(40000) : (draw(3) ? 0 : (int32_t)draw(20));
+        if (magnitude > 32768) magnitude = 32768;
+        blk[k].level[i] = draw(2) ? -magnitude : (magnitude == 32768 ? 32767 : magnitude);
+        if (kind == 3 && draw(8) == 0) blk[k].level[i] = 0;
+        limit_levels += blk[k].level[i] == -32768 || blk[k].level[i] == 32767;
+      }
+      if (kind == 3 && blk[k].stored > 16) {
+        int g = (int)draw((uint32_t)(blk[k].stored >> 4));
+        for (i = 0; i < blk[k].stored; i++) {
+          scp_pos p = scp_scan_pos(blk[k].lws, blk[k].lhs, i);
+          if (i >> 4 != g) blk[k].level[(p.y << blk[k].lws) + p.x] = 0;
+        }
+      }
+      blk[k].last_scan = scp_last_scan(&blk[k]);
+      blk[k].cbf = blk[k].last_scan >= 0;
+
+      /* Transform blocks take their levels from the frame's quantizer, which sign hiding needs */
+      if (!blk[k].ts) {
+        random_coefs(&blk[k]);
+        if (qp.quant == QUANT_TCQ) {
+          scp_trellis_block(&qp, &blk[k], syn_enc->ctx, 0, NULL);
+        } else {
+          scp_quantize(&qp, &blk[k]);
+        }
+      }
+      if (!blk[k].cbf) blk[k].ts = 0;
+      blk[k].wbound = scp_wbound(&blk[k]);
+      scp_encode_block(syn_enc, &enc, &blk[k]);
+
+      EXPECT(enc.bitpos - start_bits <= blk[k].wbound, "ts block used %llu bits, bound %u",
+             (unsigned long long)(enc.bitpos - start_bits), blk[k].wbound);
+      EXPECT(blk[k].ctx_bins <= (7 * blk[k].stored) >> 2, "ts block took %d budget bins of %d",
+             blk[k].ctx_bins, (7 * blk[k].stored) >> 2);
+      EXPECT(enc.bins - start_bins == enc.ctx_bins - start_ctx + enc.bypass_bins - start_bypass + 1,
+             "bins of a block are not its context, bypass and tail bins");
+      bypass_blocks += blk[k].ts && blk[k].pass3_scan >= 0;
+      blocks += blk[k].ts;
+    }
+    scp_enc_term(&enc, 1);
+    scp_enc_flush(&enc);
+    EXPECT(!enc.range_fault, "encoder range fault, round %d", round);
+
+    scp_dec_start(&dec, enc.out.data, enc.out.bytes);
+    for (k = 0; k < count; k++) {
+      int result = scp_decode_block(syn_dec, &dec, got, 1u << 20);
+      int same = result == 0 && got->lw == blk[k].lw && got->lh == blk[k].lh &&
+                 got->comp == blk[k].comp && got->ts == blk[k].ts && got->ctx_bins == blk[k].ctx_bins;
+      for (i = 0; same && i < blk[k].stored; i++) same = got->level[i] == blk[k].level[i];
+      EXPECT(same, "round %d block %d (%dx%d, ts %d) decoded differently", round, k, 1 << blk[k].lw,
+             1 << blk[k].lh, blk[k].ts);
+      if (!same) break;
+    }
+    EXPECT(scp_dec_term(&dec) == 1 && !dec.error && !dec.range_fault, "end of tile, round %d", round);
+    EXPECT(dec.ctx_bins == enc.ctx_bins && dec.bypass_bins == enc.bypass_bins && dec.bins == enc.bins,
+           "decoder counted other bins than the encoder, round %d", round);
+
+    scp_bitbuf_free(&enc.out);
+    free(blk);
+    free(got);
+    free(syn_enc);
+    free(syn_dec);
+  }
+  printf("  %ld transform-skip blocks, %ld reaching the bypass pass, %ld levels at the limits\n", blocks,
+         bypass_blocks, limit_levels);
+  EXPECT(bypass_blocks > 0 && limit_levels > 0, "bypass pass or level limits not reached");
+}
+
+/* Encode, decode and compare an overlay frame, block by block */
+static long ts_shapes[4][4];
+
+static int ts_round_trip(const int p[SCP_PARAM_SLOTS], long *ts_blocks, long *bins) {
+  int desc[16];
+  int dec_desc[16];
+  scp_frame *enc = calloc(1, sizeof(scp_frame));
+  scp_frame *dec = calloc(1, sizeof(scp_frame));
+  scp_image image;
+  scp_image out;
+  uint64_t coef_size;
+  int t;
+  int ok = 1;
+
+  if (scp_model_make_encode(p, desc)) {
+    free(enc);
+    free(dec);
+    return 0;
+  }
+  scp_frame_from_desc(enc, desc, 0);
+  scp_image_init(&image);
+  scp_encode_frame(enc, &image);
+  if (enc->frame_status & 0xFF) {
+    printf("  frame refused with status 0x%x\n", enc->frame_status);
+    ok = 0;
+    goto done;
+  }
+  scp_image_store(&image);
+  EXPECT(scp_get_le(image.span[0].data + 4, 2) == (uint64_t)(1 + enc->ts_on) &&
+             image.span[0].data[36] == enc->ts_on,
+         "header version %u and byte 36 %u with transform skip %d",
+         (unsigned)scp_get_le(image.span[0].data + 4, 2), image.span[0].data[36], enc->ts_on);
+
+  coef_size = 16 * (uint64_t)enc->tiles;
+  for (t = 0; t < enc->tiles; t++) coef_size += enc->tile[t].decoded_bytes;
+  memset(dec_desc, 0, sizeof(dec_desc));
+  dec_desc[0] = 1 | (desc[0] & 2);
+  dec_desc[4] = 0x40000000;
+  dec_desc[6] = desc[6];
+  dec_desc[7] = desc[7];
+  dec_desc[10] = desc[10] + 0x2000;
+  dec_desc[11] = desc[11];
+  dec_desc[12] = (int)(SCP_HEADER_BYTES + enc->tiles * enc->cap);
+  dec_desc[13] = (int)coef_size;
+  scp_frame_from_desc(dec, dec_desc, 0);
+  scp_image_init(&out);
+  scp_decode_frame(dec, &out);
+
+  EXPECT(dec->frame_status == enc->frame_status && dec->ts_on == enc->ts_on,
+         "decode status 0x%x, encode status 0x%x", dec->frame_status, enc->frame_status);
+  EXPECT(dec->bins == enc->bins && dec->ctx_bins == enc->ctx_bins && dec->bypass_bins == enc->bypass_bins,
+         "decoder counted %llu bins, encoder %llu", (unsigned long long)dec->bins,
+         (unsigned long long)enc->bins);
+  EXPECT(dec->ts_blocks == enc->ts_blocks, "%u ts blocks decoded, %u coded", dec->ts_blocks, enc->ts_blocks);
+  *ts_blocks += enc->ts_blocks;
+  *bins += (long)enc->bins;
+  for (t = 0; t < enc->tiles; t++) {
+    const scp_tile *a = &enc->tile[t];
+    const scp_tile *b = &dec->tile[t];
+    const uint8_t *written = NULL;
+    uint64_t block_bins = 0;
+    uint64_t offset = 0;
+    int i;
+    int k;
+    EXPECT(!a->range_fault && !b->range_fault, "range fault in tile %d", t);
+    EXPECT(a->blocks == b->blocks && a->decoded_bytes == b->decoded_bytes,
+           "tile %d: %u blocks %u bytes coded, %u blocks %u bytes decoded", t, a->blocks,
+           a->decoded_bytes, b->blocks, b->decoded_bytes);
+    if (a->blocks != b->blocks) {
+      ok = 0;
+      continue;
+    }
+    for (i = 0; i < out.count; i++) {
+      char label[32];
+      snprintf(label, sizeof(label), "tile %d blocks", t);
+      if (!strcmp(out.span[i].label, label)) written = out.span[i].data;
+    }
+    for (k = 0; k < b->block_count; k++) {
+      const scp_block *x = &a->blocks_data[k];
+      const scp_block *y = &b->blocks_data[k];
+      uint64_t bits = x->bitpos - (k ? a->blocks_data[k - 1].bitpos : 0);
+      int same = x->lw == y->lw && x->lh == y->lh && x->comp == y->comp && x->escaped == y->escaped;
+      for (i = 0; same && !x->escaped && i < x->stored; i++) same = x->level[i] == y->level[i];
+      if (!same) ok = 0;
+      EXPECT(same, "tile %d block %d differs after decode", t, k);
+      if (x->escaped) {
+        EXPECT(!y->ts && (!written || !(written[offset + 3] & 2)), "escaped block %d written as ts", k);
+        offset += 8 + 2 * (uint64_t)y->stored;
+        continue;
+      }
+      EXPECT(x->ts == y->ts && (!written || ((written[offset + 3] >> 1) & 1) == y->ts),
+             "tile %d block %d: ts %d coded, %d decoded, flag written %d", t, k, x->ts, y->ts,
+             written ? (written[offset + 3] >> 1) & 1 : -1);
+      EXPECT(!x->ts || x->cbf, "ts block with cbf 0");
+      EXPECT(bits <= x->wbound, "tile %d block %d used %llu bits, bound %u", t, k,
+             (unsigned long long)bits, x->wbound);
+      EXPECT(x->bins == y->bins && x->coded_ctx_bins == y->coded_ctx_bins &&
+                 x->coded_bypass_bins == y->coded_bypass_bins && x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
+             "tile %d block %d bins %u ctx %u bypass %u, decoded %u %u %u", t, k, x->bins, x->coded_ctx_bins,
+             x->coded_bypass_bins, y->bins, y->coded_ctx_bins, y->coded_bypass_bins);
+      block_bins += x->bins;
+      if (x->ts) {
+        int cfg[8];
+        int levels[1024];
+        int in[1024];
+        int rebuilt = 1;
+        memset(cfg, 0, sizeof(cfg));
+        cfg[SCP_U_LW] = x->lw;
+        cfg[SCP_U_LH] = x->lh;
+        cfg[SCP_U_QP] = x->qp;
+        cfg[SCP_U_COMP] = x->comp;
+        for (i = 0; i < x->stored; i++) in[i] = x->coef[i];
+        scp_model_ts_quantize(cfg, in, levels);
+        for (i = 0; i < x->stored; i++) {
+          rebuilt &= levels[i] == x->level[i];
+          rebuilt &= y->out[i] == ts_reconstruct(y->qp, y->level[i]);
+          if (written) rebuilt &= (int16_t)scp_get_le(written + offset + 8 + 2 * i, 2) == y->out[i];
+        }
+        EXPECT(rebuilt, "tile %d block %d: ts levels or equation (5) differ", t, k);
+        EXPECT(x->ctx_bins <= (7 * x->stored) >> 2, "ts block took %d budget bins", x->ctx_bins);
+        ts_shapes[x->lw - 2][x->lh - 2]++;
+      }
+      offset += 8 + 2 * (uint64_t)y->stored;
+    }
+    if (!a->escaped && !(a->status & ~(uint32_t)TS_ESCAPED)) {
+      EXPECT(a->bins == block_bins + 1, "tile %d counts %llu bins, its blocks %llu and the end bin", t,
+             (unsigned long long)a->bins, (unsigned long long)block_bins);
+    }
+  }
+
+  scp_image_free(&out);
+done:
+  scp_image_free(&image);
+  scp_frame_free(enc);
+  scp_frame_free(dec);
+  free(enc);
+  free(dec);
+  return ok;
+}
+
+static void test_ts_frames(void) {
+  int p[SCP_PARAM_SLOTS];
+  long ts_blocks = 0;
+  long bins = 0;
+  int missing = 0;
+  int round;
+  int x;
+  int y;
+
+  printf("overlay frames, transform skip in every quantizer and chroma format\n");
+  memset(ts_shapes, 0, sizeof(ts_shapes));
+  for (round = 0; round < 240; round++) {
+    base_params(p, 40000 + round);
+    p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+    p[SCP_P_TS] = 1;
+    p[SCP_P_QUANT] = round % 3;
+    p[SCP_P_CHROMA] = (round / 3) % 4;
+    p[SCP_P_BIT_DEPTH] = 8 + (int)draw(8);
+    p[SCP_P_QP] = (int)draw(64);
+    p[SCP_P_SCALING] = (int)draw(2);
+    p[SCP_P_BANK] = (int)draw(2);
+    p[SCP_P_BLOCKS] = 4 + (int)draw(16);
+    p[SCP_P_ROW_EVERY] = (int)draw(5);
+    p[SCP_P_TS_SHARE] = draw(3) ? 0 : 1 + (int)draw(100);
+    p[SCP_P_TS_CONTENT] = (int)draw(5);
+    p[SCP_P_AMPLITUDE] = draw(2) ? 0 : 1 + (int)draw(32767);
+    if (round % 12 == 11) p[SCP_P_CASE] = SCP_CASE_ESCAPE;
+    if (round % 12 == 7) p[SCP_P_BUDGET] = (int)(8 * (SCP_HEADER_BYTES + 4 * (1500 + draw(6000))));
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "overlay round trip, seed %d", p[SCP_P_SEED]);
+  }
+  for (x = 0; x < 4; x++) {
+    for (y = 0; y < 4; y++) missing += !ts_shapes[x][y];
+  }
+  printf("  %ld transform-skip blocks, %d of 16 shapes missing, %ld bins\n", ts_blocks, missing, bins);
+  EXPECT(missing == 0, "%d transform-skip shapes never coded", missing);
+  EXPECT(ts_shapes[3][0] && ts_shapes[0][3], "32x4 or 4x32 missing");
+
+  printf("pinned transform-skip shapes, and overlay frames without the enable\n");
+  for (round = 0; round < 32; round++) {
+    long before = ts_blocks;
+    base_params(p, 41000 + round);
+    p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+    p[SCP_P_TS] = round < 16;
+    p[SCP_P_TS_LW] = 2 + (round & 15) / 4;
+    p[SCP_P_TS_LH] = 2 + (round & 3);
+    p[SCP_P_QUANT] = round % 3;
+    p[SCP_P_CHROMA] = round % 4;
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "pinned shape round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(p[SCP_P_TS] ? ts_blocks > before : ts_blocks == before, "ts blocks %ld with enable %d",
+           ts_blocks - before, p[SCP_P_TS]);
+  }
+
+  printf("dense transform-skip frames\n");
+  for (round = 0; round < 4; round++) {
+    long frame_bins = 0;
+    long frame_ts = 0;
+    long context;
+    base_params(p, 42000 + round);
+    p[SCP_P_SHAPE] = SCP_SHAPE_TS_DENSE;
+    p[SCP_P_BLOCKS] = 40;
+    EXPECT(ts_round_trip(p, &frame_ts, &frame_bins), "dense ts frame, seed %d", p[SCP_P_SEED]);
+    {
+      int desc[16];
+      scp_model_make_encode(p, desc);
+      scp_model_expect(desc, 0);
+      context = (long)scp_model_result(SCP_R_CTX_BINS);
+      EXPECT(scp_model_result(SCP_R_TS_BLOCKS) == 160 && scp_model_result(SCP_R_FRAME_STATUS) == 0,
+             "dense ts frame coded %lld ts blocks, status 0x%llx", scp_model_result(SCP_R_TS_BLOCKS),
+             scp_model_result(SCP_R_FRAME_STATUS));
+      EXPECT(scp_model_result(SCP_R_BINS) == context + scp_model_result(SCP_R_BYPASS_BINS) + 160 + 4,
+             "dense ts frame bins are not context, bypass and terminate bins");
+    }
+    printf("  seed %d: %ld bins, %ld context-coded\n", p[SCP_P_SEED], frame_bins, context);
+  }
+}
+
+/* Enable, header and setup rules of transform skip */
+static void test_ts_setup(void) {
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  long long status;
+
+  printf("transform-skip descriptor, header and setup checks\n");
+  base_params(p, 43000);
+  p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+  p[SCP_P_TS] = 1;
+  scp_model_make_encode(p, desc);
+  EXPECT(desc[0] & 0x80, "CTRL[7] not set");
+  EXPECT(scp_model_expect(desc, 0) == 0, "ts frame refused, status 0x%llx", scp_model_result(SCP_R_FRAME_STATUS));
+
+  /* Bit depth 16 */
+  desc[0] = (desc[0] & ~(31 << 8)) | 16 << 8;
+  EXPECT(scp_model_expect(desc, 0) == FS_DESC_ERR && scp_model_result(SCP_R_RECORD) == 0,
+         "ts at bit depth 16 gave status 0x%llx", scp_model_result(SCP_R_FRAME_STATUS));
+  desc[0] &= ~0x80;
+  EXPECT(!(scp_model_expect(desc, 0) & FS_DESC_ERR), "bit depth 16 without ts refused");
+
+  /* Content version 0 and 2 of the bank */
+  scp_model_make_encode(p, desc);
+  scp_model_set_table_id(0, 0x7AB1C003u);
+  EXPECT(scp_model_expect(desc, 0) == FS_DESC_ERR, "ts on a version 0 bank gave status 0x%llx",
+         scp_model_result(SCP_R_FRAME_STATUS));
+  desc[0] &= ~0x80;
+  EXPECT(scp_model_expect(desc, 0) != FS_DESC_ERR, "version 0 bank without ts refused");
+  desc[0] |= 0x80;
+  scp_model_set_table_id(0, 0x12345200u);
+  EXPECT(scp_model_expect(desc, 0) == 0, "ts on a version 2 bank refused");
+  scp_model_reset_tables();
+  EXPECT(scp_model_table_id(0) == 0x7AB10100u && scp_model_table_id(1) == 0x7AB10101u,
+         "default identifiers 0x%x 0x%x", scp_model_table_id(0), scp_model_table_id(1));
+
+  /* Class tables of version 1, whose trained transform-skip entries beat flat ones on overlay tiles */
+  {
+    long bytes[2];
+    int c;
+    int i;
+    for (c = 0; c < 4; c++) {
+      EXPECT(scp_model_class_table_id(c) == 0x7AB1C100u + (unsigned)c, "class %d identifier 0x%x", c,
+             scp_model_class_table_id(c));
+    }
+    for (i = 0; i < 2; i++) {
+      int index;
+      base_params(p, 43050);
+      p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+      p[SCP_P_TS] = 1;
+      p[SCP_P_TS_SHARE] = 100;
+      p[SCP_P_QP] = 20;
+      p[SCP_P_BANK] = 1;
+      p[SCP_P_BLOCKS] = 40;
+      for (index = 0; index < SCP_TABLE_ENTRIES; index++) {
+        unsigned word = scp_model_class_table_word(1, index);
+        scp_model_set_table_word(1, index, i && scp_ts_context(index) ? 0x00744000u : word);
+      }
+      scp_model_set_table_id(1, scp_model_class_table_id(1));
+      scp_model_set_option(SCP_OPT_RATE_CONTROL, 0);
+      scp_model_make_encode(p, desc);
+      EXPECT(scp_model_expect(desc, 0) == 0, "overlay frame on class table refused");
+      bytes[i] = (long)scp_model_result(SCP_R_BYTES);
+      scp_model_set_option(SCP_OPT_RATE_CONTROL, 1);
+    }
+    printf("  overlay frame at QP 20: %ld bytes with the class table, %ld with flat ts entries\n",
+           bytes[0], bytes[1]);
+    EXPECT(bytes[0] < bytes[1], "trained ts entries give %ld bytes, flat ones %ld", bytes[0], bytes[1]);
+    scp_model_reset_tables();
+  }
+
+  /* A flagged block with a 64 dimension, and one without the enable */
+  for (status = 0; status < 2; status++) {
+    int kind = status ? SCP_CASE_TS_OFF : SCP_CASE_TS_64;
+    base_params(p, 43100 + (int)status);
+    p[SCP_P_BLOCKS] = 9;
+    p[SCP_P_CASE] = kind;
+    scp_model_make_encode(p, desc);
+    scp_model_expect(desc, 0);
+    EXPECT(((desc[0] >> 7) & 1) == !status, "case %d enable %d", kind, (desc[0] >> 7) & 1);
+    EXPECT(scp_model_tile_result(0, SCP_T_STATUS) == TS_BAD_HEADER &&
+               scp_model_tile_result(0, SCP_T_BLOCKS) == 4 && scp_model_tile_result(1, SCP_T_STATUS) == 0,
+           "case %d: tile 0 status 0x%llx after %lld blocks", kind, scp_model_tile_result(0, SCP_T_STATUS),
+           scp_model_tile_result(0, SCP_T_BLOCKS));
+  }
+
+  /* Decode setup: version, byte 36, bit depth and content version */
+  {
+    static const int kinds[4] = {SCP_CORRUPT_TS_BYTE, SCP_CORRUPT_TS_VERSION, SCP_CORRUPT_TS_DEPTH,
+                                 SCP_CORRUPT_TS_TABLE};
+    static const int codes[4] = {2, 1, 2, 3};
+    int i;
+    for (i = 0; i < 8; i++) {
+      base_params(p, 43200 + i);
+      p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+      p[SCP_P_TS] = i < 4;
+      p[SCP_P_BANK] = i & 1;
+      p[SCP_P_CORRUPT] = kinds[i & 3];
+      EXPECT(scp_model_make_decode(p, desc) == 0, "make_decode refused");
+      scp_model_expect(desc, 0);
+      if (p[SCP_P_TS] || (i & 3) < 2) {
+        EXPECT(scp_model_result(SCP_R_CHECK_CODE) == codes[i & 3] &&
+                   scp_model_result(SCP_R_FRAME_STATUS) == FS_SETUP_CHECK_ERR,
+               "corruption %d, ts %d: check code %lld", kinds[i & 3], p[SCP_P_TS],
+               scp_model_result(SCP_R_CHECK_CODE));
+      } else {
+        EXPECT(scp_model_result(SCP_R_CHECK_CODE) == 0, "corruption %d without ts: check code %lld",
+               kinds[i & 3], scp_model_result(SCP_R_CHECK_CODE));
+      }
+      scp_model_reset_tables();
+    }
+  }
+}
+
+/* Corrupt and truncated transform-skip substreams stop inside their tiles */
+static void test_ts_corruption(void) {
+  long errors = 0;
+  long silent = 0;
+  long decodes = 0;
+  int round;
+
+  printf("corrupted transform-skip streams\n");
+  for (round = 0; round < 300; round++) {
+    int p[SCP_PARAM_SLOTS];
+    int desc[16];
+    int clean[16];
+    scp_frame *frame = calloc(1, sizeof(scp_frame));
+    scp_frame *reference = calloc(1, sizeof(scp_frame));
+    scp_image image;
+    scp_image ref_image;
+    int t;
+
+    base_params(p, 44000 + round);
+    p[SCP_P_SHAPE] = round & 1 ? SCP_SHAPE_OVERLAY : SCP_SHAPE_TS_DENSE;
+    p[SCP_P_TS] = 1;
+    p[SCP_P_QUANT] = (int)draw(3);
+    p[SCP_P_CHROMA] = (int)draw(4);
+    p[SCP_P_QP] = (int)draw(40);
+    p[SCP_P_BLOCKS] = 2 + (int)draw(6);
+    p[SCP_P_QP_MODE] = (int)draw(2);
+    p[SCP_P_CORRUPT_SEED] = round + 1;
+    if (scp_model_make_decode(p, clean)) {
+      EXPECT(0, "make_decode refused seed %d", p[SCP_P_SEED]);
+      continue;
+    }
+    scp_frame_from_desc(reference, clean, 0);
+    scp_image_init(&ref_image);
+    scp_decode_frame(reference, &ref_image);
+
+    p[SCP_P_CORRUPT] = round % 3 ? SCP_CORRUPT_FLIP : SCP_CORRUPT_TRUNCATE;
+    scp_model_make_decode(p, desc);
+    scp_frame_from_desc(frame, desc, 0);
+    scp_image_init(&image);
+    scp_decode_frame(frame, &image);
+
+    for (t = 0; t < frame->tiles; t++) {
+      const scp_tile *a = &frame->tile[t];
+      const scp_tile *b = &reference->tile[t];
+      decodes++;
+      EXPECT(a->decoded_bytes <= b->decoded_bytes, "tile %d wrote past its decoded bytes", t);
+      if (a->status & TS_DECODE_ERR) {
+        errors++;
+      } else if (a->blocks != b->blocks || a->decoded_bytes != b->decoded_bytes) {
+        silent++;
+      }
+    }
+    if (p[SCP_P_CORRUPT] == SCP_CORRUPT_TRUNCATE) {
+      int any = 0;
+      for (t = 0; t < frame->tiles; t++) any |= (frame->tile[t].status & TS_DECODE_ERR) != 0;
+      EXPECT(any, "truncated ts tile decoded without an error, seed %d", p[SCP_P_SEED]);
+    }
+    scp_image_free(&image);
+    scp_image_free(&ref_image);
+    scp_frame_free(frame);
+    scp_frame_free(reference);
+    free(frame);
+    free(reference);
+  }
+  printf("  %ld tile decodes, %ld decode errors, %ld flipped tiles of another length without error\n",
+         decodes, errors, silent);
+}
+
 int main(int argc, char **argv) {
   uint32_t seed = argc > 1 ? (uint32_t)strtoul(argv[1], NULL, 0) : 1;
   setvbuf(stdout, NULL, _IOLBF, 0);
@@ -1477,6 +2109,11 @@ int main(int argc, char **argv) {
   test_checks();
   test_faults();
   test_transform();
+  test_ts_hand_worked();
+  test_ts_blocks();
+  test_ts_frames();
+  test_ts_setup();
+  test_ts_corruption();
 
   printf("%ld checks, %ld failures\n", checks, failures);
   printf(failures ? "FAIL\n" : "PASS\n");

@@ -128,6 +128,67 @@ static int pos0_of(const residual *res, int m) {
   return (res->state < 2 ? 1 : 2) << m;
 }
 
+/* Transform-skip state shared by both directions */
+typedef struct {
+  int ws;
+  int hs;
+  int chroma;
+  int groups;
+  int rem;
+  int in_bypass;
+  int32_t level[SCP_MAX_STORED];
+  uint8_t known[SCP_MAX_STORED];
+  uint8_t coded_group[64];
+} ts_residual;
+
+static const int ts_gtx_base[4] = {CTX_TS_GT3, CTX_TS_GT5, CTX_TS_GT7, CTX_TS_GT9};
+
+int scp_ts_context(int ctx) {
+  return (ctx >= CTX_TS_SIG && ctx < CTX_TS_GT3 + 2) || (ctx >= CTX_TS_CGF && ctx < CTX_TS_CGF + 6) ||
+         (ctx >= CTX_TS_FLAG && ctx < CTX_TS_FLAG + 2) || (ctx >= CTX_TS_SIGN && ctx < CTX_TS_GT9 + 2);
+}
+
+static void ts_start(ts_residual *res, const scp_block *blk) {
+  memset(res, 0, sizeof(*res));
+  res->ws = 1 << blk->lws;
+  res->hs = 1 << blk->lhs;
+  res->chroma = blk->comp != 0;
+  res->groups = blk->stored >> 4;
+  res->rem = (7 * blk->stored) >> 2;
+}
+
+/* Sign of a neighbour's level, 0 outside the block or when not yet known as nonzero */
+static int ts_sign_at(const ts_residual *res, int x, int y) {
+  int32_t level;
+  if (x < 0 || y < 0) return 0;
+  level = res->level[y * res->ws + x];
+  return level > 0 ? 1 : level < 0 ? -1 : 0;
+}
+
+static int ts_nonzero_neighbours(const ts_residual *res, int x, int y) {
+  return (ts_sign_at(res, x - 1, y) != 0) + (ts_sign_at(res, x, y - 1) != 0);
+}
+
+static int ts_sign_offset(const ts_residual *res, int x, int y) {
+  int left = ts_sign_at(res, x - 1, y);
+  int above = ts_sign_at(res, x, y - 1);
+  if (left == -above) return 0;
+  if (left >= 0 && above >= 0) return 1;
+  return 2;
+}
+
+static int ts_group_offset(const ts_residual *res, const scp_block *blk, int g) {
+  scp_pos first = scp_scan_pos(blk->lws, blk->lhs, 16 * g);
+  int gx = first.x >> 2;
+  int gy = first.y >> 2;
+  int left = scp_group_index(blk->lws, blk->lhs, gx - 1, gy);
+  int above = scp_group_index(blk->lws, blk->lhs, gx, gy - 1);
+  int value = 0;
+  if (left >= 0) value += res->coded_group[left];
+  if (above >= 0) value += res->coded_group[above];
+  return 3 * res->chroma + value;
+}
+
 /* Encoder */
 
 static void encode_eg(scp_encoder *enc, uint32_t value, int k) {
@@ -367,6 +428,117 @@ static void encode_residual(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
   free(res);
 }
 
+static void encode_ts_residual(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
+  ts_residual *res = calloc(1, sizeof(ts_residual));
+  scp_context *ctx = syn->ctx;
+  int any_group = 0;
+  int rem0;
+  int g;
+
+  if (!res) abort();
+  ts_start(res, blk);
+  rem0 = res->rem;
+
+  for (g = 0; g < res->groups; g++) {
+    int index[16];
+    int pass1[16];
+    int bypass[16];
+    int flags[16];
+    int ended[16];
+    int pass1_count = 0;
+    int bypass_count = 0;
+    int flag = 0;
+    int stopped = 0;
+    int n;
+    int i;
+
+    for (n = 0; n < 16; n++) {
+      scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
+      index[n] = p.y * res->ws + p.x;
+      if (blk->level[index[n]]) flag = 1;
+    }
+
+    /* Code the group flag, inferred for the last group after only empty ones */
+    if (g < res->groups - 1 || any_group) {
+      scp_enc_ctx(enc, &ctx[CTX_TS_CGF + ts_group_offset(res, blk, g)], flag);
+    }
+    res->coded_group[g] = (uint8_t)flag;
+    any_group |= flag;
+    if (!flag) continue;
+
+    /* Code sig, sign, gt1 and par */
+    for (n = 0; n < 16; n++) {
+      int x = index[n] & (res->ws - 1);
+      int y = index[n] >> blk->lws;
+      int32_t level = blk->level[index[n]];
+      int32_t magnitude = abs(level);
+      int u;
+
+      if (res->in_bypass || res->rem < 4) {
+        if (!res->in_bypass) {
+          blk->pass3_scan = 16 * g + n;
+          blk->pass3_mid_group = n != 0;
+        }
+        res->in_bypass = 1;
+        bypass[bypass_count++] = n;
+        continue;
+      }
+      u = ts_nonzero_neighbours(res, x, y);
+      scp_enc_ctx(enc, &ctx[CTX_TS_SIG + 3 * res->chroma + u], magnitude != 0);
+      res->rem--;
+      if (magnitude) {
+        scp_enc_ctx(enc, &ctx[CTX_TS_SIGN + 3 * res->chroma + ts_sign_offset(res, x, y)], level < 0);
+        scp_enc_ctx(enc, &ctx[CTX_TS_GT1 + 3 * res->chroma + u], magnitude > 1);
+        res->rem -= 2;
+        if (magnitude > 1) {
+          scp_enc_ctx(enc, &ctx[CTX_TS_PAR + res->chroma], (magnitude - 2) & 1);
+          res->rem--;
+        }
+      }
+      res->level[index[n]] = level;
+      pass1[pass1_count++] = n;
+    }
+
+    /* Code gt3 to gt9 while the budget lasts */
+    for (i = 0; i < pass1_count; i++) {
+      int32_t magnitude = abs(blk->level[index[pass1[i]]]);
+      int bin = 1;
+      flags[i] = 0;
+      ended[i] = 0;
+      if (magnitude < 2) continue;
+      if (stopped || res->rem < 4) {
+        stopped = 1;
+        continue;
+      }
+      while (bin && flags[i] < 4) {
+        bin = magnitude > 3 + 2 * flags[i];
+        scp_enc_ctx(enc, &ctx[ts_gtx_base[flags[i]] + res->chroma], bin);
+        res->rem--;
+        flags[i]++;
+      }
+      ended[i] = !bin;
+    }
+
+    /* Code the remainders */
+    for (i = 0; i < pass1_count; i++) {
+      int32_t magnitude = abs(blk->level[index[pass1[i]]]);
+      if (magnitude < 2 || ended[i]) continue;
+      encode_rice(enc, (uint32_t)((magnitude - 2 - 2 * flags[i]) >> 1), 1);
+    }
+
+    /* Code the levels past the budget */
+    for (i = 0; i < bypass_count; i++) {
+      int32_t level = blk->level[index[bypass[i]]];
+      encode_rice(enc, (uint32_t)abs(level), 1);
+      if (level) scp_enc_bypass(enc, level < 0);
+      res->level[index[bypass[i]]] = level;
+    }
+  }
+
+  blk->ctx_bins = rem0 - res->rem;
+  free(res);
+}
+
 void scp_encode_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
   int delta = blk->qp - syn->prev_qp;
   int chroma = blk->comp != 0;
@@ -387,7 +559,14 @@ void scp_encode_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
   blk->ctx_bins = 0;
   blk->pass3_scan = -1;
   blk->pass3_mid_group = 0;
-  if (blk->cbf) encode_residual(syn, enc, blk);
+  if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
+    scp_enc_ctx(enc, &syn->ctx[CTX_TS_FLAG + chroma], blk->ts);
+  }
+  if (blk->cbf && blk->ts) {
+    encode_ts_residual(syn, enc, blk);
+  } else if (blk->cbf) {
+    encode_residual(syn, enc, blk);
+  }
   blk->bitpos = enc->bitpos;
 }
 
@@ -604,6 +783,135 @@ done:
   return result;
 }
 
+static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk) {
+  ts_residual *res = calloc(1, sizeof(ts_residual));
+  scp_context *ctx = syn->ctx;
+  int any_group = 0;
+  int rem0;
+  int g;
+  int result = -1;
+
+  if (!res) abort();
+  ts_start(res, blk);
+  rem0 = res->rem;
+
+  for (g = 0; g < res->groups; g++) {
+    int index[16];
+    int pass1[16];
+    int bypass[16];
+    int flags[16];
+    int ended[16];
+    uint32_t magnitude[16];
+    int negative[16];
+    int pass1_count = 0;
+    int bypass_count = 0;
+    int flag = 1;
+    int stopped = 0;
+    int n;
+    int i;
+
+    for (n = 0; n < 16; n++) {
+      scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
+      index[n] = p.y * res->ws + p.x;
+    }
+
+    /* Parse the group flag */
+    if (g < res->groups - 1 || any_group) {
+      flag = scp_dec_ctx(dec, &ctx[CTX_TS_CGF + ts_group_offset(res, blk, g)]);
+    }
+    if (dec->error) goto done;
+    res->coded_group[g] = (uint8_t)flag;
+    any_group |= flag;
+    if (!flag) continue;
+
+    /* Parse sig, sign, gt1 and par */
+    for (n = 0; n < 16; n++) {
+      int x = index[n] & (res->ws - 1);
+      int y = index[n] >> blk->lws;
+      int u;
+
+      magnitude[n] = 0;
+      negative[n] = 0;
+      if (res->in_bypass || res->rem < 4) {
+        res->in_bypass = 1;
+        bypass[bypass_count++] = n;
+        continue;
+      }
+      u = ts_nonzero_neighbours(res, x, y);
+      magnitude[n] = (uint32_t)scp_dec_ctx(dec, &ctx[CTX_TS_SIG + 3 * res->chroma + u]);
+      res->rem--;
+      if (magnitude[n]) {
+        negative[n] = scp_dec_ctx(dec, &ctx[CTX_TS_SIGN + 3 * res->chroma + ts_sign_offset(res, x, y)]);
+        magnitude[n] += (uint32_t)scp_dec_ctx(dec, &ctx[CTX_TS_GT1 + 3 * res->chroma + u]);
+        res->rem -= 2;
+        if (magnitude[n] > 1) {
+          magnitude[n] += (uint32_t)scp_dec_ctx(dec, &ctx[CTX_TS_PAR + res->chroma]);
+          res->rem--;
+        }
+      }
+      if (dec->error) goto done;
+      res->level[index[n]] = magnitude[n] ? (negative[n] ? -1 : 1) : 0;
+      pass1[pass1_count++] = n;
+    }
+
+    /* Parse gt3 to gt9 while the budget lasts */
+    for (i = 0; i < pass1_count; i++) {
+      int bin = 1;
+      flags[i] = 0;
+      ended[i] = 0;
+      if (magnitude[pass1[i]] < 2) continue;
+      if (stopped || res->rem < 4) {
+        stopped = 1;
+        continue;
+      }
+      while (bin && flags[i] < 4) {
+        bin = scp_dec_ctx(dec, &ctx[ts_gtx_base[flags[i]] + res->chroma]);
+        res->rem--;
+        flags[i]++;
+      }
+      ended[i] = !bin;
+      magnitude[pass1[i]] += 2 * (uint32_t)(flags[i] - ended[i]);
+    }
+    if (dec->error) goto done;
+
+    /* Parse the remainders */
+    for (i = 0; i < pass1_count; i++) {
+      uint64_t value;
+      if (magnitude[pass1[i]] < 2 || ended[i]) continue;
+      if (decode_rice(dec, 1, &value)) goto done;
+      if (value > SCP_LEVEL_MIN_NEG) goto done;
+      magnitude[pass1[i]] += 2 * (uint32_t)value;
+    }
+
+    /* Parse the levels past the budget */
+    for (i = 0; i < bypass_count; i++) {
+      uint64_t value;
+      n = bypass[i];
+      if (decode_rice(dec, 1, &value)) goto done;
+      if (value > SCP_LEVEL_MIN_NEG) goto done;
+      magnitude[n] = (uint32_t)value;
+      if (value) negative[n] = scp_dec_bypass(dec);
+      if (dec->error) goto done;
+      if (magnitude[n] > SCP_LEVEL_MIN_NEG || (magnitude[n] == SCP_LEVEL_MIN_NEG && !negative[n])) goto done;
+      res->level[index[n]] = negative[n] ? -(int32_t)magnitude[n] : (int32_t)magnitude[n];
+    }
+
+    /* Check the range and store the levels */
+    for (n = 0; n < 16; n++) {
+      if (magnitude[n] > SCP_LEVEL_MIN_NEG || (magnitude[n] == SCP_LEVEL_MIN_NEG && !negative[n])) goto done;
+      blk->level[index[n]] = negative[n] ? -(int32_t)magnitude[n] : (int32_t)magnitude[n];
+    }
+  }
+
+  blk->ctx_bins = rem0 - res->rem;
+  blk->last_scan = scp_last_scan(blk);
+  result = 0;
+
+done:
+  free(res);
+  return result;
+}
+
 int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t remaining) {
   int lw2;
   int lh2;
@@ -645,7 +953,15 @@ int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t
   chroma = comp != 0;
   blk->cbf = scp_dec_ctx(dec, &syn->ctx[CTX_CBF + chroma]);
   if (dec->error) return -1;
-  if (blk->cbf && decode_residual(syn, dec, blk)) return -1;
+  if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
+    blk->ts = scp_dec_ctx(dec, &syn->ctx[CTX_TS_FLAG + chroma]);
+    if (dec->error) return -1;
+  }
+  if (blk->cbf && blk->ts) {
+    if (decode_ts_residual(syn, dec, blk)) return -1;
+  } else if (blk->cbf && decode_residual(syn, dec, blk)) {
+    return -1;
+  }
   if (dec->error) return -1;
   syn->prev_qp = blk->qp;
   return 0;

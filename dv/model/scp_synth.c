@@ -15,7 +15,7 @@
 #define BUDGET_MAX 0xFFFFFFE0u
 
 typedef struct {
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   uint64_t coef_base;
   uint64_t stream_base;
   uint64_t scaling_base;
@@ -82,6 +82,12 @@ static void plan_case(frame_plan *plan) {
     case SCP_CASE_DIR_SHORT:
       if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
       break;
+    case SCP_CASE_TS_64:
+    case SCP_CASE_TS_OFF:
+      if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
+      p[SCP_P_TS] = p[SCP_P_CASE] == SCP_CASE_TS_64;
+      if (p[SCP_P_TS] && p[SCP_P_BIT_DEPTH] == 16) p[SCP_P_BIT_DEPTH] = 15;
+      break;
     default:
       break;
   }
@@ -90,6 +96,13 @@ static void plan_case(frame_plan *plan) {
     p[SCP_P_QP] = 4;
     p[SCP_P_CHROMA] = 2;
     p[SCP_P_QUANT] = QUANT_UNIFORM;
+  }
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
+    p[SCP_P_BIT_DEPTH] = 10;
+    p[SCP_P_QP] = 4;
+    p[SCP_P_CHROMA] = 2;
+    p[SCP_P_QUANT] = QUANT_UNIFORM;
+    p[SCP_P_TS] = 1;
   }
 }
 
@@ -101,7 +114,12 @@ static int params_valid(const int *p) {
   if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
-  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_RUNS) return 0;
+  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_TS_DENSE) return 0;
+  if (p[SCP_P_TS] < 0 || p[SCP_P_TS] > 1) return 0;
+  if (p[SCP_P_TS_SHARE] < 0 || p[SCP_P_TS_SHARE] > 100) return 0;
+  if (p[SCP_P_TS_LW] && (p[SCP_P_TS_LW] < 2 || p[SCP_P_TS_LW] > SCP_TS_MAX_LOG2)) return 0;
+  if (p[SCP_P_TS_LH] && (p[SCP_P_TS_LH] < 2 || p[SCP_P_TS_LH] > SCP_TS_MAX_LOG2)) return 0;
+  if (p[SCP_P_TS_CONTENT] < 0 || p[SCP_P_TS_CONTENT] > SCP_TS_CONTENT_GLYPH) return 0;
   if (p[SCP_P_WEIGHT] < 0 || p[SCP_P_WEIGHT] > 255) return 0;
   if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED &&
       (p[SCP_P_LW] < 2 || p[SCP_P_LW] > 6 || p[SCP_P_LH] < 2 || p[SCP_P_LH] > 6)) {
@@ -225,6 +243,110 @@ static void draw_coefs(const int *p, scp_rng *rng, scp_rng *aux, int k, scp_bloc
   }
 }
 
+/* Overlay tiles and the dense transform-skip frame */
+
+static int amplitude_of(const int *p) {
+  return p[SCP_P_AMPLITUDE] ? p[SCP_P_AMPLITUDE] : DENSE_AMPLITUDE;
+}
+
+static void draw_overlay_shape(const int *p, scp_rng *rng, int *lw, int *lh, int *ts) {
+  int share = p[SCP_P_TS_SHARE] ? p[SCP_P_TS_SHARE] : 50;
+  *ts = (int)(scp_rng_next(rng) % 100) < share;
+  if (*ts) {
+    *lw = p[SCP_P_TS_LW] ? p[SCP_P_TS_LW] : 2 + (int)(scp_rng_next(rng) % 4);
+    *lh = p[SCP_P_TS_LH] ? p[SCP_P_TS_LH] : 2 + (int)(scp_rng_next(rng) % 4);
+  } else {
+    *lw = 2 + (int)(scp_rng_next(rng) % 5);
+    *lh = 2 + (int)(scp_rng_next(rng) % 5);
+  }
+}
+
+static void draw_ts_dense_shape(scp_rng *rng, int *lw, int *lh) {
+  static const int share_end[8] = {10, 30, 55, 80, 85, 90, 95, 100};
+  static const int share_lw[8] = {2, 3, 4, 5, 3, 2, 4, 3};
+  static const int share_lh[8] = {2, 3, 4, 5, 2, 3, 3, 4};
+  int r = (int)(scp_rng_next(rng) % 100);
+  int i = 0;
+  while (r >= share_end[i]) i++;
+  *lw = share_lw[i];
+  *lh = share_lh[i];
+}
+
+/* Palette level: zero for draws 12 to 15, else a magnitude below the amplitude shifted by the draw */
+static int32_t draw_level(scp_rng *rng, int amplitude) {
+  uint32_t range = scp_rng_next(rng) % 16;
+  int32_t level;
+  if (range >= 12) return 0;
+  level = (int32_t)(scp_rng_next(rng) % (uint32_t)((amplitude >> range) + 1));
+  return (scp_rng_next(rng) & 1) ? -level : level;
+}
+
+static void draw_overlay_samples(const int *p, scp_rng *rng, scp_block *blk) {
+  int amplitude = amplitude_of(p);
+  int ws = 1 << blk->lws;
+  int hs = 1 << blk->lhs;
+  int kind = p[SCP_P_TS_CONTENT] ? p[SCP_P_TS_CONTENT] : 1 + (int)(scp_rng_next(rng) % 4);
+  int colors = kind == SCP_TS_CONTENT_FLAT ? 1 : kind == SCP_TS_CONTENT_GLYPH ? 2 + (int)(scp_rng_next(rng) % 3) : 2;
+  int32_t palette[4];
+  int i;
+
+  for (i = 0; i < colors; i++) palette[i] = draw_level(rng, amplitude);
+
+  if (kind == SCP_TS_CONTENT_FLAT) {
+    for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)palette[0];
+  } else if (kind == SCP_TS_CONTENT_EDGE) {
+    int vertical = !(scp_rng_next(rng) & 1);
+    int span = vertical ? ws : hs;
+    int edge = 1 + (int)(scp_rng_next(rng) % (uint32_t)(span - 1));
+    for (i = 0; i < blk->stored; i++) {
+      int along = vertical ? (i & (ws - 1)) : (i >> blk->lws);
+      blk->coef[i] = (int16_t)palette[along >= edge];
+    }
+  } else if (kind == SCP_TS_CONTENT_BOX) {
+    int x0 = (int)(scp_rng_next(rng) % (uint32_t)ws);
+    int x1 = x0 + (int)(scp_rng_next(rng) % (uint32_t)(ws - x0));
+    int y0 = (int)(scp_rng_next(rng) % (uint32_t)hs);
+    int y1 = y0 + (int)(scp_rng_next(rng) % (uint32_t)(hs - y0));
+    for (i = 0; i < blk->stored; i++) {
+      int x = i & (ws - 1);
+      int y = i >> blk->lws;
+      blk->coef[i] = (int16_t)palette[x >= x0 && x <= x1 && y >= y0 && y <= y1];
+    }
+  } else {
+    int cell;
+    for (cell = 0; cell < blk->stored / 4; cell++) {
+      int cx = 2 * (cell % (ws / 2));
+      int cy = 2 * (cell / (ws / 2));
+      int32_t level = palette[scp_rng_next(rng) % (uint32_t)colors];
+      blk->coef[cy * ws + cx] = (int16_t)level;
+      blk->coef[cy * ws + cx + 1] = (int16_t)level;
+      blk->coef[(cy + 1) * ws + cx] = (int16_t)level;
+      blk->coef[(cy + 1) * ws + cx + 1] = (int16_t)level;
+    }
+  }
+}
+
+static void draw_ts_dense_samples(const int *p, scp_rng *rng, scp_block *blk) {
+  int amplitude = amplitude_of(p) >> (scp_rng_next(rng) % 12);
+  int i;
+  for (i = 0; i < blk->stored; i++) {
+    int32_t level = (int32_t)(scp_rng_next(rng) % (uint32_t)(amplitude + 1));
+    blk->coef[i] = (int16_t)((scp_rng_next(rng) & 1) ? -level : level);
+  }
+}
+
+/* Transform coefficients of an overlay tile, the dense frame's rule without its sparse blocks */
+static void draw_overlay_coefs(const int *p, scp_rng *rng, scp_block *blk) {
+  int amplitude = amplitude_of(p);
+  int ws = 1 << blk->lws;
+  int i;
+  for (i = 0; i < blk->stored; i++) {
+    int shift = ((i & (ws - 1)) + (i >> blk->lws)) >> 3;
+    int32_t c = (int32_t)(scp_rng_next(rng) % (uint32_t)((amplitude >> (shift > 8 ? 8 : shift)) + 1));
+    blk->coef[i] = (int16_t)((scp_rng_next(rng) & 1) ? -c : c);
+  }
+}
+
 static uint32_t worst_bits(const scp_block *blk) {
   int rem0 = (7 * blk->stored) >> 2;
   int groups = blk->stored >> 4;
@@ -304,17 +426,42 @@ static uint64_t write_frame(frame_plan *plan) {
       uint8_t values[2 * SCP_MAX_STORED];
       int lw;
       int lh;
+      int ts = 0;
+      int flagged = p[SCP_P_CASE] >= SCP_CASE_TS_64 && t == 0 && k == p[SCP_P_BLOCKS] / 2;
 
       memset(blk, 0, sizeof(*blk));
       if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
         draw_run_shape(&rng, &run_left, &run_large, &lw, &lh);
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
+        draw_overlay_shape(p, &rng, &lw, &lh, &ts);
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
+        draw_ts_dense_shape(&rng, &lw, &lh);
+        ts = 1;
       } else {
         draw_shape(p, &rng, &lw, &lh);
+      }
+
+      /* Flag one block of tile 0 against the header rules, with a 64 dimension or in a frame without the enable */
+      if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_64) lw = 6;
+      if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_OFF) {
+        if (lw > SCP_TS_MAX_LOG2) lw = SCP_TS_MAX_LOG2;
+        if (lh > SCP_TS_MAX_LOG2) lh = SCP_TS_MAX_LOG2;
       }
       scp_block_shape(blk, lw, lh);
       blk->comp = p[SCP_P_CHROMA] == 0 ? 0 : (int[]){0, 0, 1, 2}[k & 3];
       blk->row_start = k == 0 || (p[SCP_P_ROW_EVERY] > 0 && k % p[SCP_P_ROW_EVERY] == 0);
-      draw_coefs(p, &rng, &aux, k, blk);
+      if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
+        draw_ts_dense_samples(p, &rng, blk);
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
+        if (ts) {
+          draw_overlay_samples(p, &rng, blk);
+        } else {
+          draw_overlay_coefs(p, &rng, blk);
+        }
+      } else {
+        draw_coefs(p, &rng, &aux, k, blk);
+      }
+      blk->ts = (ts && p[SCP_P_TS]) || flagged;
       if (steer) {
         /* Let the coder pick signs and pass-3 levels, then store them as coefficients */
         blk->qp = p[SCP_P_QP];
@@ -327,7 +474,7 @@ static uint64_t write_frame(frame_plan *plan) {
       header[0] = (uint8_t)lw;
       header[1] = (uint8_t)lh;
       header[2] = (uint8_t)blk->comp;
-      header[3] = (uint8_t)blk->row_start;
+      header[3] = (uint8_t)(blk->row_start | blk->ts << 1);
       scp_put_le(header + 4, (uint64_t)blk->stored, 2);
       if (p[SCP_P_CASE] == SCP_CASE_BAD_HEADER && t == 0 && k == p[SCP_P_BLOCKS] / 2) header[0] = 7;
       scp_mem_put(plan->coef_base + data, header, 8);
@@ -359,7 +506,7 @@ static void fill_desc(const frame_plan *plan, uint32_t budget, int desc[16]) {
 
   memset(desc, 0, 16 * sizeof(int));
   desc[0] = (p[SCP_P_BANK] & 1) << 1 | (p[SCP_P_CHROMA] & 3) << 2 | (p[SCP_P_QUANT] & 3) << 4 |
-            (p[SCP_P_SCALING] ? 1 : 0) << 6 | (p[SCP_P_BIT_DEPTH] & 31) << 8 |
+            (p[SCP_P_SCALING] ? 1 : 0) << 6 | (p[SCP_P_TS] & 1) << 7 | (p[SCP_P_BIT_DEPTH] & 31) << 8 |
             (p[SCP_P_QP] & 63) << 16;
   desc[1] = (width & 0xFFFF) | (height & 0xFFFF) << 16;
   desc[2] = (p[SCP_P_TILE_COLS] & 0xFF) | (p[SCP_P_TILE_ROWS] & 0xFF) << 8;
@@ -398,7 +545,7 @@ static uint64_t largest_tile(const frame_plan *plan, uint64_t generous) {
 }
 
 /* Build the input frame and return its budget */
-static int build_input(const int params[32], frame_plan *plan, uint32_t *budget) {
+static int build_input(const int params[SCP_PARAM_SLOTS], frame_plan *plan, uint32_t *budget) {
   uint64_t generous;
 
   scp_tables_ensure();
@@ -435,7 +582,7 @@ static void clear_frame_marks(const frame_plan *plan, uint64_t stream_bytes) {
   scp_mem_clear_marks(plan->record_base, SCP_RECORD_BYTES);
 }
 
-int scp_model_make_encode(const int params[32], int desc[16]) {
+int scp_model_make_encode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
   frame_plan plan;
   uint32_t budget;
 
@@ -528,12 +675,30 @@ static void corrupt(const frame_plan *plan, const scp_frame *frame, int desc[16]
       scp_mem_put8(stream + 15, 1);
       scp_mem_put8(stream + 64 + scp_rng_next(&rng) % 192, 0);
       break;
+    case SCP_CORRUPT_TS_BYTE:
+      scp_mem_put8(stream + 36, scp_mem_get8(stream + 36) ^ 1);
+      break;
+    case SCP_CORRUPT_TS_VERSION:
+      scp_mem_put8(stream + 4, 3);
+      break;
+    case SCP_CORRUPT_TS_DEPTH:
+      scp_mem_put8(stream + 13, 16);
+      break;
+    case SCP_CORRUPT_TS_TABLE: {
+      /* Keep the identifiers equal, so that only the content version fails */
+      uint32_t id = scp_table_ids[plan->p[SCP_P_BANK] & 1] & ~0xF00u;
+      uint8_t value[4];
+      scp_put_le(value, id, 4);
+      scp_mem_put(stream + 20, value, 4);
+      scp_table_ids[plan->p[SCP_P_BANK] & 1] = id;
+      break;
+    }
     default:
       break;
   }
 }
 
-int scp_model_make_decode(const int params[32], int desc[16]) {
+int scp_model_make_decode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
   frame_plan plan;
   scp_frame *frame;
   scp_image image;

@@ -154,6 +154,78 @@ int scp_model_dequantize(const int cfg[8], const int weights[64], const int leve
   return stored;
 }
 
+/* Transform-skip blocks */
+
+static int unit_ts_valid(const int cfg[8]) {
+  if (cfg[SCP_U_LW] < 2 || cfg[SCP_U_LW] > SCP_TS_MAX_LOG2) return 0;
+  if (cfg[SCP_U_LH] < 2 || cfg[SCP_U_LH] > SCP_TS_MAX_LOG2) return 0;
+  if (cfg[SCP_U_QP] < 0 || cfg[SCP_U_QP] > 63) return 0;
+  return cfg[SCP_U_COMP] >= 0 && cfg[SCP_U_COMP] <= 2;
+}
+
+static scp_block *unit_ts_block(const int cfg[8], scp_qparams *qparams) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  memset(qparams, 0, sizeof(*qparams));
+  qparams->bit_depth = 10;
+  scp_block_shape(blk, cfg[SCP_U_LW], cfg[SCP_U_LH]);
+  blk->qp = cfg[SCP_U_QP];
+  blk->comp = cfg[SCP_U_COMP];
+  blk->ts = 1;
+  return blk;
+}
+
+int scp_model_ts_quantize(const int cfg[8], const int samples[1024], int levels[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int stored;
+  int i;
+
+  if (!unit_ts_valid(cfg)) return -2;
+  blk = unit_ts_block(cfg, &qparams);
+  for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)samples[i];
+  scp_quantize(&qparams, blk);
+  for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
+  stored = blk->stored;
+  free(blk);
+  return stored;
+}
+
+int scp_model_ts_wbound(int lw, int lh, const int levels[1024]) {
+  scp_block *blk;
+  int bound;
+  int i;
+
+  if (lw < 2 || lw > SCP_TS_MAX_LOG2 || lh < 2 || lh > SCP_TS_MAX_LOG2) return -1;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  scp_block_shape(blk, lw, lh);
+  blk->ts = 1;
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  blk->cbf = blk->last_scan >= 0;
+  bound = (int)scp_wbound(blk);
+  free(blk);
+  return bound;
+}
+
+int scp_model_ts_dequantize(const int cfg[8], const int levels[1024], int samples[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int stored;
+  int i;
+
+  if (!unit_ts_valid(cfg)) return -1;
+  blk = unit_ts_block(cfg, &qparams);
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  scp_dequantize(&qparams, blk);
+  for (i = 0; i < blk->stored; i++) samples[i] = blk->out[i];
+  stored = blk->stored;
+  free(blk);
+  return stored;
+}
+
 int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1024],
                       const int shadow[208], int levels[1024]) {
   scp_qparams qparams;

@@ -13,9 +13,10 @@
 #define SHIFTS ((4u << 16) | (7u << 20))
 
 static uint64_t counts[SCP_TABLE_ENTRIES][2];
+static uint64_t ts_counts[SCP_TABLE_ENTRIES][2];
 
 static void run(int seed, int shape, int qp, int chroma, int quant) {
-  int p[32];
+  int p[SCP_PARAM_SLOTS];
   int desc[16];
 
   memset(p, 0, sizeof(p));
@@ -28,6 +29,7 @@ static void run(int seed, int shape, int qp, int chroma, int quant) {
   p[SCP_P_TILE_ROWS] = 2;
   p[SCP_P_BLOCKS] = 24;
   p[SCP_P_SHAPE] = shape;
+  p[SCP_P_TS] = shape == SCP_SHAPE_OVERLAY;
   if (scp_model_make_encode(p, desc)) return;
   scp_model_expect(desc, 0);
 }
@@ -44,7 +46,16 @@ int main(void) {
   scp_ctx_stats = counts;
   for (seed = 1; seed <= 8; seed++) run(seed, SCP_SHAPE_DENSE, 4, 2, 0);
   for (seed = 1; seed <= 64; seed++) run(100 + seed, SCP_SHAPE_RANDOM, seed - 1, seed & 3, seed & 1);
+
+  /* Train the transform-skip entries alone on overlay tiles, leaving every other entry as it was */
+  scp_ctx_stats = ts_counts;
+  for (seed = 1; seed <= 64; seed++) run(300 + seed, SCP_SHAPE_OVERLAY, seed - 1, seed & 3, seed % 3);
   scp_ctx_stats = NULL;
+  for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+    if (!scp_ts_context(i)) continue;
+    counts[i][0] = ts_counts[i][0];
+    counts[i][1] = ts_counts[i][1];
+  }
 
   /* Print the table */
   printf("/* Default context-init table, written by table_gen */\n\n");
