@@ -888,6 +888,61 @@ shapes are drawn per block from this mix, in this order: 4x4 10%, 8x8 20%,
 ``amp = 4095 >> min(8, (x + y) >> 3)`` and the sign from bit 0 of the next
 draw (1 for negative).
 
+Overlay tiles
+~~~~~~~~~~~~~
+
+Overlay tiles stand for the titles, guides and menus that the camera burns
+into its picture. They mix transform-skip blocks, whose samples hold flat
+areas, sharp edges and few distinct levels, with transform blocks. Every draw
+below comes from the frame's generator in the order given, and ``A`` is the
+test's amplitude (4095 unless the test sets one).
+
+Each block first draws ``next() mod 100`` and is a transform-skip block when
+the draw is below the test's share (50 unless set). A transform-skip block then
+draws ``lw = 2 + next() mod 4`` and ``lh = 2 + next() mod 4``, so every shape
+from 4x4 to 32x32 occurs, unless the test pins a dimension, which then takes no
+draw. A transform block draws ``lw = 2 + next() mod 5`` and then
+``lh = 2 + next() mod 5``. The component cycles as in the dense frame. The
+header of a transform-skip block sets flags bit 1 only when the frame enables
+transform skip, so the same tiles without the enable code every block with
+the transform.
+
+A transform block holds coefficients drawn as in the dense frame, with ``A``
+in place of 4095. A transform-skip block draws its kind from
+``1 + next() mod 4`` (1 flat, 2 edge, 3 box, 4 glyph) unless the test fixes
+it, then the number of palette levels ``L`` (1 for flat, 2 for edge and box,
+``2 + next() mod 3`` for glyph, which takes the draw), and then the ``L``
+levels. A level draws ``e = next() mod 16`` and is 0 when ``e >= 12``.
+Otherwise its magnitude is ``next() mod ((A >> e) + 1)``, and bit 0 of the
+next draw gives its sign (1 for negative). Its samples, in raster order, are
+then:
+
+===== ==========================================================================
+Kind  Samples
+===== ==========================================================================
+flat  level 0 everywhere
+edge  ``next() & 1`` picks a vertical edge (0) or a horizontal edge (1), and
+      ``c = 1 + next() mod (D - 1)`` places it, with ``D`` the width or the
+      height. Columns (or rows) below ``c`` take level 0 and the others level 1.
+box   ``x0 = next() mod W``, ``x1 = x0 + next() mod (W - x0)``, then ``y0`` and
+      ``y1`` in the same way over ``H``. Samples with ``x0 <= x <= x1`` and
+      ``y0 <= y <= y1`` take level 1 and the others level 0.
+glyph each 2x2 cell, in raster order of the cells, takes level
+      ``next() mod L``
+===== ==========================================================================
+
+A flat block of level 0 quantizes to ``cbf = 0`` and is coded without
+``ts_flag``, and a zero background leaves whole groups empty.
+
+The dense transform-skip frame has the enable and the settings of the dense
+frame (bit depth 10, QP 4, 4:2:2, uniform quantizer), and every block is a
+transform-skip block. Its shapes are drawn as for the dense frame from this
+mix: 4x4 10%, 8x8 20%, 16x16 25%, 32x32 25%, 8x4 5%, 4x8 5%, 16x8 5% and
+8x16 5%. Each block then draws ``a = A >> (next() mod 12)``, and each sample in
+raster order is ``sign * (next() mod (a + 1))`` with the sign from bit 0 of
+the next draw. At QP 4 the step is 1, so the levels equal the samples, and
+the blocks range from context-coded small levels to long bypass codes.
+
 Throughput is counted per lane on dense frames read and written with an AXI
 latency of 150 cycles, the latency at which the requirements state their
 targets. A cycle in which a unit waits for memory therefore counts against it.
@@ -909,7 +964,9 @@ Unit            Work                       Cycles counted
 =============== ========================== ==========================================
 
 The targets are 1.8 coefficients, 1.5 bins and 1.2 bins a cycle, in that
-order. Each lane marks the counted cycles on ``perf_q_counted``,
+order. Throughput with transform skip is counted in the same way on dense
+transform-skip frames, and the C model gives the context-coded and bypass
+bins of every tile and frame, so that you can report both kinds. Each lane marks the counted cycles on ``perf_q_counted``,
 ``perf_c_counted`` and ``perf_d_counted`` at the top level. Beside them,
 ``perf_q_eligible``, ``perf_c_eligible`` and ``perf_d_eligible`` mark the
 cycles in which the unit holds input and may take it. That second count leaves
