@@ -8,7 +8,7 @@ CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c
 
-.PHONY: all test table rd trellis-check ctx-tables ctx-measure clean
+.PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure clean
 
 all: $(BUILD)/libscp_model.a
 
@@ -21,9 +21,10 @@ $(BUILD)/libscp_model.a: $(MODEL_SOURCES:%.c=$(BUILD)/%.o)
 $(BUILD)/scp_selftest: $(BUILD)/scp_selftest.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-test: $(BUILD)/scp_selftest $(BUILD)/trellis_check
+test: $(BUILD)/scp_selftest $(BUILD)/trellis_check $(BUILD)/ts_check
 	$(BUILD)/scp_selftest
 	$(MAKE) trellis-check
+	$(MAKE) ts-check
 
 $(BUILD)/table_gen: $(BUILD)/table_gen.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
@@ -61,6 +62,14 @@ $(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
 trellis-check: $(BUILD)/trellis_check
 	$(BUILD)/trellis_check 300 2 | python3 trellis_check.py
 	$(BUILD)/trellis_check 300 3 | python3 trellis_check.py
+
+$(BUILD)/ts_check: $(BUILD)/ts_check.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# Transform-skip tiles against a second implementation, default and random tables
+ts-check: $(BUILD)/ts_check
+	$(BUILD)/ts_check 300 2 | python3 ts_check.py
+	$(BUILD)/ts_check 300 3 | python3 ts_check.py
 
 $(BUILD):
 	mkdir -p $@

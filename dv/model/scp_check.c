@@ -352,12 +352,12 @@ int scp_model_block_ts(int tile, int block) {
   return blk->escaped ? 0 : blk->ts;
 }
 
-int scp_model_block_bins(int tile, int block, int bins[4]) {
+int scp_model_block_bins(int tile, int block, int counts[4]) {
   const scp_block *blk = find_block(tile, block);
   if (!blk) return -1;
-  bins[SCP_BB_ALL] = blk->escaped ? 0 : (int)blk->bins;
-  bins[SCP_BB_CTX] = blk->escaped ? 0 : (int)blk->coded_ctx_bins;
-  bins[SCP_BB_BYPASS] = blk->escaped ? 0 : (int)blk->coded_bypass_bins;
-  bins[SCP_BB_BUDGET] = blk->escaped ? 0 : blk->ctx_bins;
+  counts[SCP_BB_ALL] = blk->escaped ? 0 : (int)blk->bins;
+  counts[SCP_BB_CTX] = blk->escaped ? 0 : (int)blk->coded_ctx_bins;
+  counts[SCP_BB_BYPASS] = blk->escaped ? 0 : (int)blk->coded_bypass_bins;
+  counts[SCP_BB_BUDGET] = blk->escaped ? 0 : blk->ctx_bins;
   return 4;
 }

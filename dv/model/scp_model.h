@@ -258,7 +258,7 @@ int scp_model_block_ts(int tile, int block);
  * Bins of a block from its tail flag to its last residual bin, by kind
  * (enum scp_block_bins). Returns 4, or -1 when the block does not exist.
  */
-int scp_model_block_bins(int tile, int block, int bins[4]);
+int scp_model_block_bins(int tile, int block, int counts[4]);
 
 enum scp_block_bins {
   SCP_BB_ALL = 0,          /* every bin, the tail flag included */
@@ -350,6 +350,17 @@ void scp_model_initial_shadow(int bank, int shadow[208]);
 void scp_model_lane_start(int bank, int chroma, int init_qp);
 int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
                          int levels[1024], int shadow[208]);
+/*
+ * scp_model_lane_set_ts turns the tile's transform-skip enable on or off after
+ * scp_model_lane_start (off by default). With it on, every block codes its
+ * ts_flag, and scp_model_lane_ts_block quantizes and codes a transform-skip
+ * block in the same session, with the quantizer of cfg kept for the
+ * block's syntax. It returns the last scan position, or -2 without the enable
+ * or with a bad shape.
+ */
+void scp_model_lane_set_ts(int on);
+int scp_model_lane_ts_block(const int cfg[8], const int samples[1024], int levels[1024],
+                            int shadow[208]);
 
 /* Options */
 enum scp_option {

@@ -129,7 +129,7 @@ import "DPI-C" function int scp_model_block_ts(
 import "DPI-C" function int scp_model_block_bins(
   input  int tile,
   input  int block,
-  output int bins[4]
+  output int counts[4]
 );
 import "DPI-C" function int scp_model_quantize(
   input int cfg[8],
@@ -184,6 +184,13 @@ import "DPI-C" function int scp_model_lane_block(
   input int cfg[8],
   input int weights[64],
   input int coefs[1024],
+  output int levels[1024],
+  output int shadow[208]
+);
+import "DPI-C" function void scp_model_lane_set_ts(input int on);
+import "DPI-C" function int scp_model_lane_ts_block(
+  input int cfg[8],
+  input int samples[1024],
   output int levels[1024],
   output int shadow[208]
 );

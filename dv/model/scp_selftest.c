@@ -1467,8 +1467,9 @@ static int ts_reconstruct(int qp, int32_t level) {
   return t < -32768 ? -32768 : t > 32767 ? 32767 : (int)t;
 }
 
-/* Context sequence of one transform-skip block coded in a frame with the enable */
-static int ts_trace_block(int comp, const int *raster, int count, int *trace) {
+/* Context sequence and bypass bins of one transform-skip block coded in a frame with the enable */
+static int ts_trace_block(int lw, int lh, int comp, const int *raster, int count, int *trace,
+                          int *bypass) {
   scp_block *blk = calloc(1, sizeof(scp_block));
   scp_syntax *syn = calloc(1, sizeof(scp_syntax));
   scp_encoder enc;
@@ -1477,7 +1478,7 @@ static int ts_trace_block(int comp, const int *raster, int count, int *trace) {
   scp_ctx_init(syn->ctx, scp_tables[0]);
   syn->chroma = 2;
   syn->ts_on = 1;
-  scp_block_shape(blk, 2, 2);
+  scp_block_shape(blk, lw, lh);
   blk->comp = comp;
   blk->ts = 1;
   for (i = 0; i < count; i += 2) blk->level[raster[i]] = raster[i + 1];
@@ -1492,6 +1493,7 @@ static int ts_trace_block(int comp, const int *raster, int count, int *trace) {
   scp_bitbuf_free(&enc.out);
   free(blk);
   free(syn);
+  *bypass = (int)enc.bypass_bins;
   return enc.trace_count;
 }
 
@@ -1501,8 +1503,22 @@ static void test_ts_hand_worked(void) {
   static const int luma[32] = {308, 309, 306, 310, 60,  384, 390, 61,  385, 391, 396,
                                61,  385, 391, 396, 61,  62,  61,  60,  60,  60,  60,
                                60,  60,  60,  60,  60,  60,  66,  398, 400, 402};
+  /* 8x8 with groups 1 and 3 coded, and neighbours of both signs */
+  static const int groups[12] = {32, -2, 40, -1, 33, 3, 41, 1, 36, 1};
+  static const int groups_luma[54] = {308, 309, 306, 310, 224, 224, 60,  384, 390, 396, 61,
+                                      386, 391, 61,  386, 391, 396, 61,  62,  384, 392, 61,
+                                      60,  61,  61,  60,  60,  60,  60,  60,  60,  60,  66,
+                                      66,  224, 225, 60,  384, 390, 61,  61,  60,  60,  60,
+                                      60,  60,  60,  60,  60,  60,  60,  60,  60,  60};
+  /* Sixteen levels of 5: seven positions in pass 1, nine in the bypass pass */
+  static const int fives[32] = {0, 5, 1, 5, 2, 5, 3, 5, 4, 5, 5, 5, 6, 5, 7, 5,
+                                8, 5, 9, 5, 10, 5, 11, 5, 12, 5, 13, 5, 14, 5, 15, 5};
+  static const int fives_luma[32] = {308, 309, 306, 310, 60,  384, 390, 396, 61,  385, 391,
+                                     396, 61,  385, 391, 396, 61,  385, 391, 396, 62,  385,
+                                     392, 396, 61,  385, 391, 396, 61,  385, 391, 396};
   int chroma[32];
   int trace[256];
+  int bypass;
   int cfg[8];
   int in[1024];
   int out[1024];
@@ -1510,8 +1526,15 @@ static void test_ts_hand_worked(void) {
   int i;
 
   printf("transform skip worked by hand\n");
-  count = ts_trace_block(0, levels, 6, trace);
+  count = ts_trace_block(2, 2, 0, levels, 6, trace, &bypass);
   expect_trace("4x4 transform skip luma", trace, count, luma, 32);
+  EXPECT(bypass == 8 + 2 + 2, "4x4 transform skip took %d bypass bins", bypass);
+  count = ts_trace_block(3, 3, 0, groups, 10, trace, &bypass);
+  expect_trace("8x8 transform skip groups", trace, count, groups_luma, 54);
+  EXPECT(bypass == 8, "8x8 transform skip took %d bypass bins", bypass);
+  count = ts_trace_block(2, 2, 0, fives, 32, trace, &bypass);
+  expect_trace("4x4 transform skip bypass pass", trace, count, fives_luma, 32);
+  EXPECT(bypass == 8 + 7 * 2 + 9 * 5, "4x4 transform skip bypass pass took %d bypass bins", bypass);
 
   /* Chroma moves every residual context by its chroma offset */
   for (i = 0; i < 32; i++) {
@@ -1521,7 +1544,7 @@ static void test_ts_hand_worked(void) {
     else if (ctx >= 384 && ctx < 396) ctx += 3;
     chroma[i] = ctx;
   }
-  count = ts_trace_block(1, levels, 6, trace);
+  count = ts_trace_block(2, 2, 1, levels, 6, trace, &bypass);
   expect_trace("4x4 transform skip chroma", trace, count, chroma, 32);
 
   /* Step 1 up to QP 4, so levels equal samples and come back exactly */
@@ -1570,6 +1593,70 @@ static void test_ts_hand_worked(void) {
   EXPECT(scp_model_ts_wbound(2, 2, in) == 7 * 61 + 40 + 14 + 16 + 20 + 13 * 6, "ts bound %d",
          scp_model_ts_wbound(2, 2, in));
   EXPECT(scp_model_ts_wbound(6, 2, in) == -1, "ts bound of a 64 dimension");
+}
+
+/* The lane session on a TCQ overlay tile, transform-skip blocks by their input flag */
+static void test_ts_lane(void) {
+  static int coefs[1024];
+  static int levels[1024];
+  static int got[1024];
+  static const int weights[64] = {0};
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  int cfg[8];
+  int info[8];
+  int shadow[208];
+  int expected_shadow[208];
+  uint64_t data;
+  int mismatches = 0;
+  int ts_blocks = 0;
+  int k;
+
+  printf("lane session on a TCQ overlay tile\n");
+  base_params(p, 45000);
+  p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+  p[SCP_P_TS] = 1;
+  p[SCP_P_QUANT] = QUANT_TCQ;
+  p[SCP_P_QP] = 12;
+  p[SCP_P_BLOCKS] = 24;
+  scp_model_make_encode(p, desc);
+  scp_model_expect(desc, 0);
+  data = 0x0100000000ull + scp_mem_get32(0x0100000000ull);
+  scp_model_lane_start(0, 2, 12);
+  scp_model_lane_set_ts(1);
+  for (k = 0; scp_model_block_info(0, k, info) > 0 && !info[SCP_B_ESCAPED]; k++) {
+    int flagged = (scp_mem_get8(data + 3) >> 1) & 1;
+    int n;
+    int i;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[SCP_U_LW] = info[SCP_B_LW];
+    cfg[SCP_U_LH] = info[SCP_B_LH];
+    cfg[SCP_U_QP] = info[SCP_B_QP];
+    cfg[SCP_U_BIT_DEPTH] = 10;
+    cfg[SCP_U_QUANT] = QUANT_TCQ;
+    cfg[SCP_U_COMP] = info[SCP_B_COMP];
+    cfg[SCP_U_ROW_START] = info[SCP_B_ROW_START];
+    n = scp_model_block_input(0, k, coefs);
+    scp_model_block_levels(0, k, levels);
+    scp_model_block_shadow(0, k, expected_shadow);
+    if (flagged) {
+      scp_model_lane_ts_block(cfg, coefs, got, shadow);
+    } else {
+      scp_model_lane_block(cfg, weights, coefs, got, shadow);
+    }
+    for (i = 0; i < n; i++) mismatches += got[i] != levels[i];
+    for (i = 0; i < 208; i++) mismatches += shadow[i] != expected_shadow[i];
+    ts_blocks += flagged;
+    data += 8 + 2 * (uint64_t)n;
+  }
+  EXPECT(ts_blocks > 4 && mismatches == 0, "lane session differs from the frame in %d values, %d ts blocks",
+         mismatches, ts_blocks);
+  scp_model_lane_set_ts(0);
+  memset(cfg, 0, sizeof(cfg));
+  cfg[SCP_U_LW] = 2;
+  cfg[SCP_U_LH] = 2;
+  cfg[SCP_U_BIT_DEPTH] = 10;
+  EXPECT(scp_model_lane_ts_block(cfg, coefs, got, shadow) == -2, "ts lane block without the enable");
 }
 
 /* Transform-skip and transform blocks in one tile, through syntax, coder and parser */
@@ -2111,6 +2198,7 @@ int main(int argc, char **argv) {
   test_transform();
   test_ts_hand_worked();
   test_ts_blocks();
+  test_ts_lane();
   test_ts_frames();
   test_ts_setup();
   test_ts_corruption();

@@ -283,8 +283,9 @@ void scp_model_lane_start(int bank, int chroma, int init_qp) {
   scp_enc_start(&lane->enc);
 }
 
-int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
-                         int levels[1024], int shadow[208]) {
+/* Lane block of either kind */
+static int lane_block(const int cfg[8], const int weights[64], const int coefs[1024], int ts,
+                      int levels[1024], int shadow[208]) {
   scp_qparams qparams;
   scp_block *blk;
   uint8_t pq[SCP_TABLE_ENTRIES];
@@ -305,11 +306,13 @@ int scp_model_lane_block(const int cfg[8], const int weights[64], const int coef
   for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
     if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
   }
-  if (qparams.quant == QUANT_TCQ) {
+  blk->ts = ts;
+  if (qparams.quant == QUANT_TCQ && !ts) {
     scp_trellis_block(&qparams, blk, lane->shadow[lane->block & 3], 0, NULL);
   } else {
     scp_quantize(&qparams, blk);
   }
+  if (!blk->cbf) blk->ts = 0;
   lane->syn.quant = qparams.quant;
   scp_encode_block(&lane->syn, &lane->enc, blk);
   memcpy(lane->shadow[lane->block & 3], lane->syn.ctx, sizeof(lane->syn.ctx));
@@ -322,4 +325,25 @@ int scp_model_lane_block(const int cfg[8], const int weights[64], const int coef
   last = blk->last_scan;
   free(blk);
   return last;
+}
+
+int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
+                         int levels[1024], int shadow[208]) {
+  return lane_block(cfg, weights, coefs, 0, levels, shadow);
+}
+
+void scp_model_lane_set_ts(int on) {
+  if (lane) lane->syn.ts_on = on != 0;
+}
+
+int scp_model_lane_ts_block(const int cfg[8], const int samples[1024], int levels[1024],
+                            int shadow[208]) {
+  static const int flat[64] = {0};
+  int settings[8];
+
+  if (!lane || !lane->syn.ts_on || !unit_ts_valid(cfg)) return -2;
+  memcpy(settings, cfg, sizeof(settings));
+  settings[SCP_U_SCALING] = 0;
+  settings[SCP_U_BIT_DEPTH] = 10;
+  return lane_block(settings, flat, samples, 1, levels, shadow);
 }
