@@ -141,7 +141,8 @@ enum scp_case {
   SCP_CASE_DIR_SHORT = 9, /* tile 0 data bytes end inside a block */
   SCP_CASE_DEQ_CLIP = 10, /* bit depth 16, QP 63, weight 255, dequantizer clip */
   SCP_CASE_TS_64 = 11,    /* transform skip on, a flagged block with a 64 dimension in tile 0 */
-  SCP_CASE_TS_OFF = 12    /* transform skip off, a flagged block in tile 0 */
+  SCP_CASE_TS_OFF = 12,   /* transform skip off, a flagged block in tile 0 */
+  SCP_CASE_TS_FULL = 13   /* bit depth 15, overlay edges between 32767 and -32768 in every block */
 };
 
 enum scp_corrupt {

@@ -1970,6 +1970,20 @@ static void test_ts_frames(void) {
            ts_blocks - before, p[SCP_P_TS]);
   }
 
+  printf("full-scale edges at bit depth 15\n");
+  for (round = 0; round < 12; round++) {
+    long before = ts_blocks;
+    base_params(p, 41500 + round);
+    p[SCP_P_CASE] = SCP_CASE_TS_FULL;
+    p[SCP_P_QUANT] = round % 3;
+    p[SCP_P_QP] = round < 10 ? round % 5 : 63;
+    p[SCP_P_BLOCKS] = 12;
+    scp_model_set_option(SCP_OPT_RATE_CONTROL, 0);
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "full-scale round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(ts_blocks - before == 4 * 12, "%ld full-scale ts blocks", ts_blocks - before);
+    scp_model_set_option(SCP_OPT_RATE_CONTROL, 1);
+  }
+
   printf("dense transform-skip frames\n");
   for (round = 0; round < 4; round++) {
     long frame_bins = 0;

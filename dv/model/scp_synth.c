@@ -82,6 +82,13 @@ static void plan_case(frame_plan *plan) {
     case SCP_CASE_DIR_SHORT:
       if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
       break;
+    case SCP_CASE_TS_FULL:
+      p[SCP_P_TS] = 1;
+      p[SCP_P_BIT_DEPTH] = 15;
+      p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+      p[SCP_P_TS_SHARE] = 100;
+      p[SCP_P_TS_CONTENT] = SCP_TS_CONTENT_EDGE;
+      break;
     case SCP_CASE_TS_64:
     case SCP_CASE_TS_OFF:
       if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
@@ -291,6 +298,10 @@ static void draw_overlay_samples(const int *p, scp_rng *rng, scp_block *blk) {
   int i;
 
   for (i = 0; i < colors; i++) palette[i] = draw_level(rng, amplitude);
+  if (p[SCP_P_CASE] == SCP_CASE_TS_FULL) {
+    palette[0] = SCP_LEVEL_MAX;
+    palette[1] = -SCP_LEVEL_MIN_NEG;
+  }
 
   if (kind == SCP_TS_CONTENT_FLAT) {
     for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)palette[0];
@@ -427,7 +438,8 @@ static uint64_t write_frame(frame_plan *plan) {
       int lw;
       int lh;
       int ts = 0;
-      int flagged = p[SCP_P_CASE] >= SCP_CASE_TS_64 && t == 0 && k == p[SCP_P_BLOCKS] / 2;
+      int flagged = (p[SCP_P_CASE] == SCP_CASE_TS_64 || p[SCP_P_CASE] == SCP_CASE_TS_OFF) && t == 0 &&
+                    k == p[SCP_P_BLOCKS] / 2;
 
       memset(blk, 0, sizeof(*blk));
       if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
