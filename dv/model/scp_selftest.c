@@ -1875,7 +1875,8 @@ static int ts_round_trip(const int p[SCP_PARAM_SLOTS], long *ts_blocks, long *bi
       EXPECT(bits <= x->wbound, "tile %d block %d used %llu bits, bound %u", t, k,
              (unsigned long long)bits, x->wbound);
       EXPECT(x->bins == y->bins && x->coded_ctx_bins == y->coded_ctx_bins &&
-                 x->coded_bypass_bins == y->coded_bypass_bins && x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
+                 x->coded_bypass_bins == y->coded_bypass_bins &&
+                 x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
              "tile %d block %d bins %u ctx %u bypass %u, decoded %u %u %u", t, k, x->bins, x->coded_ctx_bins,
              x->coded_bypass_bins, y->bins, y->coded_ctx_bins, y->coded_bypass_bins);
       block_bins += x->bins;

@@ -137,7 +137,6 @@ typedef struct {
   int rem;
   int in_bypass;
   int32_t level[SCP_MAX_STORED];
-  uint8_t known[SCP_MAX_STORED];
   uint8_t coded_group[64];
 } ts_residual;
 
@@ -892,7 +891,6 @@ static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk)
       magnitude[n] = (uint32_t)value;
       if (value) negative[n] = scp_dec_bypass(dec);
       if (dec->error) goto done;
-      if (magnitude[n] > SCP_LEVEL_MIN_NEG || (magnitude[n] == SCP_LEVEL_MIN_NEG && !negative[n])) goto done;
       res->level[index[n]] = negative[n] ? -(int32_t)magnitude[n] : (int32_t)magnitude[n];
     }
 

@@ -293,7 +293,9 @@ static void draw_overlay_samples(const int *p, scp_rng *rng, scp_block *blk) {
   int ws = 1 << blk->lws;
   int hs = 1 << blk->lhs;
   int kind = p[SCP_P_TS_CONTENT] ? p[SCP_P_TS_CONTENT] : 1 + (int)(scp_rng_next(rng) % 4);
-  int colors = kind == SCP_TS_CONTENT_FLAT ? 1 : kind == SCP_TS_CONTENT_GLYPH ? 2 + (int)(scp_rng_next(rng) % 3) : 2;
+  int colors = kind == SCP_TS_CONTENT_FLAT    ? 1
+               : kind == SCP_TS_CONTENT_GLYPH ? 2 + (int)(scp_rng_next(rng) % 3)
+                                              : 2;
   int32_t palette[4];
   int i;
 
@@ -453,7 +455,7 @@ static uint64_t write_frame(frame_plan *plan) {
         draw_shape(p, &rng, &lw, &lh);
       }
 
-      /* Flag one block of tile 0 against the header rules, with a 64 dimension or in a frame without the enable */
+      /* Flag one block of tile 0 against the header rules, by a 64 dimension or by a frame without the enable */
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_64) lw = 6;
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_OFF) {
         if (lw > SCP_TS_MAX_LOG2) lw = SCP_TS_MAX_LOG2;
