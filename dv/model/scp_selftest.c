@@ -1971,6 +1971,17 @@ static void test_ts_frames(void) {
            ts_blocks - before, p[SCP_P_TS]);
   }
 
+  printf("random frames with the enable and no flagged block\n");
+  for (round = 0; round < 60; round++) {
+    long before = ts_blocks;
+    random_params(p, 41200 + round);
+    p[SCP_P_TS] = 1;
+    if (p[SCP_P_BIT_DEPTH] == 16) p[SCP_P_BIT_DEPTH] = 15;
+    if (round % 4 == 3) p[SCP_P_SHAPE] = SCP_SHAPE_RUNS;
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "random frame with the enable, seed %d", p[SCP_P_SEED]);
+    EXPECT(ts_blocks == before, "unflagged frame coded %ld ts blocks", ts_blocks - before);
+  }
+
   printf("full-scale edges at bit depth 15\n");
   for (round = 0; round < 12; round++) {
     long before = ts_blocks;
