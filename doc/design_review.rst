@@ -219,3 +219,75 @@ Second review
        outstanding transaction. The testbench memory does so and asserts that
        no stale response arrives.
      - ``reset_mid`` (the memory model drops transactions in flight at reset and the monitor refuses a stale response)
+
+Transform-skip review
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 7 30 30 17
+
+   * - #
+     - Finding
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 13
+     - Transform-skip residuals overflow 16 bits at bit depths 15 and 16
+     - high
+     - At bit depth 16 a residual edge of 65,535 cannot be stored as signed
+       16 bits. At bit depth 15 and QP 0 the step of equation (5) is 0.625,
+       so a sample of 30,000 gives a level near 48,000, which is clamped to
+       32,767 and reconstructs to 20,479.
+     - The transform-skip QP is at least 4, so the step is at least 1 and a
+       level never exceeds its sample, and the enable is a descriptor error at
+       bit depth 16.
+     - ``ts_depth15`` (the failing case: edges of +32,767 and -32,767 at bit
+       depth 15 and QP 0 to 4, where every sample must decode back to itself,
+       and at QP 63, where the reconstruction clips), ``ts_desc_errors`` (the
+       enable at bit depth 16 refused), ``ts_dec_version`` (bit depth 16 in a
+       version 2 header refused with code 2)
+   * - 14
+     - Streams and tables from before and after the change cannot be told
+       apart
+     - high
+     - Default tables regenerated over overlay frames change existing entries
+       under the same identifier, so an older stream decodes with other
+       estimates and wrong levels. A new stream on an older decoder reads the
+       transform-skip flag as a last-position bin.
+     - Existing default entries stay bit for bit and only the new entries are
+       trained, identifiers carry a content version in bits [11:8], and a frame
+       with the enable writes header version 2.
+     - ``ts_dec_version`` (the failing case: a version 2 stream decoded with a
+       bank whose identifier has content version 0 is refused with code 3, and
+       an enable byte that disagrees with the version and version 3 are
+       refused with codes 2 and 1), ``ts_desc_errors`` (the enable on a bank
+       of content version 0 refused), ``ts_enc_frames`` (version 2 and byte 36
+       in every header with the enable), ``enc_frames`` and ``dec_frames``
+       (frames without the enable as before)
+   * - 15
+     - A row buffer alone loses the left neighbour
+     - medium
+     - In an 8x8 transform-skip block the groups come in the order (0,0),
+       (0,1), (1,0), (1,1). Position (4,5) needs (3,5) of group (0,1), two
+       groups back, which a buffer indexed by column has overwritten with
+       (3,7), so the decoder's contexts differ from the encoder's.
+     - A second buffer indexed by row holds the right column of the latest
+       group of each group row.
+     - ``ts_left_neighbour`` (the failing case: 8x8 and 32x32 blocks with
+       levels only on the columns either side of each group edge, encoded
+       against the model and decoded back on the design), ``ts_dec_crafted``
+       (streams of the testbench's own coder, every shape)
+   * - 16
+     - The plan's error rule differs from the interface specification
+     - low
+     - Block 5 of 10 carries the flag in a frame without the enable. The plan
+       coded the tail escape for blocks 5 to 9, and the specification ends the
+       tile after block 4 with no escape.
+     - The plan follows the specification: the tile ends after its last good
+       block, terminated normally, with no tail escape.
+     - ``ts_bad_header`` (the failing case: a flagged block in tile 0 of a
+       frame without the enable, and flagged blocks with a dimension of 64,
+       end tile 0 after the last good block with the bad header status and no
+       escaped block, while tile 1 codes all its blocks)

@@ -83,6 +83,22 @@ held off and small blocks queued,
 for each quantizer
 Throughput targets                   ``throughput``, ``throughput_tcq``,
                                      ``throughput_small``
+Transform-skip overlay frames of     ``ts_enc_frames``, ``ts_enc_dec``, ``ts_dec_frames``,
+every quantizer and chroma format    ``ts_dec_crafted``
+Every transform-skip shape, 4x4 to   ``ts_shapes``, ``ts_dec_crafted``
+32x32
+Transform-skip budget out in         ``ts_budget_mid``
+mid-group
+Bit depth 15 at QP 0 to 4 and 63     ``ts_depth15``
+Transform-skip enable, header        ``ts_desc_errors``, ``ts_bad_header``,
+version 2, flagged bad headers and   ``ts_dec_version``
+decode setup checks
+Transform-skip template across       ``ts_left_neighbour``
+groups
+Malformed transform-skip substreams  ``ts_dec_corrupt``
+Table reload and reset with overlay  ``ts_busy_bank``, ``ts_reset_mid``
+frames
+Transform-skip rates                 ``ts_throughput``, ``ts_dec_bin_rate``
 ==================================== =====================================================
 
 Throughput
@@ -111,6 +127,78 @@ as above. A lane's rate is its stored coefficients over the cycles from its
 first coefficient to its last, with every wait included. The test fails when a
 lane is below 1.384 coefficients a cycle, the rate at which eight lanes at
 2.78 ns take 8K 4:2:2 at 60 frames a second (and two lanes 4K).
+
+Transform skip
+--------------
+
+The transform-skip tests run overlay frames, in which transform-skip blocks
+(flags bit 1 of the block header, residual samples) are mixed with transform
+blocks, and set the enable (``CTRL[7]``) in every encode descriptor. Each bank
+is loaded with an identifier of content version 1 first, since the enable is
+refused on version 0. Three sources of frames are used:
+
+- the overlay frames of the C model (coding specification, Synthetic test
+  frames), in every quantizer mode and chroma format, for encode and decode;
+- frames of the model's generator whose blocks the testbench overwrites with
+  its own content and flags (edges at full scale, levels on the group edges,
+  levels that exhaust the budget in mid-group), with a budget of 8 bytes a
+  sample, so that no tile escapes;
+- decode streams written by the testbench's own transform-skip coder, which
+  implements the syntax and contexts of the coding specification
+  (Transform-skip groups) on the model's arithmetic coder. Their blocks must
+  decode to the testbench's own equation (5) coefficients, with flags bit 1
+  set exactly for the coded blocks, as well as to the model's.
+
+Every encode is compared byte for byte with the model, the header must carry
+version 2 and byte 36 set, and the design's stream is decoded again on the
+design. The decoded levels must equal the encoder's, and flags bit 1 of every
+decoded header must be set exactly when the input block was flagged and has a
+nonzero level.
+
+Some tests check properties of the specification without the model.
+
+============================ =======================================================
+Test                         Check
+============================ =======================================================
+``ts_depth15``               At QP 0 to 4 the step of a transform-skip block is 1, so
+                             every flagged sample of ±32,767 decodes to itself
+``ts_budget_mid``            The testbench walks the budget of 1.75 N bins of every
+                             block and fails unless a block of each frame reaches
+                             the bypass pass at a position other than 0 of a group
+``ts_bad_header``            Tile 0 ends after its last good block with the bad
+                             header status and no escaped block
+``ts_dec_version``           Check codes 3, 2, 1 and 2 for a version 2 header with a
+                             content-version-0 identifier, an enable byte of 0,
+                             version 3, and bit depth 16
+``ts_dec_corrupt``           A Rice escape with 15 Exp-Golomb ones and a substream cut
+                             inside a block stop tile 1 with the decode error, and
+                             exactly the blocks before it are written
+``ts_shapes``                A flagged block of the shape in every frame
+============================ =======================================================
+
+``ts_throughput`` runs the model's dense transform-skip frame (one tile a lane,
+64 blocks, 10 bits, QP 4, 4:2:2, every read after 150 cycles) and prints the
+quantizer, coder and decoder rates of every lane over their counted cycles.
+No target applies, so it fails only when a lane did no work.
+
+``ts_dec_bin_rate`` checks that the decoder takes one context-coded
+transform-skip bin a cycle. It decodes two crafted frames of 32x32
+transform-skip blocks, one tile a lane, that differ only in the levels of their
+groups: one level of ±1 a group in the first and five in the second. Neither has
+a bypass-pass position or a pass-3 remainder (the test walks the budget of every
+block to make sure), and both have the same headers and coded-group flags, so
+every bin that the second frame adds is a context-coded ``sign`` or ``gt1``
+bin. The sum over lanes of the decoder's counted cycles may grow by at most the
+number of added bins plus 1/32 of it, the margin for the reads of the longer
+substream. A bin that took a second cycle would raise the growth to about twice
+the added bins. The counted cycles of each frame also hold the start of the
+substream and the block headers, which is why the test compares two frames
+rather than one.
+
+Cover points of these tests are conditions that the tests check on their own
+stimulus and fail without: a flagged block of every shape, a budget that runs
+out in mid-group, and crafted frames without bypass-pass positions. The cover
+monitors bound into the design have no transform-skip points.
 
 Netlist checks
 --------------

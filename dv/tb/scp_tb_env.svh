@@ -1272,6 +1272,7 @@ class scp_tb_env;
   `include "scp_tb_tests_cover.svh"
   `include "scp_tb_tests_slice.svh"
   `include "scp_tb_tests_edges.svh"
+  `include "scp_tb_tests_ts.svh"
 
   task run_test(string name);
     case (name)
@@ -1331,6 +1332,22 @@ class scp_tb_env;
       "dec_shape_overrun": test_dec_shape_overrun();
       "dec_abort_in_flight": test_dec_abort_in_flight();
       "throughput_small": test_throughput_small();
+      "ts_enc_frames": test_ts_enc_frames();
+      "ts_enc_dec": test_ts_enc_dec();
+      "ts_dec_frames": test_ts_dec_frames();
+      "ts_dec_crafted": test_ts_dec_crafted();
+      "ts_shapes": test_ts_shapes();
+      "ts_budget_mid": test_ts_budget_mid();
+      "ts_depth15": test_ts_depth15();
+      "ts_desc_errors": test_ts_desc_errors();
+      "ts_bad_header": test_ts_bad_header();
+      "ts_left_neighbour": test_ts_left_neighbour();
+      "ts_dec_version": test_ts_dec_version();
+      "ts_busy_bank": test_ts_busy_bank();
+      "ts_reset_mid": test_ts_reset_mid();
+      "ts_dec_corrupt": test_ts_dec_corrupt();
+      "ts_throughput": test_ts_throughput();
+      "ts_dec_bin_rate": test_ts_dec_bin_rate();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

@@ -93,11 +93,22 @@ package scp_tb_pkg;
   localparam int unsigned P_AMPLITUDE = 28;
   localparam int unsigned P_QP_MODE = 29;
   localparam int unsigned P_COEF_SIZE = 30;
+  localparam int unsigned P_TS = 32;
+  localparam int unsigned P_TS_SHARE = 33;
+  localparam int unsigned P_TS_LW = 34;
+  localparam int unsigned P_TS_LH = 35;
+  localparam int unsigned P_TS_CONTENT = 36;
+  localparam int unsigned PARAM_SLOTS = 48;
 
   localparam int SHAPE_RANDOM = 0;
   localparam int SHAPE_DENSE = 1;
   localparam int SHAPE_FIXED = 2;
   localparam int SHAPE_RUNS = 3;
+  localparam int SHAPE_OVERLAY = 4;
+  localparam int SHAPE_TS_DENSE = 5;
+
+  localparam int TS_CONTENT_MIXED = 0;
+  localparam int TS_CONTENT_GLYPH = 4;
 
   localparam int CASE_NONE = 0;
   localparam int CASE_CARRY = 1;
@@ -110,6 +121,9 @@ package scp_tb_pkg;
   localparam int CASE_BAD_HEADER = 8;
   localparam int CASE_DIR_SHORT = 9;
   localparam int CASE_DEQ_CLIP = 10;
+  localparam int CASE_TS_64 = 11;
+  localparam int CASE_TS_OFF = 12;
+  localparam int CASE_TS_FULL = 13;
 
   localparam int CORRUPT_NONE = 0;
   localparam int CORRUPT_FLIP = 1;
@@ -121,6 +135,10 @@ package scp_tb_pkg;
   localparam int CORRUPT_COEF_SIZE = 7;
   localparam int CORRUPT_MAGIC = 8;
   localparam int CORRUPT_WEIGHT = 9;
+  localparam int CORRUPT_TS_BYTE = 10;
+  localparam int CORRUPT_TS_VERSION = 11;
+  localparam int CORRUPT_TS_DEPTH = 12;
+  localparam int CORRUPT_TS_TABLE = 13;
 
   // Model result slots
   localparam int R_FRAME_STATUS = 0;
@@ -133,6 +151,8 @@ package scp_tb_pkg;
   localparam int R_CAP = 7;
   localparam int R_BINS = 8;
   localparam int R_CTX_BINS = 9;
+  localparam int R_BYPASS_BINS = 10;
+  localparam int R_TS_BLOCKS = 11;
 
   localparam int OPT_RATE_CONTROL = 0;
   localparam int OPT_CAP_CHECK = 1;
@@ -145,6 +165,10 @@ package scp_tb_pkg;
   localparam int T_FIRST_QP = 3;
   localparam int T_FINAL_QP = 4;
   localparam int T_ESCAPED = 5;
+  localparam int T_BINS = 6;
+  localparam int T_CTX_BINS = 7;
+  localparam int T_BYPASS_BINS = 8;
+  localparam int T_TS_BLOCKS = 9;
 
   // Model block information slots
   localparam int B_LW = 0;
@@ -156,7 +180,7 @@ package scp_tb_pkg;
   localparam int B_BITPOS = 6;
   localparam int B_WBOUND = 7;
 
-  typedef int params_t[32];
+  typedef int params_t[PARAM_SLOTS];
   typedef int desc_t[16];
 
   // Seeded generator, the xorshift of the synthetic test frames
