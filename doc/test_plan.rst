@@ -145,36 +145,64 @@ refused on version 0. Three sources of frames are used:
   sample, so that no tile escapes;
 - decode streams written by the testbench's own transform-skip coder, which
   implements the syntax and contexts of the coding specification
-  (Transform-skip groups) on the model's arithmetic coder. Their blocks must
-  decode to the testbench's own equation (5) coefficients, with flags bit 1
-  set exactly for the coded blocks, as well as to the model's.
+  (Transform-skip groups) on the model's arithmetic coder. The model decodes
+  each of them as well, and its coefficients must equal the testbench's own
+  equation (5) of the crafted levels, so that the two implementations check
+  each other as well as the design.
 
 Every encode is compared byte for byte with the model, the header must carry
 version 2 and byte 36 set, and the design's stream is decoded again on the
 design. The decoded levels must equal the encoder's, and flags bit 1 of every
 decoded header must be set exactly when the input block was flagged and has a
-nonzero level.
+nonzero level, which must also be the model's ``ts_flag`` of the block. The
+overlay tests fail on a frame in which the model codes no block with
+``ts_flag = 1``.
 
-Some tests check properties of the specification without the model.
+The directed tests and the checks they make beside the comparison with the
+model are these.
 
-============================ =======================================================
-Test                         Check
-============================ =======================================================
-``ts_depth15``               At QP 0 to 4 the step of a transform-skip block is 1, so
-                             every flagged sample of ±32,767 decodes to itself
-``ts_budget_mid``            The testbench walks the budget of 1.75 N bins of every
-                             block and fails unless a block of each frame reaches
-                             the bypass pass at a position other than 0 of a group
-``ts_bad_header``            Tile 0 ends after its last good block with the bad
-                             header status and no escaped block
-``ts_dec_version``           Check codes 3, 2, 1 and 2 for a version 2 header with a
-                             content-version-0 identifier, an enable byte of 0,
-                             version 3, and bit depth 16
-``ts_dec_corrupt``           A Rice escape with 15 Exp-Golomb ones and a substream cut
-                             inside a block stop tile 1 with the decode error, and
-                             exactly the blocks before it are written
-``ts_shapes``                A flagged block of the shape in every frame
-============================ =======================================================
+======================= ============================================================
+Test                    Stimulus and check
+======================= ============================================================
+``ts_shapes``           Overlay tiles of one transform-skip shape, each of the 16
+                        from 4x4 to 32x32, and a flagged block of that shape in
+                        every frame
+``ts_budget_mid``       Levels that the testbench's walk of the 1.75 N budget shows
+                        running out at a position other than 0 of a group, in
+                        encode frames of four shapes and in a crafted stream. A
+                        frame without such a block fails.
+``ts_depth15``          Bit depth 15 with edges of +32,767 and -32,767 at QP 0 to 4
+                        and 63, and the model's edges of 32,767 and -32,768 at QP 0
+                        and 63. At QP 0 to 4 the step is 1, so every flagged sample
+                        must decode to itself.
+``ts_desc_errors``      The enable at bit depth 16 and on banks of content version
+                        0 must give the descriptor error. Bit depth 15 and content
+                        version 15 are accepted, and bit depth 16 and a bank of
+                        content version 0 are accepted without the enable.
+``ts_bad_header``       A flagged block with a dimension of 64 (64x8, 4x64, 64x64)
+                        and a flagged block without the enable, in tile 0 of two.
+                        Tile 0 must end after its last good block with the bad
+                        header status and no escaped block, and tile 1 must code all
+                        of its blocks. The model's two cases follow.
+``ts_left_neighbour``   8x8 and 32x32 blocks with levels only on the columns either
+                        side of each group edge (design review, finding 15)
+``ts_dec_version``      Version 2 headers with an identifier of content version 0,
+                        an enable byte of 0, version 3 and bit depth 16 must give
+                        check codes 3, 2, 1 and 2, on crafted and on the model's
+                        streams, and the same crafted stream with a version 1
+                        table must decode
+``ts_busy_bank``        A random reload of the idle bank, with a random content
+                        version, while the tiles of an overlay frame drain, then
+                        overlay frames on the reloaded bank. A write to the busy
+                        bank must be refused.
+``ts_reset_mid``        Reset in an overlay encode frame and in a decode frame,
+                        with AXI transactions outstanding, and an identifier write
+                        in the first cycle after the reset, then a clean round trip
+``ts_dec_corrupt``      A Rice escape with 15 Exp-Golomb ones and a substream cut
+                        inside a block must stop tile 1 of three with the decode
+                        error and write exactly the blocks before it. The model's
+                        byte flips and truncations of overlay streams follow.
+======================= ============================================================
 
 ``ts_throughput`` runs the model's dense transform-skip frame (one tile a lane,
 64 blocks, 10 bits, QP 4, 4:2:2, every read after 150 cycles) and prints the
@@ -191,7 +219,8 @@ every bin that the second frame adds is a context-coded ``sign`` or ``gt1``
 bin. The sum over lanes of the decoder's counted cycles may grow by at most the
 number of added bins plus 1/32 of it, the margin for the reads of the longer
 substream. A bin that took a second cycle would raise the growth to about twice
-the added bins. The counted cycles of each frame also hold the start of the
+the added bins. The test also fails when the lanes count fewer bins than the
+frame's context-coded bins, so that a decoder that does no work cannot pass. The counted cycles of each frame also hold the start of the
 substream and the block headers, which is why the test compares two frames
 rather than one.
 

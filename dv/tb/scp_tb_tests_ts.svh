@@ -829,6 +829,7 @@
     params[P_CHROMA] = rng.below(4);
     params[P_BIT_DEPTH] = rng.between(8, 15);
     params[P_QP] = rng.below(64);
+    params[P_SCALING] = rng.chance(50);
     params[P_BANK] = rng.below(2);
     params[P_TILE_COLS] = tiles;
     params[P_TILE_ROWS] = 1;
