@@ -1057,6 +1057,7 @@
       ts_enable(desc, 1'b1);
       ts_budget(desc);
       ts_round_trip(desc);
+      ts_check_mid(desc, shapes[i][0], shapes[i][1]);
     end
 
     // The same case in a crafted decode stream, against equation (5)
@@ -1077,6 +1078,28 @@
     ts_crafted_frame(params, tiles, -1, -1, desc);
     ts_crafted_run(desc, tiles, written);
   endtask
+
+  // Walk the budget of the model's levels, in case rate control moved a block's QP
+  function void ts_check_mid(desc_t desc, int lw, int lh);
+    int levels[1024];
+    int values[$];
+    int count;
+    int budget_bins;
+    int first_bypass;
+    int mid;
+    void'(scp_model_expect(desc, 0));
+    mid = 0;
+    for (int b = 0; b < 65536; b++) begin
+      count = scp_model_block_levels(0, b, levels);
+      if (count < 0) break;
+      values.delete();
+      for (int n = 0; n < count; n++) values.push_back(levels[n]);
+      ts_walk(values, lw, lh, budget_bins, first_bypass);
+      if (first_bypass > 0 && first_bypass % 16 != 0) mid++;
+    end
+    $display("[tb] %0d blocks of the model's frame run out of budget in mid-group", mid);
+    if (mid == 0) fail("no block of the model's frame runs out of budget in mid-group");
+  endfunction
 
   // Bit depth 15 with residual edges at full scale, at QP 0 to 4 and at QP 63
   task test_ts_depth15();
@@ -1154,13 +1177,19 @@
     end
   endtask
 
-  // Decoded coefficients of the last decode against the samples of the flagged input blocks
+  // Decoded coefficients of the last decode against the samples of the flagged input blocks.
+  // Rate control may move a block's QP, so only blocks that the model codes at QP 0 to 4 are
+  // compared.
   function void ts_lossless_check(desc_t encoded, ref int reported);
     longint unsigned in_blocks[$];
     longint unsigned out_blocks[$];
     longint unsigned out_base;
+    int info[8];
     int stored;
+    int checked;
     out_base = REGION_BASE + REGION_BYTES * ((region_next - 1) % NUM_REGIONS);
+    checked = 0;
+    void'(scp_model_expect(encoded, 0));
     for (int t = 0; t < int'(desc_tiles(encoded)); t++) begin
       ts_tile_blocks(desc_addr(encoded, D_COEF_LO), t, in_blocks);
       ts_tile_blocks(out_base, t, out_blocks);
@@ -1171,6 +1200,8 @@
       end
       foreach (in_blocks[b]) begin
         if (!ts_flagged(in_blocks[b])) continue;
+        if (scp_model_block_info(t, b, info) < 0 || info[B_QP] > 4) continue;
+        checked++;
         stored = mem_read8(in_blocks[b] + 4) | (mem_read8(in_blocks[b] + 5) << 8);
         for (int n = 0; n < stored; n++) begin
           if (ts_read16(out_blocks[b] + 8 + 2 * n) != ts_read16(in_blocks[b] + 8 + 2 * n)) begin
@@ -1182,6 +1213,7 @@
         end
       end
     end
+    if (checked == 0) report_block(reported, "no flagged block is coded at QP 0 to 4");
   endfunction
 
   // The enable is refused at bit depth 16 and on a bank of content version 0
