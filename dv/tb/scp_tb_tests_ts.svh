@@ -1213,7 +1213,7 @@
         end
       end
     end
-    if (checked == 0) report_block(reported, "no flagged block is coded at QP 0 to 4");
+    if (checked == 0 && reported == 0) report_block(reported, "no flagged block is coded at QP 0 to 4");
   endfunction
 
   // The enable is refused at bit depth 16 and on a bank of content version 0
