@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design by reviewers who had no
-part in it, working concrete cases through it. This table keeps every finding,
+The plan was reviewed twice before and during design, and its transform-skip
+section once more, by reviewers who had no part in it, working concrete cases
+through it. This table keeps every finding,
 its severity, the fix now in the specification or the reason there is none, and
 the test or run that covers it. A row whose test does not exist yet says so.
 Top-level tests are named as in ``dv/tests/cases/regression.txt``, and unit
@@ -222,6 +223,9 @@ Second review
 
 Transform-skip review
 ---------------------
+
+The transform-skip tests fail on the current design, which has no
+transform-skip path yet, and are listed in ``dv/tests/known_failing.txt``.
 
 .. list-table::
    :header-rows: 1
