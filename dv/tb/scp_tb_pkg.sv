@@ -107,9 +107,6 @@ package scp_tb_pkg;
   localparam int SHAPE_OVERLAY = 4;
   localparam int SHAPE_TS_DENSE = 5;
 
-  localparam int TS_CONTENT_MIXED = 0;
-  localparam int TS_CONTENT_GLYPH = 4;
-
   localparam int CASE_NONE = 0;
   localparam int CASE_CARRY = 1;
   localparam int CASE_BUDGET = 2;

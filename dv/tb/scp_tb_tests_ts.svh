@@ -1,11 +1,8 @@
 // Transform-skip tests
 
   localparam int unsigned CTRL_TS_BIT = 7;
-  localparam int unsigned FS_DESC_ERROR = 16'h0001;
-  localparam int unsigned FS_SETUP_CHECK = 16'h0008;
   localparam int unsigned TILE_BAD_HEADER = 8'h02;
   localparam int unsigned HDR_VERSION_OFFSET = 4;
-  localparam int unsigned HDR_DEPTH_OFFSET = 13;
   localparam int unsigned HDR_QP_OFFSET = 16;
   localparam int unsigned HDR_ID_OFFSET = 20;
   localparam int unsigned TS_BYTES_PER_SAMPLE = 8;
@@ -1631,11 +1628,14 @@
     ts_report_rates();
   endtask
 
+  // Rates of every lane, with the bins of its tile in the model's decode
   function void ts_report_rates();
-    $display("[tb] lane  quantizer coefs/counted  coder bins/counted  decoder bins/counted (no targets)");
+    $display("[tb] lane  quantizer coefs/counted  coder bins/counted  decoder bins/counted (no targets)  tile bins: all, context-coded, bypass, ts blocks");
     for (int i = 0; i < int'(num_lanes); i++) begin
-      $display("[tb] %4d %22.3f %19.3f %21.3f", i, ratio(vif.q_stored[i], vif.q_counted[i]),
-               ratio(vif.c_bins[i], vif.c_counted[i]), ratio(vif.d_bins[i], vif.d_counted[i]));
+      $display("[tb] %4d %22.3f %19.3f %21.3f %14d %8d %8d %6d", i, ratio(vif.q_stored[i], vif.q_counted[i]),
+               ratio(vif.c_bins[i], vif.c_counted[i]), ratio(vif.d_bins[i], vif.d_counted[i]),
+               scp_model_tile_result(i, T_BINS), scp_model_tile_result(i, T_CTX_BINS),
+               scp_model_tile_result(i, T_BYPASS_BINS), scp_model_tile_result(i, T_TS_BLOCKS));
       if (vif.q_stored[i] == 0 || vif.c_bins[i] == 0 || vif.d_bins[i] == 0) begin
         fail($sformatf("lane %0d did no work, so not every lane was busy", i));
       end
