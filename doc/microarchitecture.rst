@@ -232,6 +232,69 @@ levels of a group, finds the last position and writes group and block items
 to the output FIFOs. The three stages pass ``tq_token_t`` and ``tq_scaled_t`` from
 ``scp_pkg``.
 
+Transform-skip blocks
+~~~~~~~~~~~~~~~~~~~~~
+
+A block whose header has ``ts`` set passes the same stages as any other block
+and keeps its place in block order in every quantizer mode. Only its
+parameters differ. ``scp_tcq_ingest`` takes its group maxima with 4096, the
+reciprocal of the flat weight 16. ``scp_tcq_prep`` gives it ``gamma`` 0, the
+step size of ``m`` and the shift ``26 + p``, where ``p`` and ``m`` come from
+the block QP raised to ``TS_QP_FLOOR``, and ``scp_tcq_lanes`` weighs each of
+its coefficients with 16. The metadata carries the block QP itself. Its
+levels are clamped to signed 16 bits as for other blocks.
+
+The walk offers a transform-skip block as soon as it has found a coded group,
+as it does any block. The block starts at group ``G - 1`` (``G = stored /
+16``) whatever its flags, and the quantizer issues every group down to 0,
+pairs for the coded groups and zero tokens for the others, two coefficients a
+cycle. The walk still frees the words of the uncoded groups ahead of the first coded
+one, and the quantizer frees the words from that group down. A zero token at
+the start of a block is held for one cycle when the previous block ended in
+the cycle before, so that its group item does not meet that block's item in
+the assembly. Other blocks never start with a zero group, so the hold never
+acts on them. A transform-skip block without a nonzero level is taken as a
+single token, as any block with ``cbf`` 0.
+
+With the TCQ quantizer the tokens of a transform-skip block reach the trellis
+without steps. The trellis counts the block for the shadow merges but neither
+rates it nor takes survivor words for it, and ``scp_tcq_quant`` takes it
+without waiting for survivor words or the context copy.
+``scp_tcq_trellis_out`` keeps the group items of such a block in its input
+queue together with the block items (four entries, each with room for a group
+word) and issues them one a cycle when they reach the head. A transform-skip
+block behind a trellis block therefore leaves after that block's levels, in
+its place, and the quantizer waits while the queue is full. ``scp_sdh`` passes
+every group of a transform-skip block unchanged, in a sign-hiding frame as in
+any other.
+
+``scp_bin`` receives a transform-skip block in the same items as any other
+block. Its group items arrive from group ``G - 1`` down to 0, and the fields of
+``block_meta_t`` hold:
+
+==================== ===========================================================
+Field                Transform-skip block
+==================== ===========================================================
+``hdr.ts``           1, also when ``cbf`` is 0, in which case no ``ts_flag`` is
+                     coded
+``qp``               the block QP, not the raised one
+``cbf``              0 exactly when every level of the block is 0
+``last_group``       ``G - 1``, with every group written to the level pool,
+                     uncoded ones included, so group ``g`` is at
+                     ``base + G - 1 - g`` modulo 128
+``last_n``           15
+``last_x``,          ``Ws - 1`` and ``Hs - 1``, the end of the scan, which is
+``last_y``           not coded
+``cg_flags[g]``      set exactly when group ``g`` holds a nonzero level
+``wbound``           ``7 (32 + G + rem0) + 40`` plus ``byp(|q|)`` over all ``N``
+                     positions, with ``rem0 = (7 N) >> 2``, or 264 with ``cbf`` 0
+==================== ===========================================================
+
+The bound comes from the rule that ``scp_sdh`` applies to every block. With
+the last group ``G - 1`` and ``last_n`` 15 the position count is ``N``, and
+``min(rem0, 4 N)`` is ``rem0``, so the general rule gives the transform-skip
+bound with no case of its own.
+
 Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -319,12 +382,12 @@ and measures the QP latency with spaced retirements.
 Trellis quantizer
 ~~~~~~~~~~~~~~~~~
 
-With the TCQ quantizer ``scp_tcq_quant`` issues every group from the start
-group down to 0 as pairs, and the fourth pipeline stage of ``scp_tcq_lanes``
+With the TCQ quantizer ``scp_tcq_quant`` issues every group of a trellis block
+from the start group down to 0 as pairs, and the fourth pipeline stage of ``scp_tcq_lanes``
 (``|c|`` times the reciprocal, the weight and the block facts) is tapped into
 ``scp_tcq_trellis``.
 Its own levels are discarded. Its output items are read by the trellis, which
-drops the group items and keeps the block items in order, so that blocks
+drops the group items of trellis blocks and keeps the block items in order, so that blocks
 without a residual and the tile's final item stay in sequence with the coded
 blocks.
 
@@ -556,6 +619,16 @@ first stage. ``scp_deq_scale`` holds the other three, and ``scp_deq_out``
 assembles groups into the raster buffer, owns its two halves and writes each
 block out. A ``deq_tag_t`` (lanes, group slots and block events) travels with
 every stage.
+
+A block whose ``dec_block_t.hdr.ts`` is set is reconstructed by equation (5)
+in the same stages: the block QP raised to ``TS_QP_FLOOR``, the weight 16
+whatever the scaling lists, ``gamma`` 0 and ``b = 10``, with the TCQ state of
+each level ignored in every frame. The merged shift is then a right shift by
+``10 - p`` with its rounding term, or none at ``p = 10``. ``scp_deq_out``
+notes whether each half holds a nonzero coefficient and sets flags bit 1 of
+the written header only for a flagged block that does. A transform-skip level
+never reconstructs to zero, because its step is at least 1, so this is the
+block with a nonzero level.
 
 Context memory ports
 --------------------

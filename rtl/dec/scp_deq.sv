@@ -84,7 +84,10 @@ module scp_deq
   logic [ShiftW-1:0] blk_amount_q;
   logic [LevelScaleW-1:0] blk_scale_q;
   logic blk_tcq_q;
+  logic blk_flat_q;
 
+  logic ts;
+  logic tcq;
   logic [6:0] qp_eff;
   logic [3:0] qp_div;
   logic [2:0] qp_mod;
@@ -92,15 +95,24 @@ module scp_deq
   logic gamma;
   logic [ShiftW-1:0] shift;
 
+  // A transform-skip block takes equation (5): the QP floor, weight 16, gamma 0, b = 10 and no
+  // TCQ
+  assign ts  = in_hdr_i.hdr.ts;
+  assign tcq = (cfg_i.quant == QUANT_TCQ) && !ts;
+
   always_comb begin
     logic [11:0] product;
-    qp_eff = (cfg_i.quant == QUANT_TCQ) ? 7'(in_hdr_i.qp) + 7'd1 : 7'(in_hdr_i.qp);
+    if (ts) begin
+      qp_eff = (in_hdr_i.qp < QP_W'(TS_QP_FLOOR)) ? 7'(TS_QP_FLOOR) : 7'(in_hdr_i.qp);
+    end else begin
+      qp_eff = tcq ? 7'(in_hdr_i.qp) + 7'd1 : 7'(in_hdr_i.qp);
+    end
     product = 12'(qp_eff) * 12'd43;
     qp_div = 4'(product >> 8);
     qp_mod = 3'(qp_eff - 7'(qp_div) * 7'd6);
     beta = (4'(in_hdr_i.hdr.log2w) + 4'(in_hdr_i.hdr.log2h) + 4'd1) >> 1;
-    gamma = (({beta, 1'b0}) != 5'(in_hdr_i.hdr.log2w) + 5'(in_hdr_i.hdr.log2h));
-    shift = cfg_i.bit_depth + 5'(beta) - ((cfg_i.quant == QUANT_TCQ) ? 5'd4 : 5'd5);
+    gamma = !ts && (({beta, 1'b0}) != 5'(in_hdr_i.hdr.log2w) + 5'(in_hdr_i.hdr.log2h));
+    shift = ts ? ShiftW'(10) : cfg_i.bit_depth + 5'(beta) - (tcq ? 5'd4 : 5'd5);
   end
 
   assign in_ready_o = !(in_hdr_en_i && half_busy[next_half_q]);
@@ -117,6 +129,7 @@ module scp_deq
       blk_amount_q <= '0;
       blk_scale_q <= '0;
       blk_tcq_q <= 1'b0;
+      blk_flat_q <= 1'b0;
     end else if (take && in_hdr_en_i) begin
       next_half_q <= !next_half_q;
       fill_half_q <= next_half_q;
@@ -126,7 +139,8 @@ module scp_deq
       blk_left_q <= (ShiftW'(qp_div) >= shift);
       blk_amount_q <= (ShiftW'(qp_div) >= shift) ? ShiftW'(qp_div) - shift : shift - ShiftW'(qp_div);
       blk_scale_q <= level_scale(gamma, qp_mod);
-      blk_tcq_q <= (cfg_i.quant == QUANT_TCQ);
+      blk_tcq_q <= tcq;
+      blk_flat_q <= !cfg_i.scaling_en || ts;
     end
   end
 
@@ -156,7 +170,7 @@ module scp_deq
         2'd1: matrix = weight_q[1];
         default: matrix = weight_q[2];
       endcase
-      weight[i] = cfg_i.scaling_en ? matrix[row][WEIGHT_W*col+:WEIGHT_W] : 8'd16;
+      weight[i] = blk_flat_q ? 8'd16 : matrix[row][WEIGHT_W*col+:WEIGHT_W];
       level = QStarW'($signed(in_lvl_i[i].level));
       if (blk_tcq_q) begin
         qstar[i] = QStarW'(level <<< 1);
@@ -265,5 +279,10 @@ module scp_deq
   `SCP_ASSERT(levels_apart_from_end,
               in_valid_i && |in_lvl_en_i |-> !in_commit_i && !in_drop_i && !in_tile_end_i)
   `SCP_ASSERT(lane_zero_first, in_valid_i && in_lvl_en_i[1] |-> in_lvl_en_i[0])
+  `SCP_ASSERT(ts_shape, in_valid_i && in_hdr_en_i && ts |-> ts_shape_ok(in_hdr_i.hdr.log2w,
+                                                                        in_hdr_i.hdr.log2h))
+  `SCP_ASSERT(ts_right_shift, take && in_hdr_en_i && ts |-> ShiftW'(qp_div) <= shift)
+  `SCP_COVER(ts_floor, take && in_hdr_en_i && ts && in_hdr_i.qp < QP_W'(TS_QP_FLOOR))
+  `SCP_COVER(ts_in_tcq, take && in_hdr_en_i && ts && cfg_i.quant == QUANT_TCQ)
 
 endmodule

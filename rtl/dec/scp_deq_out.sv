@@ -42,6 +42,24 @@ module scp_deq_out
 
   assign half_busy_o = half_busy_q;
 
+  // Note each half's nonzero coefficients. The transform-skip flag is written
+  // only for a block that has one, and a transform-skip level never
+  // reconstructs to zero, because its step is at least 1.
+  logic [1:0] half_nonzero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_nonzero_q <= '0;
+    end else begin
+      if (open_i) begin
+        half_nonzero_q[open_half_i] <= 1'b0;
+      end
+      if (valid_i && ((tag_i.en[0] && coef_i[0] != '0) || (tag_i.en[1] && coef_i[1] != '0))) begin
+        half_nonzero_q[tag_i.half] <= 1'b1;
+      end
+    end
+  end
+
   // Group assembly into the raster buffer
   logic asm_valid_q;
   logic [2:0] asm_gx_q, asm_gy_q;
@@ -301,7 +319,7 @@ module scp_deq_out
         5'd0,
         out_hdr.stored,
         6'd0,
-        out_hdr.ts,
+        out_hdr.ts && half_nonzero_q[out_half],
         out_hdr.row_start,
         6'd0,
         out_hdr.comp,
@@ -349,5 +367,7 @@ module scp_deq_out
   `SCP_ASSERT_HANDSHAKE(bw_item_hs, bw_item_valid_o, bw_item_ready_i, bw_item_o)
   `SCP_ASSERT_KNOWN(bw_item_known, bw_item_valid_o ? bw_item_o : '0)
   `SCP_COVER(both_halves_busy, half_busy_q == 2'b11)
+  `SCP_ASSERT(nonzero_after_open, open_i && valid_i && |tag_i.en |-> tag_i.half != open_half_i)
+  `SCP_COVER(ts_zero_cleared, issue_hdr && out_hdr.ts && !half_nonzero_q[out_half])
 
 endmodule

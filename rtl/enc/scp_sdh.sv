@@ -174,8 +174,9 @@ module scp_sdh
   end
 
   assign last_group = (a_body_q.kind == TQ_ITEM_GROUP) && (a_group_q == a_body_q.meta.last_group);
+  // Transform-skip groups pass unchanged
   assign hide = (cfg_i.quant == QUANT_SDH) && (a_body_q.kind == TQ_ITEM_GROUP) && (|nonzero)
-      && (last - first > 4'd3);
+      && (last - first > 4'd3) && !a_body_q.meta.hdr.ts;
   assign fix = hide && (parity != level_neg[first]);
 
   // Price every single-step change and keep those after which the rule holds
@@ -488,5 +489,12 @@ module scp_sdh
   `SCP_COVER(parity_fixed, advance && d_valid_q && d_change_q)
   `SCP_COVER(lowered, advance && d_valid_q && d_change_q && d_index_q[0])
   `SCP_COVER(credit_stall, f_group && credit_q == '0)
+  `SCP_ASSERT(ts_unchanged, d_valid_q && d_body_q.meta.hdr.ts |-> !d_change_q)
+  `SCP_ASSERT(
+      ts_bound_span,
+      f_block && f_body_q.meta.cbf && f_body_q.meta.hdr.ts |-> f_body_q.meta.last_n == 4'd15 && 32'(f_body_q.meta.last_group) + 1 == 32'(f_body_q.meta.hdr.stored >> 4))
+  `SCP_COVER(
+      ts_group_passed,
+      advance && a_valid_q && a_body_q.meta.hdr.ts && (cfg_i.quant == QUANT_SDH) && (|nonzero) && (last - first > 4'd3) && (parity != level_neg[first]))
 
 endmodule

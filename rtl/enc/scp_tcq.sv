@@ -296,6 +296,7 @@ module scp_tcq
   logic       [ MAX_GROUPS-1:0] rec_flags;
   logic                         rec_cbf;
   logic       [GROUP_IDX_W-1:0] rec_group;
+  logic       [GROUP_IDX_W-1:0] rec_top;
   logic       [            2:0] rec_group_x;
   logic       [            2:0] rec_group_y;
   logic       [           14:0] rec_qs;
@@ -333,6 +334,7 @@ module scp_tcq
       .rec_flags_o  (rec_flags),
       .rec_cbf_o    (rec_cbf),
       .rec_group_o  (rec_group),
+      .rec_top_o    (rec_top),
       .rec_group_x_o(rec_group_x),
       .rec_group_y_o(rec_group_y),
       .rec_qs_o     (rec_qs),
@@ -346,6 +348,7 @@ module scp_tcq
   scp_tcq_trellis_pkg::tap_t tap;
   logic                      quant_valid;
   logic                      quant_ready;
+  logic                      trellis_take;
   tq_item_t                  quant_item;
 
   // Register the mode, so that the output select does not run from a port. The frame
@@ -377,6 +380,7 @@ module scp_tcq
       .rec_flags_i    (rec_flags),
       .rec_cbf_i      (rec_cbf),
       .rec_group_i    (rec_group),
+      .rec_top_i      (rec_top),
       .rec_group_x_i  (rec_group_x),
       .rec_group_y_i  (rec_group_y),
       .rec_qs_i       (rec_qs),
@@ -401,10 +405,12 @@ module scp_tcq
       .tcq_i          (tcq),
       .take_ok_i      (trellis_take_ok && shadow_ready_i),
       .tap_valid_o    (tap_valid),
-      .tap_o          (tap)
+      .tap_o          (tap),
+      .trellis_take_o (trellis_take)
   );
 
   // Trellis for the TCQ quantizer, which replaces the levels of every coded block
+  // except transform-skip ones, which it passes on in their place
   scp_tcq_trellis_pkg::tap_t trellis_tap;
 
   // Steps reach the trellis only with the TCQ quantizer, block marks always
@@ -429,7 +435,7 @@ module scp_tcq
       .shadow_merge_o(shadow_merge_o),
       .shadow_block_o(shadow_block_o),
       .merge_count_o (merge_count),
-      .take_i        (tcq && rec_take && rec_cbf),
+      .take_i        (trellis_take),
       .take_group_i  (rec_group),
       .take_ok_o     (trellis_take_ok),
       .quant_valid_i (tcq && quant_valid),

@@ -104,6 +104,13 @@ module scp_tcq_assemble
       meta_out.last_x = last_x;
       meta_out.last_y = last_y;
     end
+    // A transform-skip block has no last position. Its fields name the end of
+    // the scan, so that the bound and the pool span cover every position.
+    if (meta_head_i.cbf && meta_head_i.hdr.ts) begin
+      meta_out.last_n = 4'd15;
+      meta_out.last_x = POS_W'((6'd1 << meta_head_i.hdr.log2w) - 6'd1);
+      meta_out.last_y = POS_W'((6'd1 << meta_head_i.hdr.log2h) - 6'd1);
+    end
   end
 
   assign push_group = sc_valid && sc_token.group_end
@@ -211,6 +218,9 @@ module scp_tcq_assemble
   `SCP_ASSERT(meta_present, out_push |-> meta_head_valid_i)
   `SCP_ASSERT(single_push,
               !(block_pending_q && sc_valid && (sc_token.group_end || sc_token.kind == TOKEN_SOLO)))
-  `SCP_ASSERT(last_found, push_group && sc_token.last_group |-> found)
+  `SCP_ASSERT(last_found, push_group && sc_token.last_group && !meta_head_i.hdr.ts |-> found)
+  `SCP_ASSERT(
+      ts_every_group,
+      push_block && meta_head_i.cbf && meta_head_i.hdr.ts |-> 32'(meta_head_i.last_group) + 1 == 32'(meta_head_i.hdr.stored >> 4))
 
 endmodule

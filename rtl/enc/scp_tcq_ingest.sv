@@ -358,8 +358,11 @@ module scp_tcq_ingest
     );
   end
 
+  // Take the flat weight's reciprocal for a transform-skip block
   always_ff @(posedge clk_i) begin
-    r2_recip_q           <= recip;
+    for (int j = 0; j < 4; j++) begin
+      r2_recip_q[j] <= r1_tag_q.hdr.ts ? 17'd4096 : recip[j];
+    end
     r2_abs_q             <= magnitude;
     r2_tag_q.column      <= r1_tag_q.column;
     r2_tag_q.group_start <= (r1_tag_q.row[1:0] == 2'd0);

@@ -11,6 +11,7 @@ module scp_tcq_lanes
     input  logic                                                 valid_i,
     input  tq_token_t                                            token_i,
     input  tq_blk_info_t                                         info_i,
+    input  logic                                                 flat_i,
     output logic                                                 tap_valid_o,
     output tap_t                                                 tap_o,
     output logic                                                 scaled_valid_o,
@@ -115,7 +116,7 @@ module scp_tcq_lanes
       t2_tag_q[lane].raster <= raster;
       t2_tag_q[lane].scan   <= scan;
       t2_abs_q[lane]        <= coef[15] ? 16'(-coef) : coef;
-      t2_weight_q[lane]     <= matrix[row][column*8+:8];
+      t2_weight_q[lane]     <= flat_i ? 8'd16 : matrix[row][column*8+:8];
     end
 
     scp_tcq_recip_rom u_recip_rom (
@@ -133,6 +134,17 @@ module scp_tcq_lanes
       t4_tag_q[lane] <= t3_tag_q[lane];
       t4_scaled_q[lane] <= 32'(t3_abs_q[lane] * t3_recip_q[lane]);
     end
+  end
+
+  // Transform-skip tokens carry no trellis step
+  logic t2_flat_q;
+  logic t3_flat_q;
+  logic t4_flat_q;
+
+  always_ff @(posedge clk_i) begin
+    t2_flat_q <= flat_i;
+    t3_flat_q <= t2_flat_q;
+    t4_flat_q <= t3_flat_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -160,7 +172,7 @@ module scp_tcq_lanes
 
   always_comb begin
     tap_o             = '0;
-    tap_o.pair        = (t4_token_q.mark.kind == TOKEN_PAIR);
+    tap_o.pair        = (t4_token_q.mark.kind == TOKEN_PAIR) && !t4_flat_q;
     tap_o.solo        = (t4_token_q.mark.kind == TOKEN_SOLO) && !t4_token_q.mark.final_item;
     tap_o.final_item  = t4_token_q.mark.final_item;
     tap_o.block_end   = t4_token_q.mark.block_end;

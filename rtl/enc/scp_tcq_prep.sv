@@ -34,6 +34,7 @@ module scp_tcq_prep
     output logic       [ MAX_GROUPS-1:0] rec_flags_o,
     output logic                         rec_cbf_o,
     output logic       [GROUP_IDX_W-1:0] rec_group_o,
+    output logic       [GROUP_IDX_W-1:0] rec_top_o,
     output logic       [            2:0] rec_group_x_o,
     output logic       [            2:0] rec_group_y_o,
     output logic       [           14:0] rec_qs_o,
@@ -94,6 +95,11 @@ module scp_tcq_prep
   logic        gamma;
   logic [14:0] qs;
   logic [ 5:0] shift9;
+  logic        floor_qp;
+  logic [ 3:0] ts_period;
+  logic [ 2:0] ts_phase;
+  logic [14:0] ts_qs;
+  logic [ 5:0] ts_shift9;
 
   assign period = qp_period(qp_i);
   assign phase = 3'(qp_i - QP_W'(6 * period));
@@ -102,6 +108,13 @@ module scp_tcq_prep
   assign gamma = size_sum[0];
   assign qs = step_size(gamma, phase);
   assign shift9 = 6'(7'd32 + 7'(period) - 7'(bit_depth_i) - 7'(beta));
+
+  // Transform skip: flat weight, gamma 0 and shift 26 + p, with the QP raised to the floor
+  assign floor_qp = (qp_i < QP_W'(TS_QP_FLOOR));
+  assign ts_period = floor_qp ? 4'(TS_QP_FLOOR / 6) : period;
+  assign ts_phase = floor_qp ? 3'(TS_QP_FLOOR % 6) : phase;
+  assign ts_qs = step_size(1'b0, ts_phase);
+  assign ts_shift9 = 6'(6'd17 + 6'(ts_period));
 
   // Walk state
   logic                        walk_q;
@@ -121,6 +134,8 @@ module scp_tcq_prep
   logic                        rec_valid_q;
   logic                        taken_q;
   logic                        tail_q;
+  logic                        seen_q;
+  logic      [GROUP_IDX_W-1:0] top_q;
   logic      [            1:0] width_log_in;
   logic      [            1:0] height_log_in;
   logic                        start;
@@ -239,6 +254,8 @@ module scp_tcq_prep
       rec_valid_q   <= 1'b0;
       taken_q       <= 1'b0;
       tail_q        <= 1'b0;
+      seen_q        <= 1'b0;
+      top_q         <= '0;
       rec_flags_o   <= '0;
       rec_group_o   <= '0;
       rec_group_x_o <= '0;
@@ -260,6 +277,8 @@ module scp_tcq_prep
         pending_q     <= 1'b1;
         found_q       <= 1'b0;
         taken_q       <= 1'b0;
+        seen_q        <= 1'b0;
+        top_q         <= '0;
         rec_flags_o   <= '0;
         rec_group_o   <= '0;
         rec_group_x_o <= '0;
@@ -267,17 +286,22 @@ module scp_tcq_prep
         rec_hdr_o     <= block_hdr_i;
         rec_base_o    <= block_base_i;
         rec_last_o    <= block_last_i;
-        rec_qs_o      <= qs;
-        rec_shift9_o  <= shift9;
+        rec_qs_o      <= block_hdr_i.ts ? ts_qs : qs;
+        rec_shift9_o  <= block_hdr_i.ts ? ts_shift9 : shift9;
       end
       if (flag_valid && pending_q) begin
+        seen_q <= 1'b1;
         rec_flags_o[flag_tag.group] <= flag_nonzero;
         if (flag_nonzero && !found_q) begin
-          found_q       <= 1'b1;
+          found_q    <= 1'b1;
+          top_q      <= flag_tag.group;
+          rec_word_o <= flag_tag.word;
+        end
+        // A transform-skip block starts at its last group, coded or not
+        if (rec_hdr_o.ts ? !seen_q : (flag_nonzero && !found_q)) begin
           rec_group_o   <= flag_tag.group;
           rec_group_x_o <= flag_tag.x;
           rec_group_y_o <= flag_tag.y;
-          rec_word_o    <= flag_tag.word;
         end
         if (flag_tag.last) begin
           pending_q   <= 1'b0;
@@ -306,15 +330,23 @@ module scp_tcq_prep
   assign flags_live_o = (pending_q && taken_q) || tail_q;
   assign flags_final_o = tail_q;
   assign rec_cbf_o = found_q;
+  assign rec_top_o = top_q;
   assign busy_o = walk_q || pending_q;
 
   `SCP_ASSERT(take_valid, rec_take_i |-> rec_valid_o)
   `SCP_ASSERT(early_take_coded, rec_take_i && pending_q |-> found_q)
+  `SCP_ASSERT(ts_take_seen, rec_take_i && rec_hdr_o.ts |-> seen_q)
+  `SCP_ASSERT(ts_start_last, rec_valid_o && rec_hdr_o.ts |-> rec_group_o >= rec_top_o)
+  `SCP_ASSERT(ts_shape, start && block_hdr_i.ts |-> ts_shape_ok(
+                        block_hdr_i.log2w, block_hdr_i.log2h))
   `SCP_ASSERT(flag_in_block, flag_valid |-> pending_q)
   `SCP_ASSERT(shift_in_range, start |-> (shift9 >= 6'd10 && shift9 <= 6'd32))
   `SCP_ASSERT(map_entry_written, walk_q && map_we_i |-> map_addr != map_waddr_i)
   `SCP_COVER(empty_block, rec_valid_q && !found_q)
   `SCP_COVER(early_take, rec_take_i && pending_q)
   `SCP_COVER(skipped_group_freed, free_valid_o)
+  `SCP_COVER(ts_floor, start && block_hdr_i.ts && floor_qp)
+  `SCP_COVER(ts_empty, rec_valid_q && rec_hdr_o.ts && !found_q)
+  `SCP_COVER(ts_early_take, rec_take_i && pending_q && rec_hdr_o.ts)
 
 endmodule

@@ -24,6 +24,7 @@ module scp_tcq_quant
     input  logic         [  MAX_GROUPS-1:0]                      rec_flags_i,
     input  logic                                                 rec_cbf_i,
     input  logic         [ GROUP_IDX_W-1:0]                      rec_group_i,
+    input  logic         [ GROUP_IDX_W-1:0]                      rec_top_i,
     input  logic         [             2:0]                      rec_group_x_i,
     input  logic         [             2:0]                      rec_group_y_i,
     input  logic         [            14:0]                      rec_qs_i,
@@ -48,7 +49,8 @@ module scp_tcq_quant
     input  logic                                                 tcq_i,
     input  logic                                                 take_ok_i,
     output logic                                                 tap_valid_o,
-    output tap_t                                                 tap_o
+    output tap_t                                                 tap_o,
+    output logic                                                 trellis_take_o
 );
 
   `include "scp_assert.svh"
@@ -65,6 +67,9 @@ module scp_tcq_quant
   logic  [POOL_ADDR_W-1:0] word_q;
   logic  [ MAX_GROUPS-1:0] blk_flags_q;
   logic  [GROUP_IDX_W-1:0] blk_group_q;
+  logic  [GROUP_IDX_W-1:0] blk_top_q;
+  logic                    blk_ts_q;
+  logic                    reached;
   logic                    blk_last_q;
   logic  [           14:0] blk_qs_q;
   logic  [            5:0] blk_shift9_q;
@@ -114,21 +119,26 @@ module scp_tcq_quant
       .y_o         (step_y)
   );
 
-  // Reserve output slots before a group or block item is started
-  assign group_coded = blk_flags_q[group_q] || tcq_i;
+  // Reserve output slots before a group or block item is started. The trellis
+  // needs every group from the first coded one down, a transform-skip block
+  // only its coded ones.
+  assign group_coded = blk_flags_q[group_q] || (tcq_i && !blk_ts_q);
   assign need = (pair_q != '0) ? 2'd0 : ((group_q == '0) ? 2'd2 : 2'd1);
   assign room = (32'(reserved_q) + 32'(need) <= OUT_DEPTH);
   assign room_solo = (32'(reserved_q) + 1 <= OUT_DEPTH);
 
+  // A transform-skip block can begin with an uncoded group. Its item must not
+  // meet the block item of the block before, which is written in the cycle
+  // after that block's end.
   assign issue_pair = active_q && group_coded && room;
-  assign issue_zero = active_q && !group_coded && room;
+  assign issue_zero = active_q && !group_coded && room && !prev_end_q;
   assign group_done = (issue_pair && pair_q == 3'd7) || issue_zero;
   assign block_done = group_done && (group_q == '0);
 
   // A single-token block must not follow a block end at once, because the
   // block item of that end is still being written in the next cycle
   assign take_coded = rec_valid_i && rec_cbf_i && (!active_q || block_done)
-      && (!tcq_i || take_ok_i);
+      && (!tcq_i || take_ok_i || rec_hdr_i.ts);
   assign take_solo = rec_valid_i && !rec_cbf_i && !active_q && !prev_end_q && room_solo;
   assign issue_final = final_valid_i && !rec_valid_i && !active_q && !prev_end_q && room_solo;
 
@@ -146,6 +156,8 @@ module scp_tcq_quant
       word_q       <= '0;
       blk_flags_q  <= '0;
       blk_group_q  <= '0;
+      blk_top_q    <= '0;
+      blk_ts_q     <= 1'b0;
       blk_last_q   <= 1'b0;
       blk_qs_q     <= '0;
       blk_shift9_q <= '0;
@@ -188,6 +200,8 @@ module scp_tcq_quant
         word_q       <= rec_word_i;
         blk_flags_q  <= rec_flags_i;
         blk_group_q  <= rec_group_i;
+        blk_top_q    <= rec_top_i;
+        blk_ts_q     <= rec_hdr_i.ts;
         blk_last_q   <= rec_last_i;
         blk_qs_q     <= rec_qs_i;
         blk_shift9_q <= rec_shift9_i;
@@ -220,9 +234,11 @@ module scp_tcq_quant
       .rdata_o(map_word)
   );
 
-  // Free each group's word once it is done
-  assign free_valid_o = group_done;
-  assign free_word_o  = word_q;
+  // Free each group's word once it is done. The group walk has already freed
+  // the words of a transform-skip block's groups ahead of its first coded one.
+  assign reached = !blk_ts_q || (group_q <= blk_top_q);
+  assign free_valid_o = group_done && reached;
+  assign free_word_o = word_q;
 
   // Output reservations
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,8 +382,11 @@ module scp_tcq_quant
     end
   end
 
+  logic t1_flat_q;
+
   always_ff @(posedge clk_i) begin
     t1_token_q <= token;
+    t1_flat_q  <= blk_ts_q;
   end
 
   tq_blk_info_t t1_info_q;
@@ -393,6 +412,7 @@ module scp_tcq_quant
       .valid_i       (t1_valid_q),
       .token_i       (t1_token_q),
       .info_i        (t1_info_q),
+      .flat_i        (t1_flat_q),
       .tap_valid_o   (tap_valid_o),
       .tap_o         (tap_o),
       .scaled_valid_o(scaled_valid),
@@ -420,6 +440,9 @@ module scp_tcq_quant
 
   assign out_pop = item_valid_o && item_ready_i;
 
+  // Only trellis blocks take survivor space
+  assign trellis_take_o = tcq_i && take_coded && !rec_hdr_i.ts;
+
   // Performance counts
   assign perf_coefs_o = issue_pair ? 2'd2 : 2'd0;
   assign perf_eligible_o = (active_q || rec_valid_i || block_held_i)
@@ -431,12 +454,19 @@ module scp_tcq_quant
   `SCP_ASSERT(flags_live_active, flags_live_i |-> active_q)
   `SCP_ASSERT(single_flags_push, !(take_coded && rec_done_i && flags_final_i))
   `SCP_ASSERT(reserved_bound, 32'(reserved_q) <= OUT_DEPTH)
-  `SCP_ASSERT(coded_last_group, take_coded |-> rec_flags_i[rec_group_i])
+  `SCP_ASSERT(coded_last_group, take_coded && !rec_hdr_i.ts |-> rec_flags_i[rec_group_i])
+  `SCP_ASSERT(ts_coded_top, take_coded && rec_hdr_i.ts |-> rec_flags_i[rec_top_i])
+  `SCP_ASSERT(ts_start_group,
+              take_coded && rec_hdr_i.ts |-> 32'(rec_group_i) + 1 == 32'(rec_hdr_i.stored >> 4))
+  `SCP_ASSERT(top_is_start, take_coded && !rec_hdr_i.ts |-> rec_top_i == rec_group_i)
+  `SCP_ASSERT(ts_pairs_coded, issue_pair && blk_ts_q |-> blk_flags_q[group_q])
   `SCP_ASSERT(uncoded_no_flags, take_solo |-> rec_flags_i == '0)
   `SCP_ASSERT(shift_in_range, issue_pair |-> (blk_shift9_q >= 6'd10 && blk_shift9_q <= 6'd32))
   `SCP_ASSERT(map_entry_written,
               group_done && (group_q != '0) && map_we_i |-> map_addr != map_waddr_i)
   `SCP_COVER(zero_group, issue_zero)
   `SCP_COVER(back_to_back, take_coded && active_q)
+  `SCP_COVER(ts_back_to_back, take_coded && active_q && rec_hdr_i.ts)
+  `SCP_COVER(ts_leading_zero_held, active_q && !group_coded && room && prev_end_q)
 
 endmodule

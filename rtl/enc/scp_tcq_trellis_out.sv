@@ -9,7 +9,7 @@ module scp_tcq_trellis_out
     input  logic                     tile_start_i,
     input  logic                     quant_valid_i,
     output logic                     quant_ready_o,
-    // Only the kind and the metadata of a quantizer item are used
+    // Residuals and coefficient signs of a quantizer item are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tq_item_t                 quant_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,39 +31,62 @@ module scp_tcq_trellis_out
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OutDepth = 4;
 
-  // Block items of the quantizer, in order
+  // Block items of the quantizer and the groups of its transform-skip blocks,
+  // in order. Trellis blocks take their groups from the level store.
+  typedef struct packed {
+    tq_item_e                kind;
+    logic [GROUP_IDX_W-1:0]  group;
+    logic [GROUP_WORD_W-1:0] levels;
+    block_meta_t             meta;
+  } entry_t;
+
   logic        queue_in_ready;
   logic        queue_valid;
   logic        queue_pop;
+  entry_t      queue_in;
+  entry_t      queue_entry;
   block_meta_t queue_head;
   logic [$clog2(QueueDepth+1)-1:0] unused_queue_count;
   logic        quant_block;
+  logic        quant_kept;
+  logic        head_block;
+  logic        head_pass;
 
   assign quant_block = quant_i.kind == TQ_ITEM_BLOCK;
-  assign quant_ready_o = !quant_block || queue_in_ready;
+  assign quant_kept = quant_block || quant_i.meta.hdr.ts;
+  assign quant_ready_o = !quant_kept || queue_in_ready;
+
+  assign queue_in.kind = quant_i.kind;
+  assign queue_in.group = quant_i.group;
+  assign queue_in.levels = quant_i.levels;
+  assign queue_in.meta = quant_i.meta;
 
   scp_fifo #(
       .DEPTH(QueueDepth),
-      .WIDTH($bits(block_meta_t))
+      .WIDTH($bits(entry_t))
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (tile_start_i),
-      .in_valid_i (quant_valid_i && quant_block),
+      .in_valid_i (quant_valid_i && quant_kept),
       .in_ready_o (queue_in_ready),
-      .in_data_i  (quant_i.meta),
+      .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
       .out_ready_i(queue_pop),
-      .out_data_o (queue_head),
+      .out_data_o (queue_entry),
       .count_o    (unused_queue_count)
   );
+
+  assign queue_head = queue_entry.meta;
+  assign head_block = queue_valid && (queue_entry.kind == TQ_ITEM_BLOCK);
+  assign head_pass = queue_valid && (queue_entry.kind == TQ_ITEM_GROUP);
 
   // Patch the coded block's metadata with the trellis result
   logic        coded;
   logic        has_groups;
   block_meta_t meta;
 
-  assign coded = queue_head.cbf && !queue_head.no_block;
+  assign coded = queue_head.cbf && !queue_head.no_block && !queue_head.hdr.ts;
   assign has_groups = coded && trace_i.cbf;
 
   always_comb begin
@@ -94,17 +117,22 @@ module scp_tcq_trellis_out
   logic                          issue_first;
   logic                          issue_walk;
   logic                          issue_block;
+  logic                          issue_pass;
   logic [GROUP_IDX_W-1:0]        read_group;
+  logic                          push_pass_q;
+  logic [GROUP_WORD_W-1:0]       push_levels_q;
+  logic [GROUP_WORD_W-1:0]       push_levels;
 
   // Count the item in the push stage, so that a full queue never meets a push
   assign room = (32'(out_count) + 32'(push_q)) < OutDepth;
-  assign ready_block = queue_valid && (!coded || trace_valid_i);
+  assign ready_block = head_block && (!coded || trace_valid_i);
   assign issue_first = room && !walk_q && !tail_q && ready_block && has_groups;
   assign issue_walk = room && walk_q;
   assign issue_block = room && (tail_q || (!walk_q && ready_block && !has_groups));
+  assign issue_pass = room && !walk_q && !tail_q && head_pass;
   assign read_group = walk_q ? group_q : trace_i.last_group;
 
-  assign queue_pop = issue_block;
+  assign queue_pop = issue_block || issue_pass;
   assign trace_ready_o = issue_block && coded;
   assign level_release_o = issue_block && coded;
   assign level_release_words_o = trace_i.level_words;
@@ -138,15 +166,21 @@ module scp_tcq_trellis_out
     end else if (tile_start_i) begin
       push_q <= 1'b0;
     end else begin
-      push_q <= issue_first || issue_walk || issue_block;
+      push_q <= issue_first || issue_walk || issue_block || issue_pass;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    push_group_q <= !issue_block;
-    push_index_q <= read_group;
-    push_meta_q  <= meta;
+    push_group_q  <= !issue_block;
+    push_index_q  <= issue_pass ? queue_entry.group : read_group;
+    push_meta_q   <= meta;
+    push_pass_q   <= issue_pass;
+    if (issue_pass) begin
+      push_levels_q <= queue_entry.levels;
+    end
   end
+
+  assign push_levels = push_pass_q ? push_levels_q : level_rdata_i;
 
   // Output queue
   tq_item_t push_item;
@@ -157,9 +191,9 @@ module scp_tcq_trellis_out
     if (push_group_q) begin
       push_item.kind = TQ_ITEM_GROUP;
       push_item.group = push_index_q;
-      push_item.levels = level_rdata_i;
+      push_item.levels = push_levels;
       for (int i = 0; i < 16; i++) begin
-        push_item.coef_neg[i] = level_rdata_i[i*LEVEL_W+LEVEL_W-1];
+        push_item.coef_neg[i] = push_levels[i*LEVEL_W+LEVEL_W-1];
       end
     end else begin
       push_item.kind = TQ_ITEM_BLOCK;
@@ -183,7 +217,12 @@ module scp_tcq_trellis_out
   );
 
   `SCP_ASSERT(out_room, push_q |-> out_in_ready)
-  `SCP_ASSERT(one_issue, $countones({issue_first, issue_walk, issue_block}) <= 1)
+  `SCP_ASSERT(one_issue, $countones({issue_first, issue_walk, issue_block, issue_pass}) <= 1)
+  `SCP_ASSERT(pass_is_ts, head_pass |-> queue_head.hdr.ts && queue_head.cbf && !queue_head.no_block)
+  `SCP_ASSERT(pass_no_trace, issue_pass |-> !trace_ready_o)
+  `SCP_ASSERT(ts_kept_coded, quant_valid_i && !quant_block && quant_i.meta.hdr.ts |-> quant_i.meta.cbf)
+  `SCP_COVER(ts_pass, issue_pass)
+  `SCP_COVER(ts_after_trellis, issue_pass && push_q && !push_pass_q)
   `SCP_ASSERT(walk_or_tail, !(walk_q && tail_q))
   `SCP_ASSERT(walk_has_block, walk_q || tail_q |-> ready_block && has_groups)
   `SCP_ASSERT(group_in_block, issue_first |-> trace_i.last_group <= GROUP_IDX_W'(trace_i.level_words - 1'b1))

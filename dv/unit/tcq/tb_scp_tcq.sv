@@ -21,6 +21,7 @@ module tb_scp_tcq;
     int lh;
     int comp;
     bit row_start;
+    bit ts;
     int coef[32][32];
   } block_t;
 
@@ -121,6 +122,7 @@ module tb_scp_tcq;
   int weights[3][8][8];
   rd_item_t items[$];
   expect_t expected[$];
+  block_t fixed_blocks[$];
   logic [GROUP_WORD_W-1:0] pool_model[POOL_WORDS];
   int release_due[$];
   int release_size[$];
@@ -140,6 +142,9 @@ module tb_scp_tcq;
   int fixes_at_limit;
   int clamped;
   int distance_three;
+  int ts_share;
+  int ts_blocks;
+  int ts_hand_checks;
 
   function automatic int next_random();
     seed ^= seed << 13;
@@ -153,8 +158,10 @@ module tb_scp_tcq;
   endfunction
 
   // Reference quantizer, written from the coding specification
+  // A transform-skip sample takes the flat weight, gamma 0, shift 26 + p and the QP floor of 4
   function automatic void quantize(input int c, input int weight, input int qp, input int depth,
-                                   input int lw, input int lh, output int q, output int r);
+                                   input int lw, input int lh, output int q, output int r,
+                                   input bit ts = 1'b0);
     int beta, gamma, p, m, shift;
     longint a, mag, diff, scaled_r;
     longint magnitude;
@@ -163,6 +170,14 @@ module tb_scp_tcq;
     p = qp / 6;
     m = qp % 6;
     shift = 41 + p - depth - beta;
+    if (ts) begin
+      int floored = (qp < 4) ? 4 : qp;
+      weight = 16;
+      gamma = 0;
+      p = floored / 6;
+      m = floored % 6;
+      shift = 26 + p;
+    end
     magnitude = (c < 0) ? -c : c;
     a = magnitude * longint'(QsTable[gamma][m]) * longint'((131072 + weight) / (2 * weight));
     mag = (a + (longint'(171) <<< (shift - 9))) >>> shift;
@@ -238,7 +253,7 @@ module tb_scp_tcq;
     for (int y = 0; y < hs; y++) begin
       for (int x = 0; x < ws; x++) begin
         int weight = weights[blk.comp][(y<<3)>>blk.lh][(x<<3)>>blk.lw];
-        quantize(blk.coef[y][x], weight, qp, depth, blk.lw, blk.lh, q[y][x], r[y][x]);
+        quantize(blk.coef[y][x], weight, qp, depth, blk.lw, blk.lh, q[y][x], r[y][x], blk.ts);
       end
     end
 
@@ -267,6 +282,7 @@ module tb_scp_tcq;
     result.meta.hdr.log2h = 3'(blk.lh);
     result.meta.hdr.comp = comp_e'(blk.comp);
     result.meta.hdr.row_start = blk.row_start;
+    result.meta.hdr.ts = blk.ts;
     result.meta.hdr.stored = 11'(stored);
     result.meta.qp = QP_W'(qp);
     result.meta.tile_last = last_of_tile;
@@ -274,6 +290,12 @@ module tb_scp_tcq;
       result.meta.cbf = 1'b0;
       result.meta.wbound = WBOUND_W'(264);
       return result;
+    end
+
+    // A transform-skip block is coded over all of its positions, with no sign hiding
+    if (blk.ts) begin
+      last_s = 16 * groups - 1;
+      hiding = 1'b0;
     end
 
     // Sign hiding on every group up to the last one
@@ -390,6 +412,10 @@ module tb_scp_tcq;
     result.meta.last_n = 4'(last_s % 16);
     result.meta.last_x = POS_W'(4 * group_x[last_s/16] + scan_x4(last_s % 16));
     result.meta.last_y = POS_W'(4 * group_y[last_s/16] + scan_y4(last_s % 16));
+    if (blk.ts && (result.meta.last_x != POS_W'(ws - 1) || result.meta.last_y != POS_W'(hs - 1))) begin
+      $error("reference scan of a transform-skip block does not end at its corner");
+      failures++;
+    end
     result.meta.wbound = WBOUND_W'(w_bound);
     return result;
   endfunction
@@ -397,13 +423,14 @@ module tb_scp_tcq;
   function automatic string show(block_meta_t m);
     return $sformatf(
         {
-          "shape %0dx%0d comp %0d row %0d stored %0d qp %0d cbf %0d last (%0d,%0d)",
+          "shape %0dx%0d comp %0d row %0d ts %0d stored %0d qp %0d cbf %0d last (%0d,%0d)",
           " group %0d n %0d flags %h bound %0d last %0d none %0d status %h"
         },
         m.hdr.log2w,
         m.hdr.log2h,
         m.hdr.comp,
         m.hdr.row_start,
+        m.hdr.ts,
         m.hdr.stored,
         m.qp,
         m.cbf,
@@ -441,6 +468,13 @@ module tb_scp_tcq;
     end
     blk.comp = pick(0, 2);
     blk.row_start = 1'(pick(0, 1));
+    blk.ts = 1'b0;
+    // Draw nothing more for tiles without transform skip, so that their blocks stay as they were
+    if (ts_share > 0 && pick(0, 99) < ts_share) begin
+      blk.ts = 1'b1;
+      if (blk.lw > 5) blk.lw = pick(2, 5);
+      if (blk.lh > 5) blk.lh = pick(2, 5);
+    end
     ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
     hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
     for (int y = 0; y < 32; y++) begin
@@ -467,6 +501,11 @@ module tb_scp_tcq;
                 default: value = pick(-3, 3);
               endcase
             end
+            5: begin
+              // Overlay: flat fields split by an edge, the odd full-scale sample
+              value = (x < ws / 2) == (y < hs / 3) ? 0 : 400;
+              if (pick(0, 99) < 5) value = pick(0, 1) ? 32767 : -32768;
+            end
             default: begin
               if (pick(0, 99) < 30) value = pick(-6, 6);
             end
@@ -489,6 +528,7 @@ module tb_scp_tcq;
     item.data[15:8] = 8'(blk.lh);
     item.data[23:16] = 8'(blk.comp);
     item.data[24] = blk.row_start;
+    item.data[24+HDR_FLAG_TS] = blk.ts;
     item.data[47:32] = 16'(ws * hs);
     items.push_back(item);
     for (int y = 0; y < hs; y++) begin
@@ -531,9 +571,14 @@ module tb_scp_tcq;
     items.delete();
     expected.delete();
     for (int k = 0; k < blocks; k++) begin
-      int st = (style < 0) ? pick(0, 4) : style;
+      int st = (style < 0) ? pick(0, (ts_share > 0) ? 5 : 4) : style;
       if (error_after >= 0 && k == error_after) break;
-      blk = make_block(st);
+      if (fixed_blocks.size() != 0) begin
+        blk = fixed_blocks.pop_front();
+      end else begin
+        blk = make_block(st);
+      end
+      if (blk.ts) ts_blocks++;
       push_block_items(blk);
       expected.push_back(reference(
                          blk, qp, depth, mode == QUANT_SDH, k == blocks - 1 && error_after < 0));
@@ -720,11 +765,83 @@ module tb_scp_tcq;
     end
   end
 
+  // Transform-skip levels worked out by hand from the quantizer formulas with w = 16 and
+  // gamma = 0. QP 4 has a step of exactly 1 (Qs 16384, recip 4096, shift 26), so the level is
+  // the sample, and QP 0 to 3 are raised to 4. QP 10 has a step of 2, and the dead zone offset
+  // of 171/512 leaves the half toward zero.
+  function automatic block_t hand_block(int lw, int lh, int fill_group0_only);
+    block_t blk;
+    int samples[16] = '{0, 1, -1, 2, -2, 3, -3, 100, -101, 1000, -999, 32767, -32768, 7, -9, 12};
+    blk.lw = lw;
+    blk.lh = lh;
+    blk.comp = 0;
+    blk.row_start = 1'b0;
+    blk.ts = 1'b1;
+    for (int y = 0; y < 32; y++) begin
+      for (int x = 0; x < 32; x++) begin
+        blk.coef[y][x] = 0;
+        if (x < (1 << lw) && y < (1 << lh) && (!fill_group0_only || (x < 4 && y < 4))) begin
+          blk.coef[y][x] = samples[(4*y+x+y/4)%16];
+        end
+      end
+    end
+    return blk;
+  endfunction
+
+  task automatic ts_by_hand();
+    int qps[3] = '{4, 0, 10};
+    foreach (qps[i]) begin
+      block_t blocks[3];
+      blocks[0] = hand_block(2, 2, 0);
+      blocks[1] = hand_block(3, 2, 0);
+      blocks[2] = hand_block(3, 3, 1);
+      foreach (blocks[b]) begin
+        expect_t exp;
+        int groups_x = 1 << (blocks[b].lw - 2);
+        int groups_y = 1 << (blocks[b].lh - 2);
+        exp = reference(blocks[b], qps[i], 10, 1'b0, 1'b0);
+        for (int gy = 0; gy < groups_y; gy++) begin
+          for (int gx = 0; gx < groups_x; gx++) begin
+            int g = -1;
+            int count = 0;
+            // Group index of (gx, gy) in the diagonal scan of the group array
+            for (int d = 0; d < groups_x + groups_y - 1; d++) begin
+              for (int x = 0; x < groups_x; x++) begin
+                if (d - x >= 0 && d - x < groups_y) begin
+                  if (x == gx && d - x == gy) g = count;
+                  count++;
+                end
+              end
+            end
+            for (int yi = 0; yi < 4; yi++) begin
+              for (int xi = 0; xi < 4; xi++) begin
+                int sample = blocks[b].coef[4*gy+yi][4*gx+xi];
+                int want = (qps[i] <= 4) ? sample : sample / 2;
+                int got = int'($signed(exp.groups[g][(4*yi+xi)*16+:16]));
+                ts_hand_checks++;
+                if (got != want) begin
+                  $error("reference level %0d at qp %0d, worked out %0d", got, qps[i], want);
+                  failures++;
+                end
+              end
+            end
+          end
+        end
+        fixed_blocks.push_back(blocks[b]);
+      end
+      run_tile($sformatf("transform skip by hand, qp %0d", qps[i]), 3, 0, qps[i], 10,
+               (i == 1) ? QUANT_SDH : QUANT_UNIFORM, -1, RD_ITEM_END);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (seed == 0) seed = 1;
     failures = 0;
     checks = 0;
+    ts_share = 0;
+    ts_blocks = 0;
+    ts_hand_checks = 0;
     gap_percent = 20;
     meta_stall_percent = 20;
     retire_delay = 40;
@@ -774,6 +891,40 @@ module tb_scp_tcq;
       run_tile($sformatf("after reset %0d", t), 10, -1, 20, 10, QUANT_SDH, -1, RD_ITEM_END);
     end
 
+    // Transform-skip blocks among transform blocks, in both picture modes
+    $display("transform skip with random weights");
+    meta_stall_percent = 20;
+    gap_percent = 20;
+    retire_delay = 40;
+    release_delay = 10;
+    ts_by_hand();
+    ts_share = 50;
+    run_tile("transform skip mixed with sign hiding", 40, -1, 22, 10, QUANT_SDH, -1, RD_ITEM_END);
+    run_tile("transform skip mixed, uniform", 30, -1, 31, 12, QUANT_UNIFORM, -1, RD_ITEM_END);
+    ts_share = 100;
+    run_tile("transform skip overlay", 30, 5, 27, 10, QUANT_SDH, -1, RD_ITEM_END);
+    run_tile("transform skip sparse", 30, 1, 4, 10, QUANT_SDH, -1, RD_ITEM_END);
+    run_tile("transform skip all zero", 10, 2, 30, 10, QUANT_SDH, -1, RD_ITEM_END);
+    for (int qp = 0; qp <= 4; qp++) begin
+      run_tile($sformatf("transform skip full scale at depth 15, qp %0d", qp), 12, 3, qp, 15,
+               QUANT_SDH, -1, RD_ITEM_END);
+    end
+    run_tile("transform skip full scale at qp 63", 12, 3, 63, 15, QUANT_SDH, -1, RD_ITEM_END);
+    ts_share = 30;
+    for (int t = 0; t < 4; t++) begin
+      meta_stall_percent = pick(0, 60);
+      gap_percent = pick(0, 50);
+      retire_delay = pick(1, 200);
+      release_delay = pick(1, 100);
+      run_tile($sformatf("random transform-skip tile %0d", t), pick(1, 50), -1, pick(0, 63), pick(
+               8, 15), pick(0, 1) ? QUANT_SDH : QUANT_UNIFORM, -1, RD_ITEM_END);
+    end
+    run_tile("transform skip, bad header", 9, -1, 12, 10, QUANT_SDH, 4, RD_ITEM_BADHDR);
+    run_tile("transform skip, reset in tile", 20, -1, 20, 10, QUANT_SDH, -1, RD_ITEM_END, pick(
+             5, 600));
+    run_tile("transform skip after reset", 10, -1, 20, 10, QUANT_SDH, -1, RD_ITEM_END);
+    ts_share = 0;
+
     // Back to back with an always-ready consumer
     $display("measuring throughput on dense blocks");
     load_weights(1'b1);
@@ -792,6 +943,23 @@ module tb_scp_tcq;
       failures++;
     end
 
+    // Dense transform-skip blocks of every allowed shape
+    load_weights(1'b1);
+    ts_share = 100;
+    coef_count = 0;
+    eligible_count = 0;
+    run_tile("transform-skip throughput", 120, 0, 4, 10, QUANT_SDH, -1, RD_ITEM_END);
+    $display("transform-skip throughput: %0d coefficients in %0d eligible cycles, %.3f a cycle",
+             coef_count, eligible_count, real'(coef_count) / real'(eligible_count));
+    checks++;
+    if (real'(coef_count) < MinRate * real'(eligible_count)) begin
+      $error("transform-skip throughput below %.2f coefficients a cycle", MinRate);
+      failures++;
+    end
+    ts_share = 0;
+
+    $display("transform skip: %0d blocks, %0d levels checked against values worked out by hand",
+             ts_blocks, ts_hand_checks);
     $display("sign hiding: %0d raised, %0d lowered, %0d moved the first position, %0d at the limit",
              fixes_up, fixes_down, fixes_new_first, fixes_at_limit);
     $display("groups at distance 3: %0d, clamped levels: %0d", distance_three, clamped);
