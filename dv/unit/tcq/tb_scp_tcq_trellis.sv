@@ -20,6 +20,7 @@ module tb_scp_tcq_trellis;
     int lh;
     int comp;
     bit row_start;
+    bit ts;
     int coef[32][32];
   } block_t;
 
@@ -149,6 +150,7 @@ module tb_scp_tcq_trellis;
   longint eligible_count;
   int lone_levels;
   int zero_groups;
+  int ts_blocks;
   int overlaps;
 
   function automatic int next_random();
@@ -246,6 +248,7 @@ module tb_scp_tcq_trellis;
     result.meta.hdr.log2h = 3'(blk.lh);
     result.meta.hdr.comp = comp_e'(blk.comp);
     result.meta.hdr.row_start = blk.row_start;
+    result.meta.hdr.ts = blk.ts;
     result.meta.hdr.stored = 11'(ws * hs);
     result.meta.qp = QP_W'(qp);
     result.meta.tile_last = last_of_tile;
@@ -254,6 +257,9 @@ module tb_scp_tcq_trellis;
       result.meta.wbound = WBOUND_W'(264);
       return result;
     end
+
+    // A transform-skip block is coded over all of its positions
+    if (blk.ts) last_s = 16 * groups - 1;
 
     for (int g = 0; g <= last_s / 16; g++) begin
       logic [GROUP_WORD_W-1:0] word = '0;
@@ -278,7 +284,40 @@ module tb_scp_tcq_trellis;
     result.meta.last_x = POS_W'(last_x);
     result.meta.last_y = POS_W'(last_y);
     result.meta.wbound = WBOUND_W'(scp_model_wbound(blk.lw, blk.lh, levels));
+    if (blk.ts) begin
+      int bound = scp_model_ts_wbound(blk.lw, blk.lh, levels);
+      result.meta.wbound = WBOUND_W'(bound);
+      if (bound != ts_bound(ws * hs, levels)) begin
+        $error("model bound %0d of a transform-skip block, worked out %0d", bound,
+               ts_bound(ws * hs, levels));
+        failures++;
+      end
+    end
     return result;
+  endfunction
+
+  // Bit bound of a transform-skip block: every group and position, and the whole budget
+  function automatic int ts_bound(int stored, int levels[1024]);
+    int bound = 7 * (32 + stored / 16 + ((7 * stored) >> 2)) + 40;
+    for (int i = 0; i < stored; i++) begin
+      int size = (levels[i] < 0) ? -levels[i] : levels[i];
+      int length = 0;
+      while (size >> length != 0) length++;
+      bound += (size == 0) ? 6 : 12 + 2 * length;
+    end
+    return bound;
+  endfunction
+
+  // Uniform quantizer of a transform-skip sample: w = 16, gamma 0, shift 26 + p, QP floor 4
+  function automatic int ts_level(int c, int qp);
+    int floored = (qp < 4) ? 4 : qp;
+    int qs[6] = '{26214, 23302, 20560, 18396, 16384, 14564};
+    int shift = 26 + floored / 6;
+    longint magnitude = (c < 0) ? -c : c;
+    longint a = magnitude * longint'(qs[floored%6]) * 64'd4096;
+    longint mag = (a + (longint'(171) <<< (shift - 9))) >>> shift;
+    if (c >= 0) return (mag > 32767) ? 32767 : int'(mag);
+    return (mag > 32768) ? -32768 : -int'(mag);
   endfunction
 
   function automatic string show(block_meta_t m);
@@ -323,6 +362,7 @@ module tb_scp_tcq_trellis;
     blk.lh = lh;
     blk.comp = comp;
     blk.row_start = 1'b0;
+    blk.ts = 1'b0;
     foreach (blk.coef[y, x]) blk.coef[y][x] = 0;
     return blk;
   endfunction
@@ -394,6 +434,7 @@ module tb_scp_tcq_trellis;
     item.data[15:8] = 8'(blk.lh);
     item.data[23:16] = 8'(blk.comp);
     item.data[24] = blk.row_start;
+    item.data[24+HDR_FLAG_TS] = blk.ts;
     item.data[47:32] = 16'(ws * hs);
     items.push_back(item);
     for (int y = 0; y < hs; y++) begin
@@ -430,7 +471,8 @@ module tb_scp_tcq_trellis;
     scale_wr_valid <= 1'b0;
   endtask
 
-  // Levels and shadow of each block from the model's lane session
+  // Levels and shadow of each block from the model's lane session. A transform-skip block's
+  // levels are also checked against the uniform quantizer of this testbench.
   function automatic void model_block(block_t blk, int qp, int depth, quant_e mode,
                                       output int levels[1024], output shadow_list_t used);
     int model_cfg[8];
@@ -452,7 +494,20 @@ module tb_scp_tcq_trellis;
     for (int y = 0; y < stored_h(blk); y++) begin
       for (int x = 0; x < ws; x++) coefs[y*ws+x] = blk.coef[y][x];
     end
-    if (scp_model_lane_block(model_cfg, model_weights, coefs, levels, used) < -1) begin
+    if (blk.ts) begin
+      if (scp_model_lane_ts_block(model_cfg, coefs, levels, used) < -1) begin
+        $error("model refused a transform-skip block");
+        failures++;
+      end
+      for (int i = 0; i < ws * stored_h(blk); i++) begin
+        if (levels[i] != ts_level(coefs[i], qp)) begin
+          $error("model level %0d of sample %0d at qp %0d, worked out %0d", levels[i], coefs[i],
+                 qp, ts_level(coefs[i], qp));
+          failures++;
+        end
+      end
+      ts_blocks++;
+    end else if (scp_model_lane_block(model_cfg, model_weights, coefs, levels, used) < -1) begin
       $error("model refused a block");
       failures++;
     end
@@ -460,7 +515,7 @@ module tb_scp_tcq_trellis;
 
   // Run a tile of given blocks through both units and wait for its report
   task automatic run_blocks(string name, block_t blocks[$], int qp, int depth, quant_e mode,
-                            int bank = 0);
+                            int bank = 0, bit ts_on = 1'b0);
     int errors_before = failures;
     int levels[1024];
     int start;
@@ -472,6 +527,8 @@ module tb_scp_tcq_trellis;
     tile_shadows.delete();
     tcq_tile = mode == QuantTcq;
     scp_model_lane_start(bank, 2, qp);
+    foreach (blocks[k]) if (blocks[k].ts) ts_on = 1'b1;
+    scp_model_lane_set_ts(ts_on);
     scp_model_initial_shadow(bank, initial_shadow);
     foreach (blocks[k]) begin
       push_block_items(blocks[k]);
@@ -843,12 +900,68 @@ module tb_scp_tcq_trellis;
     end
   endtask
 
+  // Transform-skip blocks take the uniform quantizer in every mode and keep their place. Their
+  // levels and the contexts after them come from the model's lane session.
+  function automatic block_t ts_block(style_e style);
+    block_t blk;
+    blk = make_block(style, pick(2, 5), pick(2, 5));
+    blk.ts = 1'b1;
+    return blk;
+  endfunction
+
+  task automatic transform_skip_cases();
+    block_t blocks[$];
+    quant_e modes[3] = '{QuantTcq, QUANT_SDH, QUANT_UNIFORM};
+    for (int k = 0; k < 10; k++) blocks.push_back(dense_block());
+    for (int k = 0; k < 8; k++) blocks.push_back(ts_block((k % 3 == 0) ? STYLE_SPARSE : STYLE_DENSE));
+    run_blocks("transform skip after trellis blocks", blocks, 22, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 30; k++) begin
+      if (pick(0, 1)) blocks.push_back(ts_block(style_e'(pick(0, 5))));
+      else blocks.push_back(make_block(style_e'(pick(0, 5))));
+    end
+    run_blocks("transform skip between trellis blocks", blocks, 22, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 8; k++) begin
+      blocks.push_back(make_block(STYLE_DENSE, 5, 5));
+      blocks.push_back(ts_block(STYLE_DENSE));
+      blocks.push_back(ts_block(STYLE_SPARSE));
+      blocks.push_back(make_block(STYLE_DENSE, 2, 2));
+    end
+    run_blocks("transform skip behind 32x32 trellis blocks", blocks, 4, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 20; k++) blocks.push_back(ts_block(style_e'(pick(0, 5))));
+    run_blocks("transform skip only, TCQ", blocks, 2, 10, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 12; k++) blocks.push_back(ts_block(STYLE_EXTREME));
+    run_blocks("transform skip full scale at depth 15, TCQ", blocks, 0, 15, QuantTcq);
+    blocks.delete();
+    for (int k = 0; k < 16; k++) blocks.push_back(make_block(style_e'(pick(0, 5))));
+    run_blocks("transform skip on, no flagged block", blocks, 22, 10, QuantTcq, 0, 1'b1);
+    foreach (modes[m]) begin
+      for (int t = 0; t < 2; t++) begin
+        blocks.delete();
+        for (int k = 0; k < pick(1, 30); k++) begin
+          if (pick(0, 99) < 50) blocks.push_back(ts_block(style_e'(pick(0, 5))));
+          else blocks.push_back(make_block(style_e'(pick(0, 5))));
+        end
+        meta_stall_percent = pick(0, 60);
+        gap_percent = pick(0, 50);
+        retire_delay = pick(1, 300);
+        release_delay = pick(1, 100);
+        run_blocks($sformatf("random transform-skip tile %0d, %s", t, modes[m].name()), blocks,
+                   pick(0, 63), pick(8, 15), modes[m], pick(0, 1));
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (seed == 0) seed = 1;
     failures = 0;
     checks = 0;
     overlaps = 0;
+    ts_blocks = 0;
     gap_percent = 20;
     meta_stall_percent = 20;
     retire_delay = 40;
@@ -937,9 +1050,16 @@ module tb_scp_tcq_trellis;
       failures++;
     end
     traceback_overlap();
+    meta_stall_percent = 20;
+    gap_percent = 20;
+    retire_delay = 40;
+    release_delay = 10;
+    load_weights(1);
+    transform_skip_cases();
 
     $display("lone-coefficient blocks: %0d, uncoded groups below the last: %0d", lone_levels,
              zero_groups);
+    $display("transform-skip blocks: %0d", ts_blocks);
     $display("%0d checks, %0d passed, %0d failed", checks, checks - failures, failures);
     $finish;
   end
