@@ -248,8 +248,8 @@ The walk offers a transform-skip block as soon as it has found a coded group,
 as it does any block. The block starts at group ``G - 1`` (``G = stored /
 16``) whatever its flags, and the quantizer issues every group down to 0,
 pairs for the coded groups and zero tokens for the others, two coefficients a
-cycle. The walk still frees the words of the uncoded groups ahead of the first coded
-one, and the quantizer frees the words from that group down. A zero token at
+cycle. The walk still frees the words of the uncoded groups ahead of the
+first coded one, and the quantizer frees the words from that group down. A zero token at
 the start of a block is held for one cycle when the previous block ended in
 the cycle before, so that its group item does not meet that block's item in
 the assembly. Other blocks never start with a zero group, so the hold never
@@ -275,8 +275,7 @@ block. Its group items arrive from group ``G - 1`` down to 0, and the fields of
 ==================== ===========================================================
 Field                Transform-skip block
 ==================== ===========================================================
-``hdr.ts``           1, also when ``cbf`` is 0, in which case no ``ts_flag`` is
-                     coded
+``hdr.ts``           1, also when ``cbf`` is 0, when no ``ts_flag`` is coded
 ``qp``               the block QP, not the raised one
 ``cbf``              0 exactly when every level of the block is 0
 ``last_group``       ``G - 1``, with every group written to the level pool,
@@ -287,8 +286,12 @@ Field                Transform-skip block
 ``last_y``           not coded
 ``cg_flags[g]``      set exactly when group ``g`` holds a nonzero level
 ``wbound``           ``7 (32 + G + rem0) + 40`` plus ``byp(|q|)`` over all ``N``
-                     positions, with ``rem0 = (7 N) >> 2``, or 264 with ``cbf`` 0
+                     positions, with ``rem0 = (7 N) >> 2``
 ==================== ===========================================================
+
+A transform-skip block with ``cbf`` 0 carries the other fields of any block
+with ``cbf`` 0. It writes no pool word, its last-position fields are 0 and its
+bound is 264.
 
 The bound comes from the rule that ``scp_sdh`` applies to every block. With
 the last group ``G - 1`` and ``last_n`` 15 the position count is ``N``, and
