@@ -1875,7 +1875,8 @@ static int ts_round_trip(const int p[SCP_PARAM_SLOTS], long *ts_blocks, long *bi
       EXPECT(bits <= x->wbound, "tile %d block %d used %llu bits, bound %u", t, k,
              (unsigned long long)bits, x->wbound);
       EXPECT(x->bins == y->bins && x->coded_ctx_bins == y->coded_ctx_bins &&
-                 x->coded_bypass_bins == y->coded_bypass_bins && x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
+                 x->coded_bypass_bins == y->coded_bypass_bins &&
+                 x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
              "tile %d block %d bins %u ctx %u bypass %u, decoded %u %u %u", t, k, x->bins, x->coded_ctx_bins,
              x->coded_bypass_bins, y->bins, y->coded_ctx_bins, y->coded_bypass_bins);
       block_bins += x->bins;
@@ -1968,6 +1969,31 @@ static void test_ts_frames(void) {
     EXPECT(ts_round_trip(p, &ts_blocks, &bins), "pinned shape round trip, seed %d", p[SCP_P_SEED]);
     EXPECT(p[SCP_P_TS] ? ts_blocks > before : ts_blocks == before, "ts blocks %ld with enable %d",
            ts_blocks - before, p[SCP_P_TS]);
+  }
+
+  printf("random frames with the enable and no flagged block\n");
+  for (round = 0; round < 60; round++) {
+    long before = ts_blocks;
+    random_params(p, 41200 + round);
+    p[SCP_P_TS] = 1;
+    if (p[SCP_P_BIT_DEPTH] == 16) p[SCP_P_BIT_DEPTH] = 15;
+    if (round % 4 == 3) p[SCP_P_SHAPE] = SCP_SHAPE_RUNS;
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "random frame with the enable, seed %d", p[SCP_P_SEED]);
+    EXPECT(ts_blocks == before, "unflagged frame coded %ld ts blocks", ts_blocks - before);
+  }
+
+  printf("full-scale edges at bit depth 15\n");
+  for (round = 0; round < 12; round++) {
+    long before = ts_blocks;
+    base_params(p, 41500 + round);
+    p[SCP_P_CASE] = SCP_CASE_TS_FULL;
+    p[SCP_P_QUANT] = round % 3;
+    p[SCP_P_QP] = round < 10 ? round % 5 : 63;
+    p[SCP_P_BLOCKS] = 12;
+    scp_model_set_option(SCP_OPT_RATE_CONTROL, 0);
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "full-scale round trip, seed %d", p[SCP_P_SEED]);
+    EXPECT(ts_blocks - before == 4 * 12, "%ld full-scale ts blocks", ts_blocks - before);
+    scp_model_set_option(SCP_OPT_RATE_CONTROL, 1);
   }
 
   printf("dense transform-skip frames\n");

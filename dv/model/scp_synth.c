@@ -82,6 +82,13 @@ static void plan_case(frame_plan *plan) {
     case SCP_CASE_DIR_SHORT:
       if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
       break;
+    case SCP_CASE_TS_FULL:
+      p[SCP_P_TS] = 1;
+      p[SCP_P_BIT_DEPTH] = 15;
+      p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+      p[SCP_P_TS_SHARE] = 100;
+      p[SCP_P_TS_CONTENT] = SCP_TS_CONTENT_EDGE;
+      break;
     case SCP_CASE_TS_64:
     case SCP_CASE_TS_OFF:
       if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
@@ -286,11 +293,17 @@ static void draw_overlay_samples(const int *p, scp_rng *rng, scp_block *blk) {
   int ws = 1 << blk->lws;
   int hs = 1 << blk->lhs;
   int kind = p[SCP_P_TS_CONTENT] ? p[SCP_P_TS_CONTENT] : 1 + (int)(scp_rng_next(rng) % 4);
-  int colors = kind == SCP_TS_CONTENT_FLAT ? 1 : kind == SCP_TS_CONTENT_GLYPH ? 2 + (int)(scp_rng_next(rng) % 3) : 2;
+  int colors = kind == SCP_TS_CONTENT_FLAT    ? 1
+               : kind == SCP_TS_CONTENT_GLYPH ? 2 + (int)(scp_rng_next(rng) % 3)
+                                              : 2;
   int32_t palette[4];
   int i;
 
   for (i = 0; i < colors; i++) palette[i] = draw_level(rng, amplitude);
+  if (p[SCP_P_CASE] == SCP_CASE_TS_FULL) {
+    palette[0] = SCP_LEVEL_MAX;
+    palette[1] = -SCP_LEVEL_MIN_NEG;
+  }
 
   if (kind == SCP_TS_CONTENT_FLAT) {
     for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)palette[0];
@@ -427,7 +440,8 @@ static uint64_t write_frame(frame_plan *plan) {
       int lw;
       int lh;
       int ts = 0;
-      int flagged = p[SCP_P_CASE] >= SCP_CASE_TS_64 && t == 0 && k == p[SCP_P_BLOCKS] / 2;
+      int flagged = (p[SCP_P_CASE] == SCP_CASE_TS_64 || p[SCP_P_CASE] == SCP_CASE_TS_OFF) && t == 0 &&
+                    k == p[SCP_P_BLOCKS] / 2;
 
       memset(blk, 0, sizeof(*blk));
       if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
@@ -441,7 +455,7 @@ static uint64_t write_frame(frame_plan *plan) {
         draw_shape(p, &rng, &lw, &lh);
       }
 
-      /* Flag one block of tile 0 against the header rules, with a 64 dimension or in a frame without the enable */
+      /* Flag one block of tile 0 against the header rules, by a 64 dimension or by a frame without the enable */
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_64) lw = 6;
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_OFF) {
         if (lw > SCP_TS_MAX_LOG2) lw = SCP_TS_MAX_LOG2;
