@@ -95,8 +95,8 @@ module scp_deq
   logic gamma;
   logic [ShiftW-1:0] shift;
 
-  // A transform-skip block takes equation (5): the QP floor, weight 16, gamma 0, b = 10 and no
-  // TCQ
+  // Reconstruct a transform-skip block by equation (5), with the QP floor, weight 16, gamma 0,
+  // b = 10 and no TCQ
   assign ts  = in_hdr_i.hdr.ts;
   assign tcq = (cfg_i.quant == QUANT_TCQ) && !ts;
 

@@ -174,7 +174,7 @@ module scp_sdh
   end
 
   assign last_group = (a_body_q.kind == TQ_ITEM_GROUP) && (a_group_q == a_body_q.meta.last_group);
-  // Transform-skip groups pass unchanged
+  // Pass transform-skip groups unchanged
   assign hide = (cfg_i.quant == QUANT_SDH) && (a_body_q.kind == TQ_ITEM_GROUP) && (|nonzero)
       && (last - first > 4'd3) && !a_body_q.meta.hdr.ts;
   assign fix = hide && (parity != level_neg[first]);

@@ -136,7 +136,7 @@ module scp_tcq_lanes
     end
   end
 
-  // Transform-skip tokens carry no trellis step
+  // Mark transform-skip tokens, which carry no trellis step
   logic t2_flat_q;
   logic t3_flat_q;
   logic t4_flat_q;

@@ -109,7 +109,8 @@ module scp_tcq_prep
   assign qs = step_size(gamma, phase);
   assign shift9 = 6'(7'd32 + 7'(period) - 7'(bit_depth_i) - 7'(beta));
 
-  // Transform skip: flat weight, gamma 0 and shift 26 + p, with the QP raised to the floor
+  // Scale transform-skip blocks with the flat weight, gamma 0 and shift 26 + p, from the QP
+  // raised to the floor
   assign floor_qp = (qp_i < QP_W'(TS_QP_FLOOR));
   assign ts_period = floor_qp ? 4'(TS_QP_FLOOR / 6) : period;
   assign ts_phase = floor_qp ? 3'(TS_QP_FLOOR % 6) : phase;

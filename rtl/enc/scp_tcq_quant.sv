@@ -440,7 +440,7 @@ module scp_tcq_quant
 
   assign out_pop = item_valid_o && item_ready_i;
 
-  // Only trellis blocks take survivor space
+  // Take survivor words for trellis blocks only
   assign trellis_take_o = tcq_i && take_coded && !rec_hdr_i.ts;
 
   // Performance counts
