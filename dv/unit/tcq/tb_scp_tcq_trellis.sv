@@ -913,7 +913,9 @@ module tb_scp_tcq_trellis;
     block_t blocks[$];
     quant_e modes[3] = '{QuantTcq, QUANT_SDH, QUANT_UNIFORM};
     for (int k = 0; k < 10; k++) blocks.push_back(dense_block());
-    for (int k = 0; k < 8; k++) blocks.push_back(ts_block((k % 3 == 0) ? STYLE_SPARSE : STYLE_DENSE));
+    for (int k = 0; k < 8; k++) begin
+      blocks.push_back(ts_block((k % 3 == 0) ? STYLE_SPARSE : STYLE_DENSE));
+    end
     run_blocks("transform skip after trellis blocks", blocks, 22, 10, QuantTcq);
     blocks.delete();
     for (int k = 0; k < 30; k++) begin
@@ -1056,6 +1058,42 @@ module tb_scp_tcq_trellis;
     release_delay = 10;
     load_weights(1);
     transform_skip_cases();
+
+    // Dense transform-skip blocks in a TCQ tile, alone and between trellis blocks
+    $display("measuring throughput on dense transform-skip blocks");
+    load_weights(0);
+    meta_stall_percent = 0;
+    gap_percent = 0;
+    retire_delay = 1;
+    release_delay = 1;
+    for (int mixed = 0; mixed < 2; mixed++) begin
+      block_t blocks[$];
+      blocks.delete();
+      coef_count = 0;
+      eligible_count = 0;
+      for (int k = 0; k < 120; k++) begin
+        block_t blk;
+        blk = dense_block();
+        if (!mixed || k % 2 == 0) begin
+          if (blk.lw > 5) blk.lw = 5;
+          if (blk.lh > 5) blk.lh = 5;
+          blk.ts = 1'b1;
+        end
+        blocks.push_back(blk);
+      end
+      run_blocks(mixed ? "transform-skip throughput between trellis blocks"
+                 : "transform-skip throughput", blocks, 4, 10, QuantTcq);
+      $display("%s: %0d coefficients in %0d eligible cycles, %.3f a cycle",
+               mixed ? "transform skip between trellis blocks" : "transform skip alone",
+               coef_count, eligible_count, real'(coef_count) / real'(eligible_count));
+      if (!mixed) begin
+        checks++;
+        if (real'(coef_count) < MinRate * real'(eligible_count)) begin
+          $error("transform-skip throughput below %.2f coefficients a cycle", MinRate);
+          failures++;
+        end
+      end
+    end
 
     $display("lone-coefficient blocks: %0d, uncoded groups below the last: %0d", lone_levels,
              zero_groups);
