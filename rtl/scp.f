@@ -31,6 +31,7 @@ rtl/enc/scp_bin_header.sv
 rtl/enc/scp_bin_pass.sv
 rtl/enc/scp_bin_prep.sv
 rtl/enc/scp_bin_report.sv
+rtl/enc/scp_bin_ts.sv
 rtl/enc/scp_ctx.sv
 rtl/enc/scp_rc.sv
 rtl/enc/scp_sdh.sv

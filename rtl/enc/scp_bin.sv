@@ -52,7 +52,7 @@ module scp_bin
   logic item_flush_d;
   logic item_end_block_d;
   logic item_rice_d;
-  logic [15:0] item_value_d;
+  logic [16:0] item_value_d;
   logic [4:0] item_length_d;
   logic [1:0] item_rice_m_d;
 
@@ -82,6 +82,7 @@ module scp_bin
   logic record_valid;
   logic record_pop;
   logic [GROUP_IDX_W-1:0] record_group;
+  logic record_final;
   logic record_flag;
   logic record_cgf_inc;
   logic record_last_group;
@@ -95,6 +96,10 @@ module scp_bin
   logic [15:0][4:0] record_gtx_off;
   logic [15:0] record_sign_code;
   logic [4:0] record_sign_len;
+  logic [15:0] record_neg;
+  logic [1:0] record_ts_cgf_inc;
+  logic [15:0][1:0] record_ts_u;
+  logic [15:0][1:0] record_ts_v;
 
   scp_bin_prep u_prep (
       .clk_i               (clk_i),
@@ -114,9 +119,11 @@ module scp_bin
       .cg_flags_i          (block.cg_flags),
       .chroma_i            (chroma),
       .hide_signs_i        (cfg_i.quant == QUANT_SDH),
+      .ts_i                (block.hdr.ts),
       .record_valid_o      (record_valid),
       .record_ready_i      (record_pop),
       .record_group_o      (record_group),
+      .record_final_o      (record_final),
       .record_flag_o       (record_flag),
       .record_cgf_inc_o    (record_cgf_inc),
       .record_last_group_o (record_last_group),
@@ -129,7 +136,11 @@ module scp_bin
       .record_sig_off_o    (record_sig_off),
       .record_gtx_off_o    (record_gtx_off),
       .record_sign_code_o  (record_sign_code),
-      .record_sign_len_o   (record_sign_len)
+      .record_sign_len_o   (record_sign_len),
+      .record_neg_o        (record_neg),
+      .record_ts_cgf_inc_o (record_ts_cgf_inc),
+      .record_ts_u_o       (record_ts_u),
+      .record_ts_v_o       (record_ts_v)
   );
 
   // Residual state
@@ -196,6 +207,7 @@ module scp_bin
       .rst_ni           (rst_ni),
       .tile_start_i     (tile_start_i),
       .tile_job_i       (tile_job_i),
+      .ts_en_i          (cfg_i.ts_en),
       .meta_valid_i     (meta_valid_i),
       .meta_ready_o     (meta_ready_o),
       .meta_i           (meta_i),
@@ -219,6 +231,34 @@ module scp_bin
       .item_o           (header_item),
       .state_o          (header_state),
       .raw_byte_o       (raw_byte_o)
+  );
+
+  // Transform-skip residual passes
+  bin_ts_item_t ts_item;
+  bin_state_e ts_state;
+  logic ts_record_pop;
+
+  scp_bin_ts #(
+      .BUDGET_W(BudgetW)
+  ) u_ts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (prep_start_q),
+      .budget_i        (budget),
+      .state_i         (state_q),
+      .item_free_i     (item_free),
+      .chroma_i        (chroma),
+      .record_valid_i  (record_valid),
+      .record_final_i  (record_final),
+      .record_flag_i   (record_flag),
+      .record_cgf_inc_i(record_ts_cgf_inc),
+      .record_abs_i    (record_abs),
+      .record_neg_i    (record_neg),
+      .record_u_i      (record_ts_u),
+      .record_v_i      (record_ts_v),
+      .item_o          (ts_item),
+      .state_o         (ts_state),
+      .record_pop_o    (ts_record_pop)
   );
 
   // Sequencer
@@ -281,15 +321,28 @@ module scp_bin
       end
 
       // Block header
-      StTail, StShape, StQp, StCbf, StLastX, StLastY: begin
+      StTail, StShape, StQp, StCbf, StTsFlag, StLastX, StLastY: begin
         emit = item_free;
         item_ctx_valid_d = header_item.ctx_valid;
         item_ctx_idx_d = header_item.ctx_idx;
         item_ctx_bin_d = header_item.ctx_bin;
         item_term_valid_d = header_item.term_valid;
-        item_value_d = header_item.value;
+        item_value_d = 17'(header_item.value);
         item_length_d = header_item.length;
         state_d = header_state;
+      end
+
+      // Transform-skip groups
+      StTsGroup, StTsPass1, StTsPass2, StTsPass3, StTsBypass: begin
+        emit = ts_item.valid;
+        item_ctx_valid_d = ts_item.ctx_valid;
+        item_ctx_idx_d = ts_item.ctx_idx;
+        item_ctx_bin_d = ts_item.ctx_bin;
+        item_rice_d = ts_item.rice;
+        item_value_d = ts_item.value;
+        item_rice_m_d = ts_item.rice_m;
+        record_pop = ts_record_pop;
+        state_d = ts_state;
       end
 
       // Group start: coded-group flag and the choice of pass
@@ -369,7 +422,7 @@ module scp_bin
       StPass2: begin
         emit = item_free;
         item_rice_d = 1'b1;
-        item_value_d = pass2_value;
+        item_value_d = 17'(pass2_value);
         item_rice_m_d = pass2_rice;
         if (emit) begin
           pass2_mask_d = pass2_rest;
@@ -384,7 +437,7 @@ module scp_bin
       StPass3: begin
         emit = item_free;
         item_rice_d = 1'b1;
-        item_value_d = 16'(pass3_value);
+        item_value_d = 17'(pass3_value);
         item_rice_m_d = pass3_rice;
         if (emit) begin
           if (tcq_on) begin
@@ -401,7 +454,7 @@ module scp_bin
       // Pass 4: signs
       StSigns: begin
         emit = item_free;
-        item_value_d = record_sign_code;
+        item_value_d = 17'(record_sign_code);
         item_length_d = record_sign_len;
         if (emit) begin
           state_d = StGroup;
@@ -441,7 +494,7 @@ module scp_bin
       // Drop the levels of an escaped block so that its pool words are freed
       StRawDrain: begin
         record_pop = record_valid;
-        if (record_valid && record_group == '0) begin
+        if (record_valid && record_final) begin
           state_d = StRaw;
         end
       end
@@ -475,7 +528,7 @@ module scp_bin
     endcase
 
     // The last group of a coded block closes it
-    if (record_pop && record_group == '0 && state_q != StRawDrain) begin
+    if (record_pop && record_final && state_q != StRawDrain) begin
       state_d = StBlockEnd;
     end
   end
@@ -557,8 +610,8 @@ module scp_bin
       .pkt_o            (pkt_o)
   );
 
-  // Only the quantizer mode is read here. The block stage codes the header fields, and the cap
-  // check reads the bound at the head.
+  // Only the quantizer mode and the transform-skip enable are read here. The block stage codes
+  // the header fields, and the cap check reads the bound at the head.
   logic unused_fields;
   assign unused_fields = ^{cfg_i, record_nonzero, block.wbound, block.no_block, block.status,
                            block.hdr, block.qp};

@@ -10,6 +10,7 @@ module scp_bin_block
     input  logic                          rst_ni,
     input  logic                          tile_start_i,
     input  tile_job_t                     tile_job_i,
+    input  logic                          ts_en_i,
     input  logic                          meta_valid_i,
     output logic                          meta_ready_o,
     input  block_meta_t                   meta_i,
@@ -76,12 +77,14 @@ module scp_bin_block
   logic [2:0] stored_w_log2;
   logic [2:0] stored_h_log2;
   logic chroma;
+  logic ts_allowed;
 
   assign width_log2 = block_q.hdr.log2w;
   assign height_log2 = block_q.hdr.log2h;
   assign stored_w_log2 = min_stored(width_log2);
   assign stored_h_log2 = min_stored(height_log2);
   assign chroma = (block_q.hdr.comp != COMP_Y);
+  assign ts_allowed = ts_en_i && ts_shape_ok(width_log2, height_log2);
   assign budget_o = BUDGET_W'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
 
   assign block_o = block_q;
@@ -187,7 +190,16 @@ module scp_bin_block
         item_o.ctx_bin = block_q.cbf;
         prefix_bin_d = '0;
         if (item_free_i) begin
-          state_o = block_q.cbf ? StLastX : StBlockEnd;
+          state_o = !block_q.cbf ? StBlockEnd : ts_allowed ? StTsFlag : StLastX;
+        end
+      end
+
+      StTsFlag: begin
+        item_o.ctx_valid = 1'b1;
+        item_o.ctx_idx   = CTX_IDX_W'(CTX_TS_FLAG) + CTX_IDX_W'(chroma);
+        item_o.ctx_bin   = block_q.hdr.ts;
+        if (item_free_i) begin
+          state_o = block_q.hdr.ts ? StTsGroup : StLastX;
         end
       end
 
@@ -259,5 +271,6 @@ module scp_bin_block
   `SCP_ASSERT(pop_with_head, head_pop_i |-> meta_valid)
   `SCP_ASSERT(start_with_head, block_start_i |-> meta_valid)
   `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
+  `SCP_ASSERT(ts_only_where_allowed, state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed)
 
 endmodule

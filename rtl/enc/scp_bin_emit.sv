@@ -15,7 +15,7 @@ module scp_bin_emit
     input  logic                     item_flush_i,
     input  logic                     item_end_block_i,
     input  logic                     item_rice_i,
-    input  logic     [         15:0] item_value_i,
+    input  logic     [         16:0] item_value_i,
     input  logic     [          4:0] item_length_i,
     input  logic     [          1:0] item_rice_m_i,
     output logic                     pkt_valid_o,
@@ -25,7 +25,8 @@ module scp_bin_emit
 
   `include "scp_assert.svh"
 
-  // The longest Rice codeword is 34 bins (a level of 32768 with m = 0)
+  // The longest Rice codeword is 34 bins (a level of 32768 with m = 0, or a
+  // transform-skip level of 32768 with its sign)
   localparam int unsigned CodeW = 40;
   localparam int unsigned CodeLenW = 6;
 
@@ -66,7 +67,7 @@ module scp_bin_emit
   logic item_flush_q;
   logic item_end_block_q;
   logic item_rice_q;
-  logic [15:0] item_value_q;
+  logic [16:0] item_value_q;
   logic [4:0] item_length_q;
   logic [1:0] item_rice_m_q;
   logic split_ready;
@@ -112,9 +113,9 @@ module scp_bin_emit
   logic [2:0] rice_k;
 
   always_comb begin
-    rice_prefix = 17'(item_value_q) >> item_rice_m_q;
+    rice_prefix = item_value_q >> item_rice_m_q;
     rice_k = 3'(item_rice_m_q) + 3'd1;
-    escape = 17'(item_value_q) - (17'd6 << item_rice_m_q);
+    escape = item_value_q - (17'd6 << item_rice_m_q);
     escape_top = (escape >> rice_k) + 17'd1;
     escape_ones = '0;
     for (int b = 1; b < 17; b++) begin
@@ -133,12 +134,12 @@ module scp_bin_emit
     split.flush = item_flush_q;
     split.end_block = item_end_block_q;
     if (!item_rice_q) begin
-      split.suffix = 17'(item_value_q);
+      split.suffix = item_value_q;
       split.suffix_len = CodeLenW'(item_length_q);
     end else if (rice_prefix < 17'd6) begin
       split.ones = CodeLenW'(rice_prefix);
       split.zero = 1'b1;
-      split.suffix = 17'(item_value_q) & ((17'd1 << item_rice_m_q) - 17'd1);
+      split.suffix = item_value_q & ((17'd1 << item_rice_m_q) - 17'd1);
       split.suffix_len = CodeLenW'(item_rice_m_q);
     end else begin
       split.ones = CodeLenW'(6) + CodeLenW'(escape_ones);

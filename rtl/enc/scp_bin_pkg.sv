@@ -24,7 +24,13 @@ package scp_bin_pkg;
     StEscape,
     StRawDrain,
     StRaw,
-    StRawMeta
+    StRawMeta,
+    StTsFlag,
+    StTsGroup,
+    StTsPass1,
+    StTsPass2,
+    StTsPass3,
+    StTsBypass
   } bin_state_e;
 
   // Item of a block header state, towards the binarizer
@@ -36,5 +42,24 @@ package scp_bin_pkg;
     logic [15:0]          value;
     logic [4:0]           length;
   } bin_head_item_t;
+
+  // Item of a transform-skip residual state
+  typedef struct packed {
+    logic                 valid;
+    logic                 ctx_valid;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+    logic                 ctx_bin;
+    logic                 rice;
+    logic [16:0]          value;
+    logic [1:0]           rice_m;
+  } bin_ts_item_t;
+
+  // Pool word of group g of a transform-skip block, counted from the block base
+  localparam bit TS_POOL_ASCENDING = 1'b1;
+
+  function automatic logic [GROUP_IDX_W-1:0] ts_pool_offset(input logic [GROUP_IDX_W-1:0] group,
+                                                            input logic [GROUP_IDX_W-1:0] last);
+    return TS_POOL_ASCENDING ? group : last - group;
+  endfunction
 
 endpackage

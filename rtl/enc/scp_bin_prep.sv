@@ -2,6 +2,7 @@
 
 module scp_bin_prep
   import scp_pkg::*;
+  import scp_bin_pkg::*;
 (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -20,9 +21,11 @@ module scp_bin_prep
     input  logic     [ MAX_GROUPS-1:0]              cg_flags_i,
     input  logic                                    chroma_i,
     input  logic                                    hide_signs_i,
+    input  logic                                    ts_i,
     output logic                                    record_valid_o,
     input  logic                                    record_ready_i,
     output logic     [GROUP_IDX_W-1:0]              record_group_o,
+    output logic                                    record_final_o,
     output logic                                    record_flag_o,
     output logic                                    record_cgf_inc_o,
     output logic                                    record_last_group_o,
@@ -35,7 +38,11 @@ module scp_bin_prep
     output logic     [           15:0][        3:0] record_sig_off_o,
     output logic     [           15:0][        4:0] record_gtx_off_o,
     output logic     [           15:0]              record_sign_code_o,
-    output logic     [            4:0]              record_sign_len_o
+    output logic     [            4:0]              record_sign_len_o,
+    output logic     [           15:0]              record_neg_o,
+    output logic     [            1:0]              record_ts_cgf_inc_o,
+    output logic     [           15:0][        1:0] record_ts_u_o,
+    output logic     [           15:0][        1:0] record_ts_v_o
 );
 
   `include "scp_assert.svh"
@@ -80,6 +87,15 @@ module scp_bin_prep
     logic [2:0] tag;
     cell_t value;
   } corner_t;
+
+  // Edge of a transform-skip group: signs and nonzero flags of one column or row
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] tag;
+    logic       flag;
+    logic [3:0] nonzero;
+    logic [3:0] neg;
+  } ts_edge_t;
 
   function automatic cell_t cell_of(input logic [LEVEL_W-1:0] magnitude);
     cell_t c;
@@ -133,14 +149,22 @@ module scp_bin_prep
   logic [3:0] prev_diag;
   logic [2:0] prev_x;
   logic [2:0] prev_y;
+  logic [3:0] next_diag;
+  logic [2:0] fwd_x;
+  logic [2:0] fwd_y;
+  logic [GROUP_IDX_W-1:0] groups_last;
+  logic [GROUP_IDX_W-1:0] walk_end;
   logic s1_valid_q;
   logic s1_advance;
   logic walk_advance;
 
   assign groups_w_last = (3'd1 << groups_w_log2_i) - 3'd1;
   assign groups_h_last = (3'd1 << groups_h_log2_i) - 3'd1;
+  assign groups_last = GROUP_IDX_W'((7'd1 << (3'(groups_w_log2_i) + 3'(groups_h_log2_i))) - 7'd1);
+  assign walk_end = ts_i ? groups_last : '0;
   assign walk_diag = 4'(walk_x_q) + 4'(walk_y_q);
   assign prev_diag = walk_diag - 4'd1;
+  assign next_diag = walk_diag + 4'd1;
 
   // Step back one place in the diagonal scan of the group array
   always_comb begin
@@ -153,9 +177,21 @@ module scp_bin_prep
     end
   end
 
+  // Step on one place, for the ascending order of transform-skip groups
+  always_comb begin
+    if (walk_y_q != '0 && walk_x_q != groups_w_last) begin
+      fwd_x = walk_x_q + 3'd1;
+      fwd_y = walk_y_q - 3'd1;
+    end else begin
+      fwd_x = (next_diag > 4'(groups_h_last)) ? 3'(next_diag - 4'(groups_h_last)) : 3'd0;
+      fwd_y = 3'(next_diag - 4'(fwd_x));
+    end
+  end
+
   assign walk_advance = walk_q && (!s1_valid_q || s1_advance);
   assign pool_re = walk_advance;
-  assign pool_raddr = base_i + POOL_ADDR_W'(last_group_i - walk_group_q);
+  assign pool_raddr = base_i + POOL_ADDR_W'(ts_i ? ts_pool_offset(walk_group_q, groups_last) :
+                                                   last_group_i - walk_group_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,14 +201,14 @@ module scp_bin_prep
       walk_y_q <= '0;
     end else if (start_i) begin
       walk_q <= 1'b1;
-      walk_group_q <= last_group_i;
-      walk_x_q <= 3'(last_x_i >> 2);
-      walk_y_q <= 3'(last_y_i >> 2);
+      walk_group_q <= ts_i ? '0 : last_group_i;
+      walk_x_q <= ts_i ? '0 : 3'(last_x_i >> 2);
+      walk_y_q <= ts_i ? '0 : 3'(last_y_i >> 2);
     end else if (walk_advance) begin
-      walk_q <= (walk_group_q != '0);
-      walk_group_q <= walk_group_q - 1'b1;
-      walk_x_q <= prev_x;
-      walk_y_q <= prev_y;
+      walk_q <= (walk_group_q != walk_end);
+      walk_group_q <= ts_i ? walk_group_q + 1'b1 : walk_group_q - 1'b1;
+      walk_x_q <= ts_i ? fwd_x : prev_x;
+      walk_y_q <= ts_i ? fwd_y : prev_y;
     end
   end
 
@@ -204,8 +240,10 @@ module scp_bin_prep
   corner_t [7:0] corner_q;
   logic [15:0][LEVEL_W-1:0] s1_abs;
   logic [15:0] s1_neg;
+  logic [15:0] s1_nonzero;
   cell_t [15:0] s1_cells;
   logic s1_flag;
+  logic s1_final;
   edge_t right;
   edge_t below;
   cell_t below_right;
@@ -220,10 +258,16 @@ module scp_bin_prep
       logic [LEVEL_W-1:0] level;
       level = pool_rdata[r*LEVEL_W+:LEVEL_W];
       s1_neg[r] = level[LEVEL_W-1];
+      s1_nonzero[r] = (level != '0);
       s1_abs[r] = level[LEVEL_W-1] ? LEVEL_W'(-level) : level;
       s1_cells[r] = cell_of(s1_abs[r]);
     end
-    s1_flag = (s1_group_q == last_group_i) || (s1_group_q == '0) || cg_flags_i[s1_group_q];
+    if (ts_i) begin
+      s1_flag = (s1_nonzero != '0);
+    end else begin
+      s1_flag = (s1_group_q == last_group_i) || (s1_group_q == '0) || cg_flags_i[s1_group_q];
+    end
+    s1_final = (s1_group_q == walk_end);
 
     // Keep a neighbour only when it is the group next to this one
     right   = '0;
@@ -244,8 +288,53 @@ module scp_bin_prep
     end
   end
 
+  // Left and above edges of a transform-skip group. In the ascending order the
+  // newest group of its group row is the left neighbour, and the newest of its
+  // group column the one above.
+  ts_edge_t [7:0] ts_left_q;
+  ts_edge_t [7:0] ts_above_q;
+  ts_edge_t ts_left;
+  ts_edge_t ts_above;
+
+  always_comb begin
+    ts_left = '0;
+    if (s1_x_q != '0) begin
+      ts_left = ts_left_q[s1_y_q];
+    end
+    ts_above = '0;
+    if (s1_y_q != '0) begin
+      ts_above = ts_above_q[s1_x_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_left_q  <= '0;
+      ts_above_q <= '0;
+    end else if (start_i) begin
+      for (int i = 0; i < 8; i++) begin
+        ts_left_q[i].valid  <= 1'b0;
+        ts_above_q[i].valid <= 1'b0;
+      end
+    end else if (s1_valid_q && s1_advance && ts_i) begin
+      ts_left_q[s1_y_q].valid <= 1'b1;
+      ts_left_q[s1_y_q].tag <= s1_x_q;
+      ts_left_q[s1_y_q].flag <= s1_flag;
+      ts_above_q[s1_x_q].valid <= 1'b1;
+      ts_above_q[s1_x_q].tag <= s1_y_q;
+      ts_above_q[s1_x_q].flag <= s1_flag;
+      for (int i = 0; i < 4; i++) begin
+        ts_left_q[s1_y_q].nonzero[i] <= s1_nonzero[4*i+3];
+        ts_left_q[s1_y_q].neg[i] <= s1_neg[4*i+3];
+        ts_above_q[s1_x_q].nonzero[i] <= s1_nonzero[12+i];
+        ts_above_q[s1_x_q].neg[i] <= s1_neg[12+i];
+      end
+    end
+  end
+
   logic unused_edge_tags;
-  assign unused_edge_tags = ^{right.valid, right.tag, below.valid, below.tag};
+  assign unused_edge_tags = ^{right.valid, right.tag, below.valid, below.tag, ts_left.valid,
+                              ts_left.tag, ts_above.valid, ts_above.tag};
 
   // Record the edges of this group for the groups coded after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,12 +378,12 @@ module scp_bin_prep
     if (!rst_ni) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= s1_valid_q && s1_advance && (s1_group_q == '0);
+      release_q <= s1_valid_q && s1_advance && s1_final;
     end
   end
 
   assign pool_release_valid_o = release_q;
-  assign pool_release_words_o = (POOL_ADDR_W + 1)'(last_group_i) + 1'b1;
+  assign pool_release_words_o = (POOL_ADDR_W + 1)'(ts_i ? groups_last : last_group_i) + 1'b1;
 
   // Stage 2: neighbourhood of 6x6 cells around the group
   logic s2_valid_q;
@@ -306,6 +395,11 @@ module scp_bin_prep
   logic s2_cgf_inc_q;
   logic [15:0][LEVEL_W-1:0] s2_abs_q;
   logic [15:0] s2_neg_q;
+  logic [15:0] s2_nonzero_q;
+  logic s2_final_q;
+  ts_edge_t s2_ts_left_q;
+  ts_edge_t s2_ts_above_q;
+  logic [1:0] s2_ts_cgf_inc_q;
   cell_t [5:0][5:0] area_q;
 
   assign s1_advance = !s2_valid_q || s2_advance;
@@ -320,6 +414,11 @@ module scp_bin_prep
       s2_cgf_inc_q <= 1'b0;
       s2_abs_q <= '0;
       s2_neg_q <= '0;
+      s2_nonzero_q <= '0;
+      s2_final_q <= 1'b0;
+      s2_ts_left_q <= '0;
+      s2_ts_above_q <= '0;
+      s2_ts_cgf_inc_q <= '0;
       area_q <= '0;
     end else if (start_i) begin
       s2_valid_q <= 1'b0;
@@ -333,6 +432,11 @@ module scp_bin_prep
         s2_cgf_inc_q <= right.flag || below.flag;
         s2_abs_q <= s1_abs;
         s2_neg_q <= s1_neg;
+        s2_nonzero_q <= s1_nonzero;
+        s2_final_q <= s1_final;
+        s2_ts_left_q <= ts_left;
+        s2_ts_above_q <= ts_above;
+        s2_ts_cgf_inc_q <= 2'(ts_left.flag) + 2'(ts_above.flag);
         area_q <= '0;
         for (int row = 0; row < 4; row++) begin
           for (int col = 0; col < 4; col++) begin
@@ -447,6 +551,51 @@ module scp_bin_prep
     end
   end
 
+  // Transform-skip contexts from the left and above neighbours
+  logic [15:0][1:0] ts_u;
+  logic [15:0][1:0] ts_v;
+
+  always_comb begin
+    for (int n = 0; n < 16; n++) begin
+      int px;
+      int py;
+      logic left_nz;
+      logic left_neg;
+      logic above_nz;
+      logic above_neg;
+      px = int'(RasterOfScan[n][1:0]);
+      py = int'(RasterOfScan[n][3:2]);
+      if (px != 0) begin
+        left_nz  = s2_nonzero_q[4*py+px-1];
+        left_neg = s2_neg_q[4*py+px-1];
+      end else begin
+        left_nz  = s2_ts_left_q.nonzero[py];
+        left_neg = s2_ts_left_q.neg[py];
+      end
+      if (py != 0) begin
+        above_nz  = s2_nonzero_q[4*(py-1)+px];
+        above_neg = s2_neg_q[4*(py-1)+px];
+      end else begin
+        above_nz  = s2_ts_above_q.nonzero[px];
+        above_neg = s2_ts_above_q.neg[px];
+      end
+      ts_u[n] = 2'(left_nz) + 2'(above_nz);
+      if (!left_nz && !above_nz) begin
+        ts_v[n] = 2'd0;
+      end else if (left_nz && above_nz && (left_neg != above_neg)) begin
+        ts_v[n] = 2'd0;
+      end else if (!(left_nz && left_neg) && !(above_nz && above_neg)) begin
+        ts_v[n] = 2'd1;
+      end else begin
+        ts_v[n] = 2'd2;
+      end
+    end
+  end
+
+  logic unused_s2_edge;
+  assign unused_s2_edge = ^{s2_ts_left_q.valid, s2_ts_left_q.tag, s2_ts_left_q.flag,
+                            s2_ts_above_q.valid, s2_ts_above_q.tag, s2_ts_above_q.flag};
+
   // Group record
   logic record_valid_q;
 
@@ -456,6 +605,7 @@ module scp_bin_prep
     if (!rst_ni) begin
       record_valid_q <= 1'b0;
       record_group_o <= '0;
+      record_final_o <= 1'b0;
       record_flag_o <= 1'b0;
       record_cgf_inc_o <= 1'b0;
       record_last_group_o <= 1'b0;
@@ -469,12 +619,17 @@ module scp_bin_prep
       record_gtx_off_o <= '0;
       record_sign_code_o <= '0;
       record_sign_len_o <= '0;
+      record_neg_o <= '0;
+      record_ts_cgf_inc_o <= '0;
+      record_ts_u_o <= '0;
+      record_ts_v_o <= '0;
     end else if (start_i) begin
       record_valid_q <= 1'b0;
     end else if (s2_advance) begin
       record_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         record_group_o <= s2_group_q;
+        record_final_o <= s2_final_q;
         record_flag_o <= s2_flag_q;
         record_cgf_inc_o <= s2_cgf_inc_q;
         record_last_group_o <= last_group;
@@ -488,6 +643,10 @@ module scp_bin_prep
         record_gtx_off_o <= gtx_off;
         record_sign_code_o <= sign_code;
         record_sign_len_o <= sign_len;
+        record_neg_o <= neg_scan;
+        record_ts_cgf_inc_o <= s2_ts_cgf_inc_q;
+        record_ts_u_o <= ts_u;
+        record_ts_v_o <= ts_v;
       end
     end
   end
@@ -498,7 +657,18 @@ module scp_bin_prep
   `SCP_ASSERT(walk_in_block, walk_q |-> (walk_x_q <= groups_w_last) && (walk_y_q <= groups_h_last))
   `SCP_ASSERT(uncoded_group_zero, s2_valid_q && !s2_flag_q |-> (s2_abs_q == '0))
   `SCP_ASSERT(walk_ends_at_origin,
-              walk_advance && (walk_group_q == '0) |-> (walk_x_q == '0) && (walk_y_q == '0))
+              walk_advance && !ts_i && (walk_group_q == '0) |-> (walk_x_q == '0) && (walk_y_q == '0))
+  `SCP_ASSERT(ts_walk_ends_at_corner,
+              walk_advance && ts_i && (walk_group_q == groups_last)
+              |-> (walk_x_q == groups_w_last) && (walk_y_q == groups_h_last))
+  `SCP_ASSERT(ts_left_edge_adjacent,
+              s1_valid_q && ts_i && (s1_x_q != '0)
+              |-> ts_left_q[s1_y_q].valid && (ts_left_q[s1_y_q].tag == s1_x_q - 3'd1))
+  `SCP_ASSERT(ts_above_edge_adjacent,
+              s1_valid_q && ts_i && (s1_y_q != '0)
+              |-> ts_above_q[s1_x_q].valid && (ts_above_q[s1_x_q].tag == s1_y_q - 3'd1))
+  `SCP_COVER(ts_left_from_far_group,
+             s1_valid_q && ts_i && (s1_x_q != '0) && (s1_y_q != '0) && ts_left_q[s1_y_q].nonzero != '0)
   `SCP_COVER(corner_used, s1_valid_q && corner_q[next_y].valid && corner_q[next_y].tag == next_x)
 
 endmodule
