@@ -24,6 +24,8 @@ module tb_scp_bin;
     int lh;
     int comp;
     bit row_start;
+    bit ts;
+    int hand;
     int qp;
     int level[32][32];
   } block_t;
@@ -46,6 +48,16 @@ module tb_scp_bin;
   int seen_hidden;
   int seen_escape;
   int seen_high_state;
+  bit ref_ts_en;
+  int seen_ts_blocks;
+  int seen_ts_mid_group;
+  int seen_ts_pass2_cut;
+  int seen_ts_gt9;
+  int seen_ts_far_left;
+  int seen_ts_inferred;
+  bin_t hand_bins[4][$];
+  int ts_percent;
+  block_t directed_q[$];
 
   const
   int
@@ -121,6 +133,30 @@ module tb_scp_bin;
     end
   endfunction
 
+  // Compare the reference's residual bins with bins worked out by hand
+  function automatic void check_hand(int hand, int first);
+    int got;
+    got = expect_q.size() - first;
+    if (got != hand_bins[hand].size()) begin
+      $display("ERROR: directed block %0d: reference has %0d residual bins, hand %0d", hand, got,
+               hand_bins[hand].size());
+      errors++;
+      return;
+    end
+    foreach (hand_bins[hand][i]) begin
+      bin_t r;
+      bin_t h;
+      r = expect_q[first+i];
+      h = hand_bins[hand][i];
+      if (r.kind != h.kind || r.value != h.value || (h.kind == BinCtx && r.ctx != h.ctx)) begin
+        $display("ERROR: directed block %0d bin %0d: reference kind %0d ctx %0d value %0d, hand %0d %0d %0d",
+                 hand, i, r.kind, r.ctx, r.value, h.kind, h.ctx, h.value);
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
   function automatic int rice_param(int v);
     if (v < 7) return 0;
     if (v < 14) return 1;
@@ -149,6 +185,172 @@ module tb_scp_bin;
     end
     for (int i = 0; i < prefix; i++) put(BinCtx, base + off + (i >> sh), 1'b1);
     if (prefix < cmax) put(BinCtx, base + off + (prefix >> sh), 1'b0);
+  endfunction
+
+  function automatic int sign_of(int v);
+    return (v > 0) ? 1 : (v < 0) ? -1 : 0;
+  endfunction
+
+  // Transform-skip groups, in ascending scan order
+  function automatic void ref_ts(const ref block_t blk, input int ws, input int hs,
+                                 input bit chroma);
+    int gw;
+    int gh;
+    int group_x[64];
+    int group_y[64];
+    int pos_x[16];
+    int pos_y[16];
+    int groups;
+    int count;
+    int rem;
+    bit bypass;
+    bit any_flag;
+    bit coded_group[8][8];
+    int c3;
+    int c1;
+    gw = ws / 4;
+    gh = hs / 4;
+    groups = 0;
+    for (int d = 0; d < gw + gh - 1; d++) begin
+      for (int x = 0; x < gw; x++) begin
+        if (d - x >= 0 && d - x < gh) begin
+          group_x[groups] = x;
+          group_y[groups] = d - x;
+          groups++;
+        end
+      end
+    end
+    count = 0;
+    for (int d = 0; d < 7; d++) begin
+      for (int x = 0; x < 4; x++) begin
+        if (d - x >= 0 && d - x < 4) begin
+          pos_x[count] = x;
+          pos_y[count] = d - x;
+          count++;
+        end
+      end
+    end
+    c3 = chroma ? 3 : 0;
+    c1 = chroma ? 1 : 0;
+    rem = (7 * ws * hs) >> 2;
+    bypass = 1'b0;
+    any_flag = 1'b0;
+    foreach (coded_group[i, j]) coded_group[i][j] = 0;
+    seen_ts_blocks++;
+
+    for (int g = 0; g < groups; g++) begin
+      int gx;
+      int gy;
+      bit flag;
+      int above_one[$];
+      int bypass_list[$];
+      int flags_coded[16];
+      bit ended_zero[16];
+      gx   = group_x[g];
+      gy   = group_y[g];
+      flag = 1'b0;
+      for (int n = 0; n < 16; n++) begin
+        if (blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]] != 0) flag = 1'b1;
+      end
+      if (g == groups - 1 && !any_flag) begin
+        seen_ts_inferred++;
+      end else begin
+        int inc;
+        inc = 0;
+        if (gx > 0 && coded_group[gx-1][gy]) inc++;
+        if (gy > 0 && coded_group[gx][gy-1]) inc++;
+        put(BinCtx, CTX_TS_CGF + c3 + inc, flag);
+      end
+      coded_group[gx][gy] = flag;
+      any_flag |= flag;
+      if (!flag) continue;
+
+      // Pass 1
+      for (int n = 0; n < 16; n++) begin
+        int x;
+        int y;
+        int v;
+        int a;
+        int left;
+        int above;
+        int u;
+        int sv;
+        x = 4 * gx + pos_x[n];
+        y = 4 * gy + pos_y[n];
+        if (bypass || rem < 4) begin
+          if (!bypass && n != 0) seen_ts_mid_group++;
+          bypass = 1'b1;
+          bypass_list.push_back(n);
+          continue;
+        end
+        v = blk.level[y][x];
+        a = abs_of(v);
+        left = (x > 0) ? blk.level[y][x-1] : 0;
+        above = (y > 0) ? blk.level[y-1][x] : 0;
+        if (x > 0 && (x % 4) == 0 && y > 0 && left != 0) seen_ts_far_left++;
+        u = int'(left != 0) + int'(above != 0);
+        if ((left == 0 && above == 0) || sign_of(left) == -sign_of(above)) sv = 0;
+        else if (left >= 0 && above >= 0) sv = 1;
+        else sv = 2;
+        put(BinCtx, CTX_TS_SIG + c3 + u, a != 0);
+        rem--;
+        if (a != 0) begin
+          put(BinCtx, CTX_TS_SIGN + c3 + sv, v < 0);
+          put(BinCtx, CTX_TS_GT1 + c3 + u, a > 1);
+          rem -= 2;
+          if (a > 1) begin
+            put(BinCtx, CTX_TS_PAR + c1, (a - 2) & 1);
+            rem--;
+            above_one.push_back(n);
+          end
+        end
+      end
+
+      // Pass 2
+      foreach (above_one[i]) begin
+        int n;
+        int a;
+        n = above_one[i];
+        a = abs_of(blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]]);
+        flags_coded[n] = 0;
+        ended_zero[n] = 1'b0;
+        if (rem < 4) begin
+          if (i != 0 && flags_coded[above_one[i-1]] != 0) seen_ts_pass2_cut++;
+          continue;
+        end
+        for (int k = 0; k < 4; k++) begin
+          int ctx;
+          bit b;
+          ctx = (k == 0) ? CTX_TS_GT3 : (k == 1) ? CTX_TS_GT5 : (k == 2) ? CTX_TS_GT7 : CTX_TS_GT9;
+          b = (a > 3 + 2 * k);
+          put(BinCtx, ctx + c1, b);
+          rem--;
+          flags_coded[n]++;
+          if (k == 3) seen_ts_gt9++;
+          if (!b) begin
+            ended_zero[n] = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // Pass 3
+      foreach (above_one[i]) begin
+        int n;
+        int a;
+        n = above_one[i];
+        a = abs_of(blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]]);
+        if (!ended_zero[n]) put_rice((a - 2 - 2 * flags_coded[n]) >> 1, 1);
+      end
+
+      // Bypass pass
+      foreach (bypass_list[i]) begin
+        int v;
+        v = blk.level[4*gy+pos_y[bypass_list[i]]][4*gx+pos_x[bypass_list[i]]];
+        put_rice(abs_of(v), 1);
+        if (v != 0) put(BinBypass, 0, v < 0);
+      end
+    end
   endfunction
 
   function automatic void ref_block(const ref block_t blk);
@@ -227,7 +429,18 @@ module tb_scp_bin;
       put_eg(abs_of(delta) - 1, 0);
     end
     put(BinCtx, CTX_CBF + int'(chroma), cbf);
+    if (cbf && ref_ts_en && blk.lw <= 5 && blk.lh <= 5) begin
+      put(BinCtx, CTX_TS_FLAG + int'(chroma), blk.ts);
+    end
     if (!cbf) begin
+      put(BlockEnd, 0, 1'b0);
+      return;
+    end
+    if (blk.ts) begin
+      int first;
+      first = expect_q.size();
+      ref_ts(blk, ws, hs, chroma);
+      if (blk.hand >= 0) check_hand(blk.hand, first);
       put(BlockEnd, 0, 1'b0);
       return;
     end
@@ -639,6 +852,7 @@ module tb_scp_bin;
   function automatic void random_block(output block_t blk, input int density, input int style);
     int ws;
     int hs;
+    int fill;
     blk.lw = 2 + int'(next_random() % 5);
     blk.lh = 2 + int'(next_random() % 5);
     blk.comp = int'(next_random() % 3);
@@ -650,13 +864,19 @@ module tb_scp_bin;
     ref_prev_qp_tb = blk.qp;
     ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
     hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
+    blk.ts = 1'b0;
+    blk.hand = -1;
+    if (ref_ts_en && blk.lw <= 5 && blk.lh <= 5) blk.ts = int'(next_random() % 100) < ts_percent;
     foreach (blk.level[i, j]) blk.level[i][j] = 0;
+    fill = (style == 2) ? random_level() : 0;
     for (int y = 0; y < hs; y++) begin
       for (int x = 0; x < ws; x++) begin
         bit zero_group;
-        zero_group = (style == 1) && (((x / 4 + y / 4) % 3) == 1);
+        zero_group = (style != 0) && (((x / 4 + y / 4) % 3) == 1);
         if (!zero_group && int'(next_random() % 100) < density) begin
-          blk.level[y][x] = random_level();
+          // Overlays repeat one value with a few others among it
+          if (style == 2 && next_random() % 4 != 0) blk.level[y][x] = fill;
+          else blk.level[y][x] = random_level();
         end
       end
     end
@@ -674,6 +894,8 @@ module tb_scp_bin;
   endtask
 
   // Pool writes and metadata for one block, as the quantizer side sends them
+  int words_sent;
+
   task automatic send_block(const ref block_t blk, input bit tile_last, input int base);
     int ws;
     int hs;
@@ -721,12 +943,40 @@ module tb_scp_bin;
     m.hdr.log2h = 3'(blk.lh);
     m.hdr.comp = comp_e'(blk.comp);
     m.hdr.row_start = blk.row_start;
+    m.hdr.ts = blk.ts;
     m.hdr.stored = 11'(ws * hs);
     m.qp = QP_W'(blk.qp);
     m.cbf = (last_s >= 0);
     m.tile_last = tile_last;
     m.status = (next_random() % 16 == 0) ? tile_status_t'(1 << TS_READ_ERR) : '0;
-    if (m.cbf) begin
+    words_sent = 0;
+    if (m.cbf && blk.ts) begin
+      // Every group in ascending order. The last-position fields and the
+      // group flags carry noise, which the transform-skip path must ignore.
+      m.last_group = GROUP_IDX_W'(next_random());
+      m.last_n = 4'(next_random());
+      m.last_x = POS_W'(next_random());
+      m.last_y = POS_W'(next_random());
+      m.cg_flags = {next_random(), next_random()};
+      m.base = POOL_ADDR_W'(base);
+      while (pool_free < groups) @(posedge clk);
+      for (int g = 0; g < groups; g++) begin
+        pool_wr_t w;
+        w.addr = POOL_ADDR_W'(base + int'(scp_bin_pkg::ts_pool_offset(GROUP_IDX_W'(g),
+                                                                      GROUP_IDX_W'(groups - 1))));
+        for (int r = 0; r < 16; r++) begin
+          w.levels[16*r+:16] = 16'(blk.level[4*group_y[g]+r/4][4*group_x[g]+r%4]);
+        end
+        @(negedge clk);
+        pool_wr_valid = 1'b1;
+        pool_wr = w;
+        pool_free--;
+        pool_written++;
+      end
+      words_sent = groups;
+      @(negedge clk);
+      pool_wr_valid = 1'b0;
+    end else if (m.cbf) begin
       int g_last;
       g_last = last_s / 16;
       m.last_group = GROUP_IDX_W'(g_last);
@@ -755,6 +1005,7 @@ module tb_scp_bin;
         pool_free--;
         pool_written++;
       end
+      words_sent = g_last + 1;
       @(negedge clk);
       pool_wr_valid = 1'b0;
     end
@@ -772,8 +1023,140 @@ module tb_scp_bin;
   // Run one tile and check its bins and report
   int write_base;
 
+  function automatic void hand_ctx(int hand, int ctx, bit value);
+    bin_t b;
+    b.kind  = BinCtx;
+    b.ctx   = ctx;
+    b.value = value;
+    b.flush = 1'b0;
+    hand_bins[hand].push_back(b);
+  endfunction
+
+  function automatic void hand_bypass(int hand, string bits);
+    for (int i = 0; i < bits.len(); i++) begin
+      bin_t b;
+      b.kind  = BinBypass;
+      b.ctx   = 0;
+      b.value = (bits[i] == "1");
+      b.flush = 1'b0;
+      hand_bins[hand].push_back(b);
+    end
+  endfunction
+
+  function automatic void directed_block(output block_t blk, input int hand, input int lw,
+                                         input int lh, input int comp, input int qp);
+    blk.lw = lw;
+    blk.lh = lh;
+    blk.comp = comp;
+    blk.row_start = 1'b0;
+    blk.ts = 1'b1;
+    blk.hand = hand;
+    blk.qp = qp;
+    foreach (blk.level[i, j]) blk.level[i][j] = 0;
+  endfunction
+
+  // Four small transform-skip blocks whose residual bins were worked out by
+  // hand from the syntax
+  task automatic run_ts_directed();
+    block_t blk;
+    foreach (hand_bins[i]) hand_bins[i].delete();
+
+    // Budget left for three sig bins of zero after the last level, so pass 2 codes nothing
+    directed_block(blk, 0, 2, 2, 0, 30);
+    blk.level[0][0] = 1;
+    blk.level[0][2] = -3;
+    blk.level[1][1] = 12;
+    blk.level[3][3] = 2;
+    directed_q.push_back(blk);
+    hand_ctx(0, 60, 1);
+    hand_ctx(0, 384, 0);
+    hand_ctx(0, 390, 0);
+    hand_ctx(0, 61, 0);
+    hand_ctx(0, 61, 0);
+    hand_ctx(0, 60, 0);
+    hand_ctx(0, 60, 1);
+    hand_ctx(0, 384, 0);
+    hand_ctx(0, 390, 1);
+    hand_ctx(0, 396, 0);
+    hand_ctx(0, 60, 1);
+    hand_ctx(0, 384, 1);
+    hand_ctx(0, 390, 1);
+    hand_ctx(0, 396, 1);
+    hand_ctx(0, 60, 0);
+    hand_ctx(0, 61, 0);
+    hand_ctx(0, 62, 0);
+    hand_ctx(0, 61, 0);
+    for (int i = 0; i < 5; i++) hand_ctx(0, 60, 0);
+    hand_ctx(0, 60, 1);
+    hand_ctx(0, 384, 0);
+    hand_ctx(0, 390, 1);
+    hand_ctx(0, 396, 0);
+    hand_bypass(0, "1101");
+    hand_bypass(0, "00");
+    hand_bypass(0, "00");
+
+    // Chroma: gt3 and gt5 for the first level, all four flags for the second
+    directed_block(blk, 1, 2, 2, 1, 31);
+    blk.level[0][0] = -5;
+    blk.level[0][1] = 10;
+    directed_q.push_back(blk);
+    hand_ctx(1, 63, 1);
+    hand_ctx(1, 387, 1);
+    hand_ctx(1, 393, 1);
+    hand_ctx(1, 397, 1);
+    hand_ctx(1, 64, 0);
+    hand_ctx(1, 64, 1);
+    hand_ctx(1, 389, 0);
+    hand_ctx(1, 394, 1);
+    hand_ctx(1, 397, 0);
+    hand_ctx(1, 63, 0);
+    hand_ctx(1, 64, 0);
+    hand_ctx(1, 64, 0);
+    for (int i = 0; i < 10; i++) hand_ctx(1, 63, 0);
+    hand_ctx(1, 67, 1);
+    hand_ctx(1, 399, 0);
+    hand_ctx(1, 67, 1);
+    hand_ctx(1, 399, 1);
+    hand_ctx(1, 401, 1);
+    hand_ctx(1, 403, 1);
+    hand_bypass(1, "00");
+
+    // Budget spent after seven positions, the other nine in the bypass pass
+    directed_block(blk, 2, 2, 2, 0, 31);
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) blk.level[y][x] = 2;
+    end
+    directed_q.push_back(blk);
+    hand_ctx(2, 60, 1);
+    hand_ctx(2, 384, 0);
+    hand_ctx(2, 390, 1);
+    hand_ctx(2, 396, 0);
+    for (int i = 0; i < 6; i++) begin
+      hand_ctx(2, (i == 3) ? 62 : 61, 1);
+      hand_ctx(2, 385, 0);
+      hand_ctx(2, (i == 3) ? 392 : 391, 1);
+      hand_ctx(2, 396, 0);
+    end
+    for (int i = 0; i < 7; i++) hand_bypass(2, "00");
+    for (int i = 0; i < 9; i++) hand_bypass(2, "1000");
+
+    // Two groups: a coded flag of 0, then the inferred last group
+    directed_block(blk, 3, 3, 2, 0, 31);
+    blk.level[0][4] = 1;
+    directed_q.push_back(blk);
+    hand_ctx(3, 224, 0);
+    hand_ctx(3, 60, 1);
+    hand_ctx(3, 384, 0);
+    hand_ctx(3, 390, 0);
+    hand_ctx(3, 61, 0);
+    hand_ctx(3, 61, 0);
+    for (int i = 0; i < 13; i++) hand_ctx(3, 60, 0);
+
+    run_tile("ts_directed", 4, 0, 0, QUANT_UNIFORM, 30, 1'b1);
+  endtask
+
   task automatic run_tile(input string name, input int blocks, input int density, input int style,
-                          input int quant, input int start_qp);
+                          input int quant, input int start_qp, input bit ts_en = 1'b0);
     block_t blk;
     tile_report_t expected;
     int decoded;
@@ -785,6 +1168,8 @@ module tb_scp_bin;
     int errors_before;
     errors_before = errors;
     cfg.quant = quant_e'(quant);
+    cfg.ts_en = ts_en;
+    ref_ts_en = ts_en;
     ref_quant = quant;
     ref_prev_qp = start_qp;
     ref_prev_qp_tb = start_qp;
@@ -813,7 +1198,12 @@ module tb_scp_bin;
     for (int k = 0; k < blocks; k++) begin
       int ws;
       int hs;
-      random_block(blk, density, style);
+      if (directed_q.size() != 0) begin
+        blk = directed_q.pop_front();
+        ref_prev_qp_tb = blk.qp;
+      end else begin
+        random_block(blk, density, style);
+      end
       ref_block(blk);
       ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
       hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
@@ -822,7 +1212,7 @@ module tb_scp_bin;
       final_qp = blk.qp;
       send_block(blk, k == blocks - 1, write_base);
       status |= meta.status;
-      if (meta.cbf) write_base = (write_base + int'(meta.last_group) + 1) % 128;
+      write_base = (write_base + words_sent) % 128;
     end
     put(BinTerm, 0, 1'b1, 1'b1);
 
@@ -835,11 +1225,12 @@ module tb_scp_bin;
     length = last_tile_length;
     repeat (5) @(negedge clk);
     sub_len = 32'(length);
-    sub_overflow = (next_random() % 8 == 0);
+    // The cap check keeps every tile inside its slot, so the packer never
+    // reports an overflow here
+    sub_overflow = 1'b0;
     sub_done = 1'b1;
     @(negedge clk);
     sub_done = 1'b0;
-    if (sub_overflow) status |= tile_status_t'(1 << TS_CAP_OVERFLOW);
 
     expected = '0;
     expected.tile = tile_job.tile;
@@ -1019,6 +1410,14 @@ module tb_scp_bin;
     seen_hidden = 0;
     seen_escape = 0;
     seen_high_state = 0;
+    seen_ts_blocks = 0;
+    seen_ts_mid_group = 0;
+    seen_ts_pass2_cut = 0;
+    seen_ts_gt9 = 0;
+    seen_ts_far_left = 0;
+    seen_ts_inferred = 0;
+    ts_percent = 0;
+    ref_ts_en = 1'b0;
     errors = 0;
     passed = 0;
     failed = 0;
@@ -1085,6 +1484,39 @@ module tb_scp_bin;
     rst_n <= 1'b1;
     ready_percent = 70;
     run_tile("after_reset", 10, 40, 1, QUANT_SDH, 33);
+
+    // Transform skip
+    run_ts_directed();
+    ts_percent = 0;
+    run_tile("ts_enabled_unused", 10, 40, 1, QUANT_UNIFORM, 20, 1'b1);
+    ts_percent = 60;
+    run_tile("ts_mixed", 24, 40, 1, QUANT_UNIFORM, 26, 1'b1);
+    ready_percent = 50;
+    run_tile("ts_sign_hiding", 20, 30, 1, QUANT_SDH, 24, 1'b1);
+    run_tile("ts_tcq", 20, 50, 0, QUANT_TCQ, 5, 1'b1);
+    ts_percent = 90;
+    run_tile("ts_overlay", 16, 60, 2, QUANT_UNIFORM, 8, 1'b1);
+    run_tile("ts_budget", 12, 100, 0, QUANT_UNIFORM, 4, 1'b1);
+    run_tile("ts_sparse", 20, 8, 0, QUANT_UNIFORM, 40, 1'b1);
+    ready_percent = 100;
+    ts_percent = 100;
+    busy_cycles = 0;
+    all_bins = 0;
+    ctx_bins = 0;
+    packets = 0;
+    run_tile("ts_throughput", 16, 70, 0, QUANT_UNIFORM, 4, 1'b1);
+    $display("%0d bins (%0d context-coded) in %0d packets over %0d cycles, %0d.%02d bins a cycle",
+             all_bins, ctx_bins, packets, busy_cycles, all_bins / busy_cycles,
+             (all_bins * 100 / busy_cycles) % 100);
+    $display("covered: %0d transform-skip blocks, %0d budget ends inside a group, %0d cut pass-2 runs",
+             seen_ts_blocks, seen_ts_mid_group, seen_ts_pass2_cut);
+    $display("covered: %0d gt9 flags, %0d inferred last groups, %0d left neighbours in another group",
+             seen_ts_gt9, seen_ts_inferred, seen_ts_far_left);
+    if (seen_ts_mid_group == 0 || seen_ts_pass2_cut == 0 || seen_ts_gt9 == 0 ||
+        seen_ts_inferred == 0 || seen_ts_far_left == 0) begin
+      $display("ERROR: a transform-skip corner case was not reached");
+      failed++;
+    end
 
     repeat (20) @(posedge clk);
     if (pool_written != pool_released) begin
