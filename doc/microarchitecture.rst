@@ -155,9 +155,10 @@ Module                 Contents
                        the items of the block header states and the raw
                        header byte, with ``scp_bin_cap`` (cap check) and
                        ``scp_bin_header`` (QP change and last-position fields)
-``scp_bin_prep``       level pool, template sums, Rice parameters and group
-                       records
+``scp_bin_prep``       level pool, template sums, Rice parameters, the
+                       transform-skip template and group records
 ``scp_bin_pass``       operands of the residual passes
+``scp_bin_ts``         coded-group flags and passes of transform-skip blocks
 ``scp_bin_emit``       binarization into packets
 ``scp_bin_report``     tile report
 ====================== =======================================================
@@ -254,6 +255,55 @@ block's metadata is present or the block is the tile's last, so that a tile cut
 short by an input error still marks its last byte. The levels of escaped blocks
 are read out of the level pool and dropped to free its words. The quantizer
 keeps quantizing the escaped blocks, whose levels are never coded.
+
+Transform-skip blocks in the binarizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``cfg.ts_en`` set, ``scp_bin_block`` codes ``ts_flag`` (``hdr.ts``) after
+a ``cbf`` of 1 for every block whose dimensions are both 32 or less
+(``ts_shape_ok``). A block with ``hdr.ts`` then goes to ``scp_bin_ts``
+instead of the last position. Without the enable the header states, the
+residual passes and their cycles are those of a frame coded before transform
+skip, and ``hdr.ts`` must be 0 (assertion ``ts_only_where_allowed``).
+
+Of a transform-skip block's metadata, ``scp_bin`` reads the header, ``qp``,
+``cbf``, ``base`` and, in the cap check only, ``wbound``. It ignores
+``last_x``, ``last_y``, ``last_group``, ``last_n`` and ``cg_flags``. The
+block has ``G = N / 16`` groups, all of which must be in the pool in the usual
+order, so group ``g`` is read at ``base + G - 1 - g`` (``ts_pool_offset`` in
+``scp_bin_pkg``). The ``G`` words are released once group ``G - 1`` has been
+read. Each group's coded-group flag is taken from its levels.
+
+``scp_bin_prep`` walks the groups in ascending scan order. The left neighbour
+of a group can lie several groups back in that order, so the first stage keeps
+16 edge registers: for each group row, the nonzero flags and signs of the
+right column of the newest group in that row, and for each group column those
+of the bottom row of the newest group in that column. With the order above,
+these are always the groups to the left and above. The second stage forms
+``u`` and ``v`` of all 16 positions from the group and its two edges, and the
+record carries them with the levels and signs. The assertions
+``ts_left_edge_adjacent`` and ``ts_above_edge_adjacent`` check that every
+edge used belongs to the adjacent group of the same block.
+
+``scp_bin_ts`` sends one item a cycle, as the other residual states do. The
+bypass pass sends ``|q|`` in Rice 1 followed by its sign as one Rice 2
+codeword of ``2 |q| + sign``, which has exactly the same bins, escape
+included. That value can reach 65537, so items carry 17-bit values.
+
+===================================== =========================================
+Item                                  Cycles
+===================================== =========================================
+coded-group flag, or a group of 0     1
+inferred flag of the last group       1, without a bin
+pass 1 and pass 2 bin                 1
+pass 3 or bypass-pass codeword        1, or one per four bins when longer
+===================================== =========================================
+
+The budget counter and a count of the block's context-coded bins are checked
+against each other at every group start (``ts_budget_balance``), and no counted
+bin is sent with the budget at 0 (``ts_budget_kept``). A transform-skip block
+takes every other path of an ordinary block: the cap check, the tail escape,
+which drops its ``G`` pool words, and the retirement.
 
 Rate controller
 ~~~~~~~~~~~~~~~

@@ -74,6 +74,7 @@ module scp_bin
   logic [1:0] groups_w_log2;
   logic [1:0] groups_h_log2;
   logic chroma;
+  logic ts_block;
   logic [BudgetW-1:0] budget;
   bin_head_item_t header_item;
   bin_state_e header_state;
@@ -119,7 +120,7 @@ module scp_bin
       .cg_flags_i          (block.cg_flags),
       .chroma_i            (chroma),
       .hide_signs_i        (cfg_i.quant == QUANT_SDH),
-      .ts_i                (block.hdr.ts),
+      .ts_i                (ts_block),
       .record_valid_o      (record_valid),
       .record_ready_i      (record_pop),
       .record_group_o      (record_group),
@@ -227,6 +228,7 @@ module scp_bin
       .groups_w_log2_o  (groups_w_log2),
       .groups_h_log2_o  (groups_h_log2),
       .chroma_o         (chroma),
+      .ts_o             (ts_block),
       .budget_o         (budget),
       .item_o           (header_item),
       .state_o          (header_state),

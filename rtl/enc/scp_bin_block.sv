@@ -30,6 +30,7 @@ module scp_bin_block
     output logic           [         1:0] groups_w_log2_o,
     output logic           [         1:0] groups_h_log2_o,
     output logic                          chroma_o,
+    output logic                          ts_o,
     output logic           [BUDGET_W-1:0] budget_o,
     output bin_head_item_t                item_o,
     output bin_state_e                    state_o,
@@ -91,6 +92,7 @@ module scp_bin_block
   assign groups_w_log2_o = 2'(stored_w_log2 - 3'd2);
   assign groups_h_log2_o = 2'(stored_h_log2 - 3'd2);
   assign chroma_o = chroma;
+  assign ts_o = block_q.hdr.ts && ts_allowed;
 
   // Cap check of the block at the head of the queue
   scp_bin_cap u_cap (
@@ -197,9 +199,9 @@ module scp_bin_block
       StTsFlag: begin
         item_o.ctx_valid = 1'b1;
         item_o.ctx_idx   = CTX_IDX_W'(CTX_TS_FLAG) + CTX_IDX_W'(chroma);
-        item_o.ctx_bin   = block_q.hdr.ts;
+        item_o.ctx_bin   = ts_o;
         if (item_free_i) begin
-          state_o = block_q.hdr.ts ? StTsGroup : StLastX;
+          state_o = ts_o ? StTsGroup : StLastX;
         end
       end
 

@@ -106,24 +106,25 @@ module scp_bin_emit
 
   split_t split;
   logic [16:0] rice_prefix;
-  logic [16:0] escape;
-  logic [16:0] escape_top;
-  logic [3:0] escape_ones;
-  logic [16:0] escape_rest;
-  logic [2:0] rice_k;
+  logic [16:0] escape_base;
+  logic [16:0] below_lead;
+  logic [4:0] escape_lead;
 
+  // With w = v - (4 << m) the escape's ones follow from the leading one of w,
+  // and its suffix is w without that bit. This keeps the subtraction, the
+  // leading-one search and the suffix in one short chain.
   always_comb begin
     rice_prefix = item_value_q >> item_rice_m_q;
-    rice_k = 3'(item_rice_m_q) + 3'd1;
-    escape = item_value_q - (17'd6 << item_rice_m_q);
-    escape_top = (escape >> rice_k) + 17'd1;
-    escape_ones = '0;
+    escape_base = item_value_q - (17'd4 << item_rice_m_q);
+    for (int b = 0; b < 17; b++) begin
+      below_lead[b] = |(escape_base >> (b + 1));
+    end
+    escape_lead = '0;
     for (int b = 1; b < 17; b++) begin
-      if (escape_top[b]) begin
-        escape_ones = 4'(b);
+      if (escape_base[b]) begin
+        escape_lead = 5'(b);
       end
     end
-    escape_rest = escape - (((17'd1 << escape_ones) - 17'd1) << rice_k);
 
     split = '0;
     split.ctx_valid = item_ctx_valid_q;
@@ -142,10 +143,10 @@ module scp_bin_emit
       split.suffix = item_value_q & ((17'd1 << item_rice_m_q) - 17'd1);
       split.suffix_len = CodeLenW'(item_rice_m_q);
     end else begin
-      split.ones = CodeLenW'(6) + CodeLenW'(escape_ones);
+      split.ones = CodeLenW'(escape_lead) + CodeLenW'(5) - CodeLenW'(item_rice_m_q);
       split.zero = 1'b1;
-      split.suffix = escape_rest;
-      split.suffix_len = CodeLenW'(rice_k) + CodeLenW'(escape_ones);
+      split.suffix = escape_base & below_lead;
+      split.suffix_len = CodeLenW'(escape_lead);
     end
   end
 

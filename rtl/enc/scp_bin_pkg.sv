@@ -54,8 +54,9 @@ package scp_bin_pkg;
     logic [1:0]           rice_m;
   } bin_ts_item_t;
 
-  // Pool word of group g of a transform-skip block, counted from the block base
-  localparam bit TS_POOL_ASCENDING = 1'b1;
+  // Pool word of group g of a transform-skip block, counted from the block base.
+  // The quantizer writes every group from G - 1 down to 0, as for other blocks.
+  localparam bit TS_POOL_ASCENDING = 1'b0;
 
   function automatic logic [GROUP_IDX_W-1:0] ts_pool_offset(input logic [GROUP_IDX_W-1:0] group,
                                                             input logic [GROUP_IDX_W-1:0] last);

@@ -822,6 +822,12 @@ module tb_scp_bin;
   longint unsigned busy_cycles;
   bit flush_seen;
   bit tile_active;
+  bit report_blocks;
+  string block_names[$];
+  longint unsigned cycle_now;
+  longint unsigned last_end_cycle;
+  int block_ctx_bins;
+  int block_byp_bins;
   int ref_prev_qp_tb;
 
   function automatic int unsigned next_random();
@@ -1175,6 +1181,8 @@ module tb_scp_bin;
     ref_prev_qp_tb = start_qp;
     for (int i = 0; i < 512; i++) model_ctx[i] = ctx_from_table(table_words[i]);
     expect_q.delete();
+    block_names.delete();
+    last_end_cycle = cycle_now;
     flush_seen = 1'b0;
     tile_bytes_done = 1'b0;
     tile_active = 1'b0;
@@ -1205,6 +1213,10 @@ module tb_scp_bin;
         random_block(blk, density, style);
       end
       ref_block(blk);
+      block_names.push_back($sformatf("%s block %0dx%0d %s", blk.ts ? "ts" : "transform",
+                                      (blk.lw > 5) ? 32 : 1 << blk.lw,
+                                      (blk.lh > 5) ? 32 : 1 << blk.lh,
+                                      (blk.comp != 0) ? "chroma" : "luma"));
       ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
       hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
       decoded += 8 + 2 * ws * hs;
@@ -1318,7 +1330,9 @@ module tb_scp_bin;
         check_bin(BinCtx, int'(pkt.ctx_idx), pkt.ctx_bin, 1'b0);
         ctx_bins++;
         all_bins++;
+        block_ctx_bins++;
       end
+      block_byp_bins += int'(pkt.byp_count);
       for (int i = int'(pkt.byp_count) - 1; i >= 0; i--) begin
         check_bin(BinBypass, 0, pkt.byp_bins[i], 1'b0);
         all_bins++;
@@ -1334,11 +1348,21 @@ module tb_scp_bin;
           $display("ERROR: block end missing");
           errors++;
         end
+        // Cycles from the end of the block before, with its header
+        if (report_blocks && block_names.size() != 0) begin
+          $display("  %s: %0d context-coded and %0d bypass bins in %0d cycles", block_names[0],
+                   block_ctx_bins, block_byp_bins, cycle_now - last_end_cycle);
+        end
+        if (block_names.size() != 0) void'(block_names.pop_front());
+        last_end_cycle = cycle_now;
+        block_ctx_bins = 0;
+        block_byp_bins = 0;
       end else if (pkt.block_end) begin
         $display("ERROR: block end on a packet inside a block");
         errors++;
       end
     end
+    cycle_now++;
     sub_ready <= (next_random() % 100) < ready_percent;
     rpt_ready <= (next_random() % 4) != 0;
     if (rst_n && pkt_valid) tile_active <= 1'b1;
@@ -1418,6 +1442,11 @@ module tb_scp_bin;
     seen_ts_inferred = 0;
     ts_percent = 0;
     ref_ts_en = 1'b0;
+    report_blocks = 1'b0;
+    cycle_now = 0;
+    last_end_cycle = 0;
+    block_ctx_bins = 0;
+    block_byp_bins = 0;
     errors = 0;
     passed = 0;
     failed = 0;
@@ -1504,7 +1533,9 @@ module tb_scp_bin;
     all_bins = 0;
     ctx_bins = 0;
     packets = 0;
+    report_blocks = 1'b1;
     run_tile("ts_throughput", 16, 70, 0, QUANT_UNIFORM, 4, 1'b1);
+    report_blocks = 1'b0;
     $display("%0d bins (%0d context-coded) in %0d packets over %0d cycles, %0d.%02d bins a cycle",
              all_bins, ctx_bins, packets, busy_cycles, all_bins / busy_cycles,
              (all_bins * 100 / busy_cycles) % 100);
