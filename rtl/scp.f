@@ -32,6 +32,7 @@ rtl/enc/scp_bin_pass.sv
 rtl/enc/scp_bin_prep.sv
 rtl/enc/scp_bin_report.sv
 rtl/enc/scp_bin_ts.sv
+rtl/enc/scp_bin_ts_tmpl.sv
 rtl/enc/scp_ctx.sv
 rtl/enc/scp_rc.sv
 rtl/enc/scp_sdh.sv

@@ -273,6 +273,7 @@ module scp_bin_block
   `SCP_ASSERT(pop_with_head, head_pop_i |-> meta_valid)
   `SCP_ASSERT(start_with_head, block_start_i |-> meta_valid)
   `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
-  `SCP_ASSERT(ts_only_where_allowed, state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed)
+  `SCP_ASSERT(ts_only_where_allowed,
+              state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed)
 
 endmodule

@@ -88,15 +88,6 @@ module scp_bin_prep
     cell_t value;
   } corner_t;
 
-  // Edge of a transform-skip group: signs and nonzero flags of one column or row
-  typedef struct packed {
-    logic       valid;
-    logic [2:0] tag;
-    logic       flag;
-    logic [3:0] nonzero;
-    logic [3:0] neg;
-  } ts_edge_t;
-
   function automatic cell_t cell_of(input logic [LEVEL_W-1:0] magnitude);
     cell_t c;
     c.clip = ClipW'((magnitude > ClipMax) ? ClipMax : magnitude);
@@ -190,8 +181,9 @@ module scp_bin_prep
 
   assign walk_advance = walk_q && (!s1_valid_q || s1_advance);
   assign pool_re = walk_advance;
-  assign pool_raddr = base_i + POOL_ADDR_W'(ts_i ? ts_pool_offset(walk_group_q, groups_last) :
-                                                   last_group_i - walk_group_q);
+  assign pool_raddr = base_i + POOL_ADDR_W'(ts_i ? ts_pool_offset(
+      walk_group_q, groups_last
+  ) : last_group_i - walk_group_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,7 +262,7 @@ module scp_bin_prep
     s1_final = (s1_group_q == walk_end);
 
     // Keep a neighbour only when it is the group next to this one
-    right   = '0;
+    right = '0;
     if (right_q[s1_y_q].valid && right_q[s1_y_q].tag == next_x && s1_x_q != 3'd7) begin
       right = right_q[s1_y_q];
     end
@@ -288,53 +280,8 @@ module scp_bin_prep
     end
   end
 
-  // Left and above edges of a transform-skip group. In the ascending order the
-  // newest group of its group row is the left neighbour, and the newest of its
-  // group column the one above.
-  ts_edge_t [7:0] ts_left_q;
-  ts_edge_t [7:0] ts_above_q;
-  ts_edge_t ts_left;
-  ts_edge_t ts_above;
-
-  always_comb begin
-    ts_left = '0;
-    if (s1_x_q != '0) begin
-      ts_left = ts_left_q[s1_y_q];
-    end
-    ts_above = '0;
-    if (s1_y_q != '0) begin
-      ts_above = ts_above_q[s1_x_q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ts_left_q  <= '0;
-      ts_above_q <= '0;
-    end else if (start_i) begin
-      for (int i = 0; i < 8; i++) begin
-        ts_left_q[i].valid  <= 1'b0;
-        ts_above_q[i].valid <= 1'b0;
-      end
-    end else if (s1_valid_q && s1_advance && ts_i) begin
-      ts_left_q[s1_y_q].valid <= 1'b1;
-      ts_left_q[s1_y_q].tag <= s1_x_q;
-      ts_left_q[s1_y_q].flag <= s1_flag;
-      ts_above_q[s1_x_q].valid <= 1'b1;
-      ts_above_q[s1_x_q].tag <= s1_y_q;
-      ts_above_q[s1_x_q].flag <= s1_flag;
-      for (int i = 0; i < 4; i++) begin
-        ts_left_q[s1_y_q].nonzero[i] <= s1_nonzero[4*i+3];
-        ts_left_q[s1_y_q].neg[i] <= s1_neg[4*i+3];
-        ts_above_q[s1_x_q].nonzero[i] <= s1_nonzero[12+i];
-        ts_above_q[s1_x_q].neg[i] <= s1_neg[12+i];
-      end
-    end
-  end
-
   logic unused_edge_tags;
-  assign unused_edge_tags = ^{right.valid, right.tag, below.valid, below.tag, ts_left.valid,
-                              ts_left.tag, ts_above.valid, ts_above.tag};
+  assign unused_edge_tags = ^{right.valid, right.tag, below.valid, below.tag};
 
   // Record the edges of this group for the groups coded after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -397,9 +344,6 @@ module scp_bin_prep
   logic [15:0] s2_neg_q;
   logic [15:0] s2_nonzero_q;
   logic s2_final_q;
-  ts_edge_t s2_ts_left_q;
-  ts_edge_t s2_ts_above_q;
-  logic [1:0] s2_ts_cgf_inc_q;
   cell_t [5:0][5:0] area_q;
 
   assign s1_advance = !s2_valid_q || s2_advance;
@@ -416,9 +360,6 @@ module scp_bin_prep
       s2_neg_q <= '0;
       s2_nonzero_q <= '0;
       s2_final_q <= 1'b0;
-      s2_ts_left_q <= '0;
-      s2_ts_above_q <= '0;
-      s2_ts_cgf_inc_q <= '0;
       area_q <= '0;
     end else if (start_i) begin
       s2_valid_q <= 1'b0;
@@ -434,9 +375,6 @@ module scp_bin_prep
         s2_neg_q <= s1_neg;
         s2_nonzero_q <= s1_nonzero;
         s2_final_q <= s1_final;
-        s2_ts_left_q <= ts_left;
-        s2_ts_above_q <= ts_above;
-        s2_ts_cgf_inc_q <= 2'(ts_left.flag) + 2'(ts_above.flag);
         area_q <= '0;
         for (int row = 0; row < 4; row++) begin
           for (int col = 0; col < 4; col++) begin
@@ -552,49 +490,28 @@ module scp_bin_prep
   end
 
   // Transform-skip contexts from the left and above neighbours
+  logic [1:0] ts_cgf_inc;
   logic [15:0][1:0] ts_u;
   logic [15:0][1:0] ts_v;
 
-  always_comb begin
-    for (int n = 0; n < 16; n++) begin
-      int px;
-      int py;
-      logic left_nz;
-      logic left_neg;
-      logic above_nz;
-      logic above_neg;
-      px = int'(RasterOfScan[n][1:0]);
-      py = int'(RasterOfScan[n][3:2]);
-      if (px != 0) begin
-        left_nz  = s2_nonzero_q[4*py+px-1];
-        left_neg = s2_neg_q[4*py+px-1];
-      end else begin
-        left_nz  = s2_ts_left_q.nonzero[py];
-        left_neg = s2_ts_left_q.neg[py];
-      end
-      if (py != 0) begin
-        above_nz  = s2_nonzero_q[4*(py-1)+px];
-        above_neg = s2_neg_q[4*(py-1)+px];
-      end else begin
-        above_nz  = s2_ts_above_q.nonzero[px];
-        above_neg = s2_ts_above_q.neg[px];
-      end
-      ts_u[n] = 2'(left_nz) + 2'(above_nz);
-      if (!left_nz && !above_nz) begin
-        ts_v[n] = 2'd0;
-      end else if (left_nz && above_nz && (left_neg != above_neg)) begin
-        ts_v[n] = 2'd0;
-      end else if (!(left_nz && left_neg) && !(above_nz && above_neg)) begin
-        ts_v[n] = 2'd1;
-      end else begin
-        ts_v[n] = 2'd2;
-      end
-    end
-  end
-
-  logic unused_s2_edge;
-  assign unused_s2_edge = ^{s2_ts_left_q.valid, s2_ts_left_q.tag, s2_ts_left_q.flag,
-                            s2_ts_above_q.valid, s2_ts_above_q.tag, s2_ts_above_q.flag};
+  scp_bin_ts_tmpl u_ts_tmpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .ts_i        (ts_i),
+      .s1_valid_i  (s1_valid_q),
+      .s1_advance_i(s1_advance),
+      .s1_x_i      (s1_x_q),
+      .s1_y_i      (s1_y_q),
+      .s1_flag_i   (s1_flag),
+      .s1_nonzero_i(s1_nonzero),
+      .s1_neg_i    (s1_neg),
+      .s2_nonzero_i(s2_nonzero_q),
+      .s2_neg_i    (s2_neg_q),
+      .s2_cgf_inc_o(ts_cgf_inc),
+      .s2_u_o      (ts_u),
+      .s2_v_o      (ts_v)
+  );
 
   // Group record
   logic record_valid_q;
@@ -644,7 +561,7 @@ module scp_bin_prep
         record_sign_code_o <= sign_code;
         record_sign_len_o <= sign_len;
         record_neg_o <= neg_scan;
-        record_ts_cgf_inc_o <= s2_ts_cgf_inc_q;
+        record_ts_cgf_inc_o <= ts_cgf_inc;
         record_ts_u_o <= ts_u;
         record_ts_v_o <= ts_v;
       end
@@ -656,19 +573,12 @@ module scp_bin_prep
   `SCP_ASSERT(start_when_idle, start_i |-> !walk_q && !s1_valid_q && !s2_valid_q && !record_valid_q)
   `SCP_ASSERT(walk_in_block, walk_q |-> (walk_x_q <= groups_w_last) && (walk_y_q <= groups_h_last))
   `SCP_ASSERT(uncoded_group_zero, s2_valid_q && !s2_flag_q |-> (s2_abs_q == '0))
-  `SCP_ASSERT(walk_ends_at_origin,
-              walk_advance && !ts_i && (walk_group_q == '0) |-> (walk_x_q == '0) && (walk_y_q == '0))
-  `SCP_ASSERT(ts_walk_ends_at_corner,
-              walk_advance && ts_i && (walk_group_q == groups_last)
-              |-> (walk_x_q == groups_w_last) && (walk_y_q == groups_h_last))
-  `SCP_ASSERT(ts_left_edge_adjacent,
-              s1_valid_q && ts_i && (s1_x_q != '0)
-              |-> ts_left_q[s1_y_q].valid && (ts_left_q[s1_y_q].tag == s1_x_q - 3'd1))
-  `SCP_ASSERT(ts_above_edge_adjacent,
-              s1_valid_q && ts_i && (s1_y_q != '0)
-              |-> ts_above_q[s1_x_q].valid && (ts_above_q[s1_x_q].tag == s1_y_q - 3'd1))
-  `SCP_COVER(ts_left_from_far_group,
-             s1_valid_q && ts_i && (s1_x_q != '0) && (s1_y_q != '0) && ts_left_q[s1_y_q].nonzero != '0)
+  `SCP_ASSERT(
+      walk_ends_at_origin,
+      walk_advance && !ts_i && (walk_group_q == '0) |-> (walk_x_q == '0) && (walk_y_q == '0))
+  `SCP_ASSERT(
+      ts_walk_ends_at_corner,
+      walk_advance && ts_i && (walk_group_q == groups_last) |-> (walk_x_q == groups_w_last) && (walk_y_q == groups_h_last))
   `SCP_COVER(corner_used, s1_valid_q && corner_q[next_y].valid && corner_q[next_y].tag == next_x)
 
 endmodule

@@ -6,24 +6,24 @@ module scp_bin_ts
 #(
     parameter int unsigned BUDGET_W = 11
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   start_i,
-    input  logic         [     BUDGET_W-1:0]       budget_i,
-    input  bin_state_e                             state_i,
-    input  logic                                   item_free_i,
-    input  logic                                   chroma_i,
-    input  logic                                   record_valid_i,
-    input  logic                                   record_final_i,
-    input  logic                                   record_flag_i,
-    input  logic         [              1:0]       record_cgf_inc_i,
-    input  logic         [             15:0][LEVEL_W-1:0] record_abs_i,
-    input  logic         [             15:0]       record_neg_i,
-    input  logic         [             15:0][ 1:0] record_u_i,
-    input  logic         [             15:0][ 1:0] record_v_i,
-    output bin_ts_item_t                           item_o,
-    output bin_state_e                             state_o,
-    output logic                                   record_pop_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     start_i,
+    input  logic         [BUDGET_W-1:0]              budget_i,
+    input  bin_state_e                               state_i,
+    input  logic                                     item_free_i,
+    input  logic                                     chroma_i,
+    input  logic                                     record_valid_i,
+    input  logic                                     record_final_i,
+    input  logic                                     record_flag_i,
+    input  logic         [         1:0]              record_cgf_inc_i,
+    input  logic         [        15:0][LEVEL_W-1:0] record_abs_i,
+    input  logic         [        15:0]              record_neg_i,
+    input  logic         [        15:0][        1:0] record_u_i,
+    input  logic         [        15:0][        1:0] record_v_i,
+    output bin_ts_item_t                             item_o,
+    output bin_state_e                               state_o,
+    output logic                                     record_pop_o
 );
 
   `include "scp_assert.svh"
@@ -233,10 +233,10 @@ module scp_bin_ts
 
       // Pass 3: remainders in Rice 1, after four flags or none
       StTsPass3: begin
-        item_o.valid = item_free_i;
-        item_o.rice = 1'b1;
+        item_o.valid  = item_free_i;
+        item_o.rice   = 1'b1;
         item_o.rice_m = 2'd1;
-        item_o.value = 17'(pass3_value);
+        item_o.value  = 17'(pass3_value);
         if (item_free_i) begin
           pass3_mask_d = pass3_rest;
           if (pass3_rest == '0) begin
@@ -249,7 +249,7 @@ module scp_bin_ts
       // exactly Rice 2 of twice the level plus the sign, escape included.
       StTsBypass: begin
         item_o.valid = item_free_i;
-        item_o.rice = 1'b1;
+        item_o.rice  = 1'b1;
         if (bypass_level != '0) begin
           item_o.rice_m = 2'd2;
           item_o.value  = {bypass_level, record_neg_i[bypass_pos_q]};
@@ -329,24 +329,25 @@ module scp_bin_ts
 
   `SCP_ASSERT(ts_budget_kept, counted |-> (rem_q != '0))
   `SCP_ASSERT(ts_budget_count, counted_bins_q <= (BUDGET_W + 1)'(budget_q))
-  `SCP_ASSERT(ts_budget_balance, state_i == StTsGroup
-              |-> (BUDGET_W + 1)'(rem_q) + counted_bins_q == (BUDGET_W + 1)'(budget_q))
-  `SCP_ASSERT(ts_inferred_flag_set,
-              state_i == StTsGroup && record_valid_i && record_final_i && !any_flag_q
-              |-> record_flag_i)
+  `SCP_ASSERT(
+      ts_budget_balance,
+      state_i == StTsGroup |-> (BUDGET_W + 1)'(rem_q) + counted_bins_q == (BUDGET_W + 1)'(budget_q))
+  `SCP_ASSERT(
+      ts_inferred_flag_set,
+      state_i == StTsGroup && record_valid_i && record_final_i && !any_flag_q |-> record_flag_i)
   `SCP_ASSERT(ts_pass2_marked, state_i == StTsPass2 |-> (pass2_mask_q != '0))
   `SCP_ASSERT(ts_pass3_marked, state_i == StTsPass3 |-> (pass3_mask_q != '0))
   `SCP_ASSERT(ts_pass3_above_one, state_i == StTsPass3 |-> (pass3_level > LEVEL_W'(1)))
   `SCP_ASSERT(ts_pass3_after_four,
               state_i == StTsPass3 && coded_q[pass3_pos] |-> (pass3_level > LEVEL_W'(9)))
-  `SCP_ASSERT(ts_record_held, state_i inside {StTsPass1, StTsPass2, StTsPass3, StTsBypass}
-              |-> record_valid_i)
-  `SCP_COVER(ts_budget_mid_group, state_i == StTsPass1 && item_o.valid && bypass_here_d
-             && (pos_q != 4'd15))
-  `SCP_COVER(ts_pass2_cut, state_i == StTsPass2 && item_o.valid && state_o == StTsPass3
-             && pass2_rest != '0)
+  `SCP_ASSERT(ts_record_held,
+              state_i inside {StTsPass1, StTsPass2, StTsPass3, StTsBypass} |-> record_valid_i)
+  `SCP_COVER(ts_budget_mid_group,
+             state_i == StTsPass1 && item_o.valid && bypass_here_d && (pos_q != 4'd15))
+  `SCP_COVER(ts_pass2_cut,
+             state_i == StTsPass2 && item_o.valid && state_o == StTsPass3 && pass2_rest != '0)
   `SCP_COVER(ts_gt9_coded, state_i == StTsPass2 && item_o.valid && pass2_step_q == 2'd3)
-  `SCP_COVER(ts_inferred_last, state_i == StTsGroup && record_valid_i && item_free_i
-             && record_final_i && !any_flag_q)
+  `SCP_COVER(ts_inferred_last,
+             state_i == StTsGroup && record_valid_i && item_free_i && record_final_i && !any_flag_q)
 
 endmodule

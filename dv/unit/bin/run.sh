@@ -21,6 +21,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
   "$rtl/enc/scp_bin_pass.sv" \
   "$rtl/enc/scp_bin_cap.sv" \
   "$rtl/enc/scp_bin_prep.sv" \
+  "$rtl/enc/scp_bin_ts_tmpl.sv" \
   "$rtl/enc/scp_bin_ts.sv" \
   "$rtl/enc/scp_bin_report.sv" \
   "$rtl/enc/scp_bin_block.sv" \

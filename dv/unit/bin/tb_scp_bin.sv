@@ -149,8 +149,9 @@ module tb_scp_bin;
       r = expect_q[first+i];
       h = hand_bins[hand][i];
       if (r.kind != h.kind || r.value != h.value || (h.kind == BinCtx && r.ctx != h.ctx)) begin
-        $display("ERROR: directed block %0d bin %0d: reference kind %0d ctx %0d value %0d, hand %0d %0d %0d",
-                 hand, i, r.kind, r.ctx, r.value, h.kind, h.ctx, h.value);
+        $display(
+            "ERROR: directed block %0d bin %0d: reference kind %0d ctx %0d value %0d, hand %0d %0d %0d",
+            hand, i, r.kind, r.ctx, r.value, h.kind, h.ctx, h.value);
         errors++;
         return;
       end
@@ -242,10 +243,10 @@ module tb_scp_bin;
       int gx;
       int gy;
       bit flag;
-      int above_one[$];
-      int bypass_list[$];
+      int above_one  [ $];
+      int bypass_list[ $];
       int flags_coded[16];
-      bit ended_zero[16];
+      bit ended_zero [16];
       gx   = group_x[g];
       gy   = group_y[g];
       flag = 1'b0;
@@ -322,7 +323,7 @@ module tb_scp_bin;
           int ctx;
           bit b;
           ctx = (k == 0) ? CTX_TS_GT3 : (k == 1) ? CTX_TS_GT5 : (k == 2) ? CTX_TS_GT7 : CTX_TS_GT9;
-          b = (a > 3 + 2 * k);
+          b   = (a > 3 + 2 * k);
           put(BinCtx, ctx + c1, b);
           rem--;
           flags_coded[n]++;
@@ -968,8 +969,8 @@ module tb_scp_bin;
       while (pool_free < groups) @(posedge clk);
       for (int g = 0; g < groups; g++) begin
         pool_wr_t w;
-        w.addr = POOL_ADDR_W'(base + int'(scp_bin_pkg::ts_pool_offset(GROUP_IDX_W'(g),
-                                                                      GROUP_IDX_W'(groups - 1))));
+        w.addr = POOL_ADDR_W
+            '(base + int'(scp_bin_pkg::ts_pool_offset(GROUP_IDX_W'(g), GROUP_IDX_W'(groups - 1))));
         for (int r = 0; r < 16; r++) begin
           w.levels[16*r+:16] = 16'(blk.level[4*group_y[g]+r/4][4*group_x[g]+r%4]);
         end
@@ -1213,10 +1214,13 @@ module tb_scp_bin;
         random_block(blk, density, style);
       end
       ref_block(blk);
-      block_names.push_back($sformatf("%s block %0dx%0d %s", blk.ts ? "ts" : "transform",
-                                      (blk.lw > 5) ? 32 : 1 << blk.lw,
-                                      (blk.lh > 5) ? 32 : 1 << blk.lh,
-                                      (blk.comp != 0) ? "chroma" : "luma"));
+      block_names.push_back($sformatf(
+                            "%s block %0dx%0d %s",
+                            blk.ts ? "ts" : "transform",
+                            (blk.lw > 5) ? 32 : 1 << blk.lw,
+                            (blk.lh > 5) ? 32 : 1 << blk.lh,
+                            (blk.comp != 0) ? "chroma" : "luma"
+                            ));
       ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
       hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
       decoded += 8 + 2 * ws * hs;
@@ -1539,10 +1543,12 @@ module tb_scp_bin;
     $display("%0d bins (%0d context-coded) in %0d packets over %0d cycles, %0d.%02d bins a cycle",
              all_bins, ctx_bins, packets, busy_cycles, all_bins / busy_cycles,
              (all_bins * 100 / busy_cycles) % 100);
-    $display("covered: %0d transform-skip blocks, %0d budget ends inside a group, %0d cut pass-2 runs",
-             seen_ts_blocks, seen_ts_mid_group, seen_ts_pass2_cut);
-    $display("covered: %0d gt9 flags, %0d inferred last groups, %0d left neighbours in another group",
-             seen_ts_gt9, seen_ts_inferred, seen_ts_far_left);
+    $display(
+        "covered: %0d transform-skip blocks, %0d budget ends inside a group, %0d cut pass-2 runs",
+        seen_ts_blocks, seen_ts_mid_group, seen_ts_pass2_cut);
+    $display(
+        "covered: %0d gt9 flags, %0d inferred last groups, %0d left neighbours in another group",
+        seen_ts_gt9, seen_ts_inferred, seen_ts_far_left);
     if (seen_ts_mid_group == 0 || seen_ts_pass2_cut == 0 || seen_ts_gt9 == 0 ||
         seen_ts_inferred == 0 || seen_ts_far_left == 0) begin
       $display("ERROR: a transform-skip corner case was not reached");
