@@ -7,7 +7,16 @@ rtl=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build}/unit_bin
 seed=${SEED:-1}
 
-mkdir -p "$build"
+mkdir -p "$build/model"
+echo "building the reference model in $build/model"
+make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libscp_model.a" > "$build/model.log" 2>&1 || {
+  cat "$build/model.log"
+  echo "0 passed, 1 failed"
+  exit 2
+}
+${CC:-gcc} -O1 -std=c99 -Wall -Wextra -I"$root/dv/model" -I"$root/sw" \
+  -c "$root/dv/unit/bin/bin_model.c" -o "$build/model/bin_model.o"
+
 echo "building scp_bin testbench in $build"
 # Compile without optimization, because the build takes far longer than the run
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-0}" -CFLAGS -O0 \
@@ -29,6 +38,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
   "$rtl/enc/scp_ctx.sv" \
   "$rtl/enc/scp_bace.sv" \
   "$root/dv/unit/bin/tb_scp_bin.sv" \
+  "$build/model/bin_model.o" "$build/model/libscp_model.a" -LDFLAGS -lm \
   --top-module tb_scp_bin --Mdir "$build" -o tb_scp_bin > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"

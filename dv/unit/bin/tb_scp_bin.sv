@@ -32,6 +32,25 @@ module tb_scp_bin;
 
   `include "scp_ref_coder.svh"
 
+  // C model of the substream syntax, which gives each tile's bytes
+  import "DPI-C" function void bin_model_start(
+    input int quant,
+    input int ts_on,
+    input int start_qp,
+    input int unsigned words[512]
+  );
+  import "DPI-C" function void bin_model_block(
+    input int lw,
+    input int lh,
+    input int comp,
+    input int row_start,
+    input int qp,
+    input int ts,
+    input int level[1024]
+  );
+  import "DPI-C" function int bin_model_finish();
+  import "DPI-C" function int bin_model_byte(input int index);
+
   // Context and coder reference, fed with the expected bins
   ref_coder coder;
   ctx_entry_t model_ctx[512];
@@ -1029,6 +1048,16 @@ module tb_scp_bin;
 
   // Run one tile and check its bins and report
   int write_base;
+  int unsigned model_table[512];
+  byte unsigned model_bytes[$];
+  int model_length;
+  int model_tiles;
+
+  function automatic void model_block(const ref block_t blk);
+    int level[1024];
+    foreach (level[i]) level[i] = blk.level[i/32][i%32];
+    bin_model_block(blk.lw, blk.lh, blk.comp, int'(blk.row_start), blk.qp, int'(blk.ts), level);
+  endfunction
 
   function automatic void hand_ctx(int hand, int ctx, bit value);
     bin_t b;
@@ -1192,6 +1221,9 @@ module tb_scp_bin;
     final_qp = start_qp;
     status = '0;
 
+    for (int i = 0; i < 512; i++) model_table[i] = table_words[i];
+    bin_model_start(quant, int'(ts_en), start_qp, model_table);
+
     tile_job = '0;
     tile_job.tile = TILE_IDX_W'(next_random());
     tile_job.qp = QP_W'(start_qp);
@@ -1214,6 +1246,7 @@ module tb_scp_bin;
         random_block(blk, density, style);
       end
       ref_block(blk);
+      model_block(blk);
       block_names.push_back($sformatf(
                             "%s block %0dx%0d %s",
                             blk.ts ? "ts" : "transform",
@@ -1231,6 +1264,9 @@ module tb_scp_bin;
       write_base = (write_base + words_sent) % 128;
     end
     put(BinTerm, 0, 1'b1, 1'b1);
+    model_bytes.delete();
+    model_length = bin_model_finish();
+    for (int i = 0; i < model_length; i++) model_bytes.push_back(byte'(bin_model_byte(i)));
 
     // Wait for the last byte, then answer as the packer would
     cycles = 0;
@@ -1239,6 +1275,22 @@ module tb_scp_bin;
       cycles++;
     end
     length = last_tile_length;
+    if (tile_bytes_done) begin
+      int first_diff;
+      first_diff = -1;
+      for (int k = 0; k < model_length; k++) begin
+        if (first_diff < 0 && (k >= dut_tile_bytes.size() || dut_tile_bytes[k] != model_bytes[k])) begin
+          first_diff = k;
+        end
+      end
+      if (first_diff >= 0 || dut_tile_bytes.size() != model_length) begin
+        $display("ERROR: %s: %0d tile bytes, the C model has %0d, first difference at %0d", name,
+                 dut_tile_bytes.size(), model_length, first_diff);
+        errors++;
+      end else begin
+        model_tiles++;
+      end
+    end
     repeat (5) @(negedge clk);
     sub_len = 32'(length);
     // The cap check keeps every tile inside its slot, so the packer never
@@ -1375,6 +1427,7 @@ module tb_scp_bin;
 
   // Compare the coded bytes with the reference coder
   byte unsigned got_bytes[$];
+  byte unsigned dut_tile_bytes[$];
   int tiles_coded;
   int last_tile_length;
   bit tile_bytes_done;
@@ -1399,6 +1452,7 @@ module tb_scp_bin;
           errors++;
         end
         tiles_coded++;
+        dut_tile_bytes = got_bytes;
         last_tile_length <= got_bytes.size();
         tile_bytes_done  <= 1'b1;
         got_bytes.delete();
@@ -1452,6 +1506,7 @@ module tb_scp_bin;
     block_ctx_bins = 0;
     block_byp_bins = 0;
     errors = 0;
+    model_tiles = 0;
     passed = 0;
     failed = 0;
     pool_free = POOL_WORDS;
@@ -1560,7 +1615,8 @@ module tb_scp_bin;
       $display("ERROR: %0d pool words written, %0d released", pool_written, pool_released);
       failed++;
     end
-    $display("%0d tiles coded to bytes", tiles_coded);
+    $display("%0d tiles coded to bytes, %0d of them equal to the C model's", tiles_coded,
+             model_tiles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scp_bin unit test failed");
     $finish;
