@@ -325,16 +325,18 @@ Transform-skip blocks in the binarizer
 With ``cfg.ts_en`` set, ``scp_bin_block`` codes ``ts_flag`` (``hdr.ts``) after
 a ``cbf`` of 1 for every block whose dimensions are both 32 or less
 (``ts_shape_ok``). A block with ``hdr.ts`` then goes to ``scp_bin_ts``
-instead of the last position. Without the enable the header states, the
-residual passes and their cycles are those of a frame coded before transform
-skip, and ``hdr.ts`` must be 0 (assertion ``ts_only_where_allowed``).
+instead of the last position. The choice is registered when the block is
+taken, and a block with ``hdr.ts`` and a ``cbf`` of 1 must have both the
+enable and such a shape (assertion ``ts_only_where_allowed``). Without the
+enable the header states, the residual passes and their cycles are those of
+a frame coded before transform skip.
 
-Of a transform-skip block's metadata, ``scp_bin`` reads the header, ``qp``,
-``cbf``, ``base`` and, in the cap check only, ``wbound``. It ignores
-``last_x``, ``last_y``, ``last_group``, ``last_n`` and ``cg_flags``. The
-block has ``G = N / 16`` groups, all of which must be in the pool in the usual
-order, so group ``g`` is read at ``base + G - 1 - g`` (``ts_pool_offset`` in
-``scp_bin_pkg``). The ``G`` words are released once group ``G - 1`` has been
+Of a transform-skip block's metadata (see Transform-skip blocks above),
+``scp_bin`` reads the header, ``qp``, ``cbf``, ``base`` and, in the cap check
+only, ``wbound``. It ignores ``last_x``, ``last_y``, ``last_group``,
+``last_n`` and ``cg_flags``. The block has ``G = N / 16`` groups, all of which
+must be in the pool in the usual order, so group ``g`` is read at
+``base + G - 1 - g`` (``ts_pool_offset`` in ``scp_bin_pkg``). The ``G`` words are released once group ``G - 1`` has been
 read. Each group's coded-group flag is taken from its levels.
 
 ``scp_bin_prep`` walks the groups in ascending scan order. The left neighbour

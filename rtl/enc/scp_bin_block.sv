@@ -78,21 +78,21 @@ module scp_bin_block
   logic [2:0] stored_w_log2;
   logic [2:0] stored_h_log2;
   logic chroma;
-  logic ts_allowed;
+  logic ts_allowed_q;
+  logic ts_q;
 
   assign width_log2 = block_q.hdr.log2w;
   assign height_log2 = block_q.hdr.log2h;
   assign stored_w_log2 = min_stored(width_log2);
   assign stored_h_log2 = min_stored(height_log2);
   assign chroma = (block_q.hdr.comp != COMP_Y);
-  assign ts_allowed = ts_en_i && ts_shape_ok(width_log2, height_log2);
   assign budget_o = BUDGET_W'((13'd7 << (4'(stored_w_log2) + 4'(stored_h_log2))) >> 2);
 
   assign block_o = block_q;
   assign groups_w_log2_o = 2'(stored_w_log2 - 3'd2);
   assign groups_h_log2_o = 2'(stored_h_log2 - 3'd2);
   assign chroma_o = chroma;
-  assign ts_o = block_q.hdr.ts && ts_allowed;
+  assign ts_o = ts_q;
 
   // Cap check of the block at the head of the queue
   scp_bin_cap u_cap (
@@ -192,7 +192,7 @@ module scp_bin_block
         item_o.ctx_bin = block_q.cbf;
         prefix_bin_d = '0;
         if (item_free_i) begin
-          state_o = !block_q.cbf ? StBlockEnd : ts_allowed ? StTsFlag : StLastX;
+          state_o = !block_q.cbf ? StBlockEnd : ts_allowed_q ? StTsFlag : StLastX;
         end
       end
 
@@ -247,17 +247,22 @@ module scp_bin_block
     end
   end
 
-  // Block registers
+  // Block registers. The transform-skip choice is registered with the block,
+  // because the pool release count depends on it and leaves through a port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_q   <= '0;
+      block_q <= '0;
       prev_qp_q <= '0;
+      ts_allowed_q <= 1'b0;
+      ts_q <= 1'b0;
     end else begin
       if (state_i == StIdle && tile_start_i) begin
         prev_qp_q <= tile_job_i.qp;
       end
       if (block_start_i) begin
         block_q <= meta;
+        ts_allowed_q <= ts_en_i && ts_shape_ok(meta.hdr.log2w, meta.hdr.log2h);
+        ts_q <= ts_en_i && ts_shape_ok(meta.hdr.log2w, meta.hdr.log2h) && meta.hdr.ts;
       end
       if (state_i == StQp && item_free_i) begin
         prev_qp_q <= block_q.qp;
@@ -274,6 +279,6 @@ module scp_bin_block
   `SCP_ASSERT(start_with_head, block_start_i |-> meta_valid)
   `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
   `SCP_ASSERT(ts_only_where_allowed,
-              state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed)
+              state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed_q)
 
 endmodule

@@ -68,11 +68,13 @@ module scp_bin_ts
   // Operands of the current position of each pass
   logic [CTX_IDX_W-1:0] chroma3;
   logic [CTX_IDX_W-1:0] chroma1;
-  logic [LEVEL_W-1:0] level;
+  logic [15:0] nonzero_at;
+  logic [15:0] above_one_at;
+  logic [15:0][3:0] above_odd_at;
+  logic odd;
   logic nonzero;
   logic above_one;
   logic [3:0] pass2_pos;
-  logic [LEVEL_W-1:0] pass2_level;
   logic pass2_bin;
   logic [15:0] pass2_rest;
   logic [3:0] pass3_pos;
@@ -84,13 +86,24 @@ module scp_bin_ts
 
   assign chroma3 = chroma_i ? CTX_IDX_W'(CTX_TS_CHROMA3) : '0;
   assign chroma1 = CTX_IDX_W'(chroma_i);
-  assign level = record_abs_i[pos_q];
-  assign nonzero = (level != '0);
-  assign above_one = (level > LEVEL_W'(1));
+  // Compare every level before the position is chosen, to keep the compares
+  // off the path from the pass state to the record pop
+  always_comb begin
+    for (int n = 0; n < 16; n++) begin
+      nonzero_at[n]   = (record_abs_i[n] != '0);
+      above_one_at[n] = (record_abs_i[n] > LEVEL_W'(1));
+      for (int k = 0; k < 4; k++) begin
+        above_odd_at[n][k] = (record_abs_i[n] > LEVEL_W'(3 + 2 * k));
+      end
+    end
+  end
+
+  assign odd = record_abs_i[pos_q][0];
+  assign nonzero = nonzero_at[pos_q];
+  assign above_one = above_one_at[pos_q];
 
   assign pass2_pos = lowest(pass2_mask_q);
-  assign pass2_level = record_abs_i[pass2_pos];
-  assign pass2_bin = (pass2_level > LEVEL_W'({pass2_step_q, 1'b1}) + LEVEL_W'(2));
+  assign pass2_bin = above_odd_at[pass2_pos][pass2_step_q];
   assign pass2_rest = pass2_mask_q & ~(16'd1 << pass2_pos);
 
   assign pass3_pos = lowest(pass3_mask_q);
@@ -166,7 +179,7 @@ module scp_bin_ts
           end
           default: begin
             item_o.ctx_idx = CTX_IDX_W'(CTX_TS_PAR) + chroma1;
-            item_o.ctx_bin = level[0];
+            item_o.ctx_bin = odd;
           end
         endcase
         done = (step_q == 2'd0 && !nonzero) || (step_q == 2'd2 && !above_one) || (step_q == 2'd3);
