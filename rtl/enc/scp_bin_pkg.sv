@@ -55,12 +55,10 @@ package scp_bin_pkg;
   } bin_ts_item_t;
 
   // Pool word of group g of a transform-skip block, counted from the block base.
-  // The quantizer writes every group from G - 1 down to 0, as for other blocks.
-  localparam bit TS_POOL_ASCENDING = 1'b0;
-
+  // The quantizer writes every group from the last down to 0, as for other blocks.
   function automatic logic [GROUP_IDX_W-1:0] ts_pool_offset(input logic [GROUP_IDX_W-1:0] group,
                                                             input logic [GROUP_IDX_W-1:0] last);
-    return TS_POOL_ASCENDING ? group : last - group;
+    return last - group;
   endfunction
 
 endpackage
