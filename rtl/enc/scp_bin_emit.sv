@@ -15,7 +15,7 @@ module scp_bin_emit
     input  logic                     item_flush_i,
     input  logic                     item_end_block_i,
     input  logic                     item_rice_i,
-    input  logic     [         15:0] item_value_i,
+    input  logic     [         16:0] item_value_i,
     input  logic     [          4:0] item_length_i,
     input  logic     [          1:0] item_rice_m_i,
     output logic                     pkt_valid_o,
@@ -25,7 +25,8 @@ module scp_bin_emit
 
   `include "scp_assert.svh"
 
-  // The longest Rice codeword is 34 bins (a level of 32768 with m = 0)
+  // The longest Rice codeword is 34 bins (a level of 32768 with m = 0, or a
+  // transform-skip level of 32768 with its sign)
   localparam int unsigned CodeW = 40;
   localparam int unsigned CodeLenW = 6;
 
@@ -66,7 +67,7 @@ module scp_bin_emit
   logic item_flush_q;
   logic item_end_block_q;
   logic item_rice_q;
-  logic [15:0] item_value_q;
+  logic [16:0] item_value_q;
   logic [4:0] item_length_q;
   logic [1:0] item_rice_m_q;
   logic split_ready;
@@ -105,24 +106,25 @@ module scp_bin_emit
 
   split_t split;
   logic [16:0] rice_prefix;
-  logic [16:0] escape;
-  logic [16:0] escape_top;
-  logic [3:0] escape_ones;
-  logic [16:0] escape_rest;
-  logic [2:0] rice_k;
+  logic [16:0] escape_base;
+  logic [16:0] below_lead;
+  logic [4:0] escape_lead;
 
+  // With w = v - (4 << m) the escape's ones follow from the leading one of w,
+  // and its suffix is w without that bit. This keeps the subtraction, the
+  // leading-one search and the suffix in one short chain.
   always_comb begin
-    rice_prefix = 17'(item_value_q) >> item_rice_m_q;
-    rice_k = 3'(item_rice_m_q) + 3'd1;
-    escape = 17'(item_value_q) - (17'd6 << item_rice_m_q);
-    escape_top = (escape >> rice_k) + 17'd1;
-    escape_ones = '0;
+    rice_prefix = item_value_q >> item_rice_m_q;
+    escape_base = item_value_q - (17'd4 << item_rice_m_q);
+    for (int b = 0; b < 17; b++) begin
+      below_lead[b] = |(escape_base >> (b + 1));
+    end
+    escape_lead = '0;
     for (int b = 1; b < 17; b++) begin
-      if (escape_top[b]) begin
-        escape_ones = 4'(b);
+      if (escape_base[b]) begin
+        escape_lead = 5'(b);
       end
     end
-    escape_rest = escape - (((17'd1 << escape_ones) - 17'd1) << rice_k);
 
     split = '0;
     split.ctx_valid = item_ctx_valid_q;
@@ -133,18 +135,18 @@ module scp_bin_emit
     split.flush = item_flush_q;
     split.end_block = item_end_block_q;
     if (!item_rice_q) begin
-      split.suffix = 17'(item_value_q);
+      split.suffix = item_value_q;
       split.suffix_len = CodeLenW'(item_length_q);
     end else if (rice_prefix < 17'd6) begin
       split.ones = CodeLenW'(rice_prefix);
       split.zero = 1'b1;
-      split.suffix = 17'(item_value_q) & ((17'd1 << item_rice_m_q) - 17'd1);
+      split.suffix = item_value_q & ((17'd1 << item_rice_m_q) - 17'd1);
       split.suffix_len = CodeLenW'(item_rice_m_q);
     end else begin
-      split.ones = CodeLenW'(6) + CodeLenW'(escape_ones);
+      split.ones = CodeLenW'(escape_lead) + CodeLenW'(5) - CodeLenW'(item_rice_m_q);
       split.zero = 1'b1;
-      split.suffix = escape_rest;
-      split.suffix_len = CodeLenW'(rice_k) + CodeLenW'(escape_ones);
+      split.suffix = escape_base & below_lead;
+      split.suffix_len = CodeLenW'(escape_lead);
     end
   end
 
