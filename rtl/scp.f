@@ -64,6 +64,7 @@ rtl/dec/scp_bacd_engine.sv
 rtl/dec/scp_bacd_field.sv
 rtl/dec/scp_bacd_plan.sv
 rtl/dec/scp_bacd_tmpl.sv
+rtl/dec/scp_bacd_ts.sv
 rtl/dec/scp_deq.sv
 rtl/dec/scp_deq_scale.sv
 rtl/dec/scp_deq_out.sv

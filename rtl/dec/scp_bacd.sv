@@ -171,6 +171,7 @@ module scp_bacd
   logic chroma;
   logic tcq_on_q;
   logic sdh_on_q;
+  logic ts_on_q;
   logic [2:0] width_log;
   logic [2:0] height_log;
   logic [2:0] wg_last;
@@ -193,9 +194,11 @@ module scp_bacd
     if (!rst_ni) begin
       tcq_on_q <= 1'b0;
       sdh_on_q <= 1'b0;
+      ts_on_q  <= 1'b0;
     end else begin
       tcq_on_q <= (cfg_i.quant == QUANT_TCQ);
       sdh_on_q <= (cfg_i.quant == QUANT_SDH);
+      ts_on_q  <= cfg_i.ts_en;
     end
   end
   assign width_log = (lw_q > 3'd5) ? 3'd5 : lw_q;
@@ -266,6 +269,23 @@ module scp_bacd
       .ahead_excess_sum_o (ahead_excess)
   );
 
+  // Transform-skip walk outputs
+  bacd_state_e ts_state;
+  logic ts_error;
+  logic ts_restart;
+  logic ts_beat;
+  dec_level_t ts_lvl;
+  logic [15:0] ts_base;
+  logic ts_cur_is_ctx;
+  ctx_idx_t ts_cur_idx;
+  logic [1:0] ts_cand_en;
+  ctx_idx_t [1:0] ts_cand_idx;
+  logic ts_guess_en;
+  ctx_idx_t ts_guess_idx;
+  logic [15:0] field_base;
+
+  assign field_base = (state_q == StTsRem) ? ts_base : grp_abs_q[n_q];
+
   // Parser strobes
   logic bits_ok;
   logic fire;
@@ -286,6 +306,7 @@ module scp_bacd
       .state_i       (state_q),
       .chroma_i      (chroma),
       .tcq_on_i      (tcq_on_q),
+      .ts_on_i       (ts_on_q),
       .lw_i          (lw_q),
       .lh_i          (lh_q),
       .cmax_x_i      (cmax_x),
@@ -318,6 +339,12 @@ module scp_bacd
       .fire_i        (fire),
       .error_i       (error),
       .ctx_bin_i     (ctx_bin),
+      .ts_cur_is_ctx_i(ts_cur_is_ctx),
+      .ts_cur_idx_i  (ts_cur_idx),
+      .ts_cand_en_i  (ts_cand_en),
+      .ts_cand_idx_i (ts_cand_idx),
+      .ts_guess_en_i (ts_guess_en),
+      .ts_guess_idx_i(ts_guess_idx),
       .entry_ok_o    (entry_ok),
       .entry_o       (entry),
       .ctx_rd_en_o   (ctx_rd_en_o),
@@ -343,7 +370,7 @@ module scp_bacd
       .byp_bins_i   (byp_bins),
       .rice_i       (rice),
       .tcq_i        (tcq_q),
-      .partial_abs_i(grp_abs_q[n_q]),
+      .partial_abs_i(field_base),
       .field_next_o (field_next),
       .done_o       (field_done),
       .error_o      (field_error),
@@ -504,10 +531,40 @@ module scp_bacd
   assign rice_hold   = rice_follow && !(fire_a && !error_a && field_done);
   assign rice_level  = (state_q == StRemainder) ? rem_level : {1'b0, abs_level};
 
+  scp_bacd_ts u_ts (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state_q),
+      .chroma_i       (chroma),
+      .wg_last_i      (wg_last),
+      .hg_last_i      (hg_last),
+      .stored_i       (stored),
+      .ctx_step_i     (fire_a && !error_a),
+      .ctx_bin_i      (ctx_bin),
+      .field_step_i   (fire_a && !error_a && field_done),
+      .field_result_i (field_result),
+      .rem_level_i    (rem_level),
+      .sign_step_i    (fire_a && !error_a),
+      .sign_bin_i     (byp_bins[0]),
+      .state_o        (ts_state),
+      .error_o        (ts_error),
+      .field_restart_o(ts_restart),
+      .beat_o         (ts_beat),
+      .beat_lvl_o     (ts_lvl),
+      .base_o         (ts_base),
+      .cur_is_ctx_o   (ts_cur_is_ctx),
+      .cur_idx_o      (ts_cur_idx),
+      .cand_en_o      (ts_cand_en),
+      .cand_idx_o     (ts_cand_idx),
+      .guess_en_o     (ts_guess_en),
+      .guess_idx_o    (ts_guess_idx)
+  );
+
   scp_bacd_hdr u_hdr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
+      .ts_on_i         (ts_on_q),
       .job_valid_i     (job_valid_i),
       .job_i           (job_i),
       .init_done_i     (init_done_i),
@@ -647,6 +704,22 @@ module scp_bacd
         offset_d = byp_offset[2'(walk_sign_count-3'd1)];
         consume  = 4'(walk_sign_count);
         bitpos_d = bitpos_q + walk_sign_count;
+      end
+    end
+
+    // Take the transform-skip walk's decision in its own states
+    if (state_q inside {[StTsFlag : StTsAbsSign]}) begin
+      state_d = ts_state;
+      error = error_a || ts_error;
+
+      // Start a field in every context state, so that the restart waits for no bin
+      if (ts_restart || (state_q inside {[StTsFlag : StTsGtx]})) begin
+        field_d = field_start(FieldPrefix, '0);
+      end
+      if (ts_beat) begin
+        beat = 1'b1;
+        beat_lvl_en = 2'b01;
+        beat_lvl[0] = ts_lvl;
       end
     end
 
@@ -812,6 +885,11 @@ module scp_bacd
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_ASSERT(rice_ahead_rem, state_q == StRemainder |-> rice == cur_rice_rem)
   `SCP_ASSERT(rice_ahead_abs, state_q == StAbs |-> rice == cur_rice_abs)
+  `SCP_ASSERT(ts_header_coded,
+              beat && beat_hdr_en && beat_hdr.hdr.ts |-> !beat_hdr.zero && ts_on_q && state_q == StTsFlag)
+  `SCP_ASSERT(ts_level_state, beat && (state_q inside {[StTsFlag : StTsAbsSign]}) |->
+              beat_lvl[0].state == '0 && !beat_lvl_en[1])
+  `SCP_COVER(ts_block, beat && beat_hdr_en && beat_hdr.hdr.ts)
   `SCP_COVER(escape_taken, state_q == StAlign)
   `SCP_COVER(hidden_sign, state_q == StHidden && out_free)
 

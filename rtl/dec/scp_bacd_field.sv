@@ -28,10 +28,10 @@ module scp_bacd_field
   always_comb begin
     case (state_i)
       StQpValue: field_kind = FieldExpGolomb;
-      StRemainder, StAbs: field_kind = FieldRice;
+      StRemainder, StAbs, StTsRem, StTsAbs: field_kind = FieldRice;
       default: field_kind = FieldFixed;
     endcase
-    field_param = (field_kind == FieldRice) ? rice_i : '0;
+    field_param = (state_i inside {StTsRem, StTsAbs}) ? 2'd1 : (field_kind == FieldRice) ? rice_i : '0;
   end
 
   always_comb begin

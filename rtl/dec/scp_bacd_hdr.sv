@@ -7,6 +7,7 @@ module scp_bacd_hdr
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  frame_cfg_t                                 cfg_i,
+    input  logic                                       ts_on_i,
     input  logic                                       job_valid_i,
     input  tile_job_t                                  job_i,
     input  logic                                       init_done_i,
@@ -114,6 +115,11 @@ module scp_bacd_hdr
   logic [3:0] prefix_x_q, prefix_x_d;
   logic [POS_W-1:0] last_x_q, last_x_d;
   logic [POS_W-1:0] last_y_q, last_y_d;
+
+  // Transform-skip flag present after a cbf of 1
+  logic ts_shape_on;
+
+  assign ts_shape_on = ts_on_i && ts_shape_ok(lw_q, lh_q);
 
   // Decide the header syntax, before the walk and the error checks
   always_comb begin
@@ -248,8 +254,9 @@ module scp_bacd_hdr
         end
       end
 
-      StRow, StQpFlag, StCbf, StLastX, StLastY, StGroupFlag, StSig, StGt1, StPar, StGt3: begin
-        if (entry_ok_i && bits_ok_o && ((state_i != StCbf) || out_free_i)) begin
+      StRow, StQpFlag, StCbf, StLastX, StLastY, StGroupFlag, StSig, StGt1, StPar, StGt3,
+      StTsFlag, StTsGroupFlag, StTsSig, StTsSign, StTsGt1, StTsPar, StTsGtx: begin
+        if (entry_ok_i && bits_ok_o && (!(state_i inside {StCbf, [StTsFlag : StTsGtx]}) || out_free_i)) begin
           fire_o = 1'b1;
           bin_count_o = 3'd1;
           if (8'(ctx_bits_i) > bit_count_i) begin
@@ -269,17 +276,26 @@ module scp_bacd_hdr
                 state_o  = ctx_bin_i ? StQpSign : StCbf;
               end
               StCbf: begin
-                beat_o = 1'b1;
+                // A block that can carry the transform-skip flag sends its header after it
+                beat_o = !(ctx_bin_i && ts_shape_on);
                 beat_hdr_en_o = 1'b1;
                 beat_hdr_o.zero = !ctx_bin_i;
                 if (ctx_bin_i) begin
-                  hdr_sent_o = 1'b1;
+                  if (!ts_shape_on) begin
+                    hdr_sent_o = 1'b1;
+                  end
                   prefix_d = '0;
                   tmpl_clear_o = 1'b1;
-                  state_o = StLastX;
+                  state_o = ts_shape_on ? StTsFlag : StLastX;
                 end else begin
                   beat_commit_o = 1'b1;
                 end
+              end
+              StTsFlag: begin
+                beat_o = 1'b1;
+                beat_hdr_en_o = 1'b1;
+                beat_hdr_o.hdr.ts = ctx_bin_i;
+                hdr_sent_o = 1'b1;
               end
               StLastX: begin
                 if (ctx_bin_i && (prefix_q + 4'd1 < cmax_x_i)) begin
@@ -350,8 +366,8 @@ module scp_bacd_hdr
         end
       end
 
-      StQpSign: begin
-        if (bits_ok_o) begin
+      StQpSign, StTsAbsSign: begin
+        if (bits_ok_o && (state_i == StQpSign || out_free_i)) begin
           fire_o = 1'b1;
           bin_count_o = 3'd1;
           if (bit_count_i < 8'd1) begin
@@ -360,15 +376,17 @@ module scp_bacd_hdr
             offset_o  = byp_offset_i[0];
             consume_o = 4'd1;
             bitpos_o  = bitpos_i + 3'd1;
-            qp_neg_d  = byp_bins_i[0];
-            field_o   = field_start(FieldPrefix, '0);
-            state_o   = StQpValue;
+            if (state_i == StQpSign) begin
+              qp_neg_d = byp_bins_i[0];
+              field_o  = field_start(FieldPrefix, '0);
+              state_o  = StQpValue;
+            end
           end
         end
       end
 
-      StQpValue, StLastXSuffix, StLastYSuffix, StRemainder, StAbs: begin
-        if (bits_ok_o) begin
+      StQpValue, StLastXSuffix, StLastYSuffix, StRemainder, StAbs, StTsRem, StTsAbs: begin
+        if (bits_ok_o && (!(state_i inside {StTsRem, StTsAbs}) || out_free_i)) begin
           fire_o = 1'b1;
           bin_count_o = field_bins_i;
           if (8'(field_bins_i) > bit_count_i || field_error_i) begin

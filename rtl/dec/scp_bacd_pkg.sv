@@ -38,6 +38,16 @@ package scp_bacd_pkg;
     StAbs,
     StSign,
     StHidden,
+    StTsFlag,
+    StTsGroupFlag,
+    StTsSig,
+    StTsSign,
+    StTsGt1,
+    StTsPar,
+    StTsGtx,
+    StTsRem,
+    StTsAbs,
+    StTsAbsSign,
     StCommit,
     StEnd,
     StAlign,
@@ -130,6 +140,44 @@ package scp_bacd_pkg;
     diag = 4'(gx) + 4'(gy) - 4'd1;
     x = (diag > 4'(wg_last)) ? wg_last : diag[2:0];
     return {3'(diag - 4'(x)), x};
+  endfunction
+
+  // Successor of a group in the diagonal scan, as {gy, gx}
+  function automatic logic [5:0] group_next(input logic [2:0] gx, input logic [2:0] gy,
+                                            input logic [2:0] wg_last, input logic [2:0] hg_last);
+    logic [3:0] diag;
+    logic [2:0] y;
+    if (gy != '0 && gx != wg_last) begin
+      return {gy - 3'd1, gx + 3'd1};
+    end
+    diag = 4'(gx) + 4'(gy) + 4'd1;
+    y = (diag > 4'(hg_last)) ? hg_last : diag[2:0];
+    return {y, 3'(diag - 4'(y))};
+  endfunction
+
+  // Lowest set position of a group mask, with a flag for an empty mask
+  function automatic logic [4:0] first_set(input logic [GroupPos-1:0] mask);
+    logic [4:0] n;
+    n = 5'd16;
+    for (int k = GroupPos - 1; k >= 0; k--) begin
+      if (mask[k]) begin
+        n = 5'(k);
+      end
+    end
+    return n;
+  endfunction
+
+  // Sign context offset of a transform-skip position from its left and above neighbours
+  function automatic logic [1:0] ts_sign_offset(input logic left_nz, input logic left_neg,
+                                                input logic above_nz, input logic above_neg);
+    logic positive;
+    logic negative;
+    positive = (left_nz && !left_neg) || (above_nz && !above_neg);
+    negative = (left_nz && left_neg) || (above_nz && above_neg);
+    if (positive == negative) begin
+      return 2'd0;
+    end
+    return positive ? 2'd1 : 2'd2;
   endfunction
 
   function automatic logic [1:0] tcq_next(input logic [1:0] s, input logic parity);

@@ -9,6 +9,7 @@ module scp_bacd_plan
     input  bacd_state_e                  state_i,
     input  logic                         chroma_i,
     input  logic                         tcq_on_i,
+    input  logic                         ts_on_i,
     input  logic        [           2:0] lw_i,
     input  logic        [           2:0] lh_i,
     input  logic        [           3:0] cmax_x_i,
@@ -41,6 +42,12 @@ module scp_bacd_plan
     input  logic                         fire_i,
     input  logic                         error_i,
     input  logic                         ctx_bin_i,
+    input  logic                         ts_cur_is_ctx_i,
+    input  ctx_idx_t                     ts_cur_idx_i,
+    input  logic        [           1:0] ts_cand_en_i,
+    input  ctx_idx_t    [           1:0] ts_cand_idx_i,
+    input  logic                         ts_guess_en_i,
+    input  ctx_idx_t                     ts_guess_idx_i,
     output logic                         entry_ok_o,
     output ctx_entry_t                   entry_o,
     output logic        [           1:0] ctx_rd_en_o,
@@ -85,6 +92,11 @@ module scp_bacd_plan
   always_comb begin
     cur_is_ctx = 1'b1;
     case (state_i)
+      StTsFlag, StTsGroupFlag, StTsSig, StTsSign, StTsGt1, StTsPar, StTsGtx, StTsRem, StTsAbs,
+          StTsAbsSign: begin
+        cur_is_ctx = ts_cur_is_ctx_i;
+        cur_idx = ts_cur_idx_i;
+      end
       StRow: cur_idx = ctx_idx_t'(CTX_ROW_START);
       StQpFlag: cur_idx = ctx_idx_t'(CTX_QP_DELTA);
       StCbf: cur_idx = ctx_idx_t'(CTX_CBF) + ctx_idx_t'(chroma_i);
@@ -216,7 +228,21 @@ module scp_bacd_plan
       end
       StCbf: begin
         cand_en[1]  = 1'b1;
-        cand_idx[1] = last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
+        cand_idx[1] = (ts_on_i && ts_shape_ok(lw_i, lh_i)) ? ctx_idx_t'(CTX_TS_FLAG) +
+            ctx_idx_t'(chroma_i) : last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
+      end
+      StTsFlag: begin
+        cand_en = ts_cand_en_i | 2'b01;
+        cand_idx[0] = last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
+        cand_idx[1] = ts_cand_idx_i[1];
+      end
+      StTsGroupFlag, StTsSig, StTsSign, StTsGt1, StTsPar, StTsGtx: begin
+        cand_en  = ts_cand_en_i;
+        cand_idx = ts_cand_idx_i;
+      end
+      StTsRem, StTsAbs, StTsAbsSign: begin
+        guess_en  = ts_guess_en_i;
+        guess_idx = ts_guess_idx_i;
       end
       StQpFlag: begin
         cand_en[0]  = 1'b1;
@@ -420,6 +446,7 @@ module scp_bacd_plan
       ctx_rd_banks,
       ctx_rd_en_o == 2'b11 |-> (ctx_rd_idx_o[0][CTX_IDX_W-1-:2] != ctx_rd_idx_o[1][CTX_IDX_W-1-:2]) || (ctx_rd_idx_o[0] == ctx_rd_idx_o[1]))
   `SCP_ASSERT(plan_exact, entry_ok |-> plan_idx_q[bin_q] == cur_idx)
+  `SCP_ASSERT(ts_bin_planned, (state_i inside {[StTsFlag : StTsGtx]}) |-> entry_ok)
   `SCP_COVER(fetch_cycle, cur_is_ctx && !entry_ok)
   `SCP_COVER(held_bin, hold_q && entry_ok)
   `SCP_COVER(two_reads, ctx_rd_en_o == 2'b11)

@@ -2,6 +2,7 @@
 
 module tb_bacd;
   import scp_pkg::*;
+  import scp_bacd_pkg::*;
 
   localparam int unsigned TileTimeout = 400000;
   localparam longint unsigned SrcBase = 64'h10_0000_0000;
@@ -406,6 +407,9 @@ module tb_bacd;
   int blk_qp[MaxBlocks];
   int blk_cbf[MaxBlocks];
   int blk_nonzero[MaxBlocks];
+  int blk_ts[MaxBlocks];
+  bit ts_on;
+  int bad_escape_key;
   int level_of[int];
   int state_of[int];
   int escape_at;
@@ -713,6 +717,146 @@ module tb_bacd;
     end
   endfunction
 
+
+  // Rice value with parameter 1, or an escape with 15 ones in its Exp-Golomb part
+  function automatic void enc_ts_rice(int k, int x, int y, int value);
+    if (pos_key(k, x, y) == bad_escape_key) begin
+      for (int i = 0; i < 6 + 15; i++) enc_bypass(1);
+      enc_bypass(0);
+      return;
+    end
+    enc_rice(value, 1);
+  endfunction
+
+  // Encode a transform-skip residual in forward group and position order
+  function automatic void enc_ts_residual(int k);
+    int ws, hs, wg, hg, n_total, chroma, budget;
+    int gorder[$];
+    int porder[$];
+    int cg[8][8];
+    bit coded_any;
+    bit bypass_on;
+    ws = 1 << blk_lw[k];
+    hs = 1 << blk_lh[k];
+    wg = ws / 4;
+    hg = hs / 4;
+    n_total = ws * hs;
+    chroma = (blk_comp[k] != 0) ? 1 : 0;
+    diag_scan(wg, hg, gorder);
+    diag_scan(4, 4, porder);
+    for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) cg[y][x] = 0;
+    budget = (7 * n_total) >> 2;
+    coded_any = 1'b0;
+    bypass_on = 1'b0;
+    for (int g = 0; g < wg * hg; g++) begin
+      int gx, gy, flag;
+      int pass2[$];
+      int pass3[$];
+      int bypass[$];
+      int flags[16];
+      gx   = gorder[g] & 255;
+      gy   = gorder[g] >> 8;
+      flag = 0;
+      for (int n = 0; n < 16; n++) begin
+        if (levels_at(k, gx * 4 + (porder[n] & 255), gy * 4 + (porder[n] >> 8)) != 0) flag = 1;
+      end
+
+      // Coded-group flag, inferred for the last group after empty ones
+      if (g == wg * hg - 1 && !coded_any) begin
+        flag = 1;
+      end else begin
+        int left, above;
+        left  = (gx > 0) ? cg[gy][gx-1] : 0;
+        above = (gy > 0) ? cg[gy-1][gx] : 0;
+        enc_ctx(CTX_TS_CGF + 3 * chroma + left + above, flag);
+      end
+      cg[gy][gx] = flag;
+      if (flag == 0) continue;
+      coded_any = 1'b1;
+
+      // Pass 1
+      for (int n = 0; n < 16; n++) begin
+        int x, y, q, a, b, u, v;
+        x = gx * 4 + (porder[n] & 255);
+        y = gy * 4 + (porder[n] >> 8);
+        q = levels_at(k, x, y);
+        if (bypass_on || budget < 4) begin
+          bypass_on = 1'b1;
+          bypass.push_back(n);
+          continue;
+        end
+        a = (x > 0) ? levels_at(k, x - 1, y) : 0;
+        b = (y > 0) ? levels_at(k, x, y - 1) : 0;
+        a = (a > 0) ? 1 : (a < 0) ? -1 : 0;
+        b = (b > 0) ? 1 : (b < 0) ? -1 : 0;
+        u = ((a != 0) ? 1 : 0) + ((b != 0) ? 1 : 0);
+        if ((a == 0 && b == 0) || a == -b) v = 0;
+        else if (a >= 0 && b >= 0) v = 1;
+        else v = 2;
+        enc_ctx(CTX_TS_SIG + 3 * chroma + u, (q != 0) ? 1 : 0);
+        budget--;
+        if (q != 0) begin
+          state_of[pos_key(k, x, y)] = 0;
+          enc_ctx(CTX_TS_SIGN + 3 * chroma + v, (q < 0) ? 1 : 0);
+          enc_ctx(CTX_TS_GT1 + 3 * chroma + u, (iabs(q) > 1) ? 1 : 0);
+          budget -= 2;
+          if (iabs(q) > 1) begin
+            enc_ctx(CTX_TS_PAR + chroma, (iabs(q) - 2) & 1);
+            budget--;
+            pass2.push_back(n);
+          end
+        end
+      end
+
+      // Pass 2
+      foreach (pass2[i]) begin
+        int n, q, j;
+        int gtx_ctx[4] = '{CTX_TS_GT3, CTX_TS_GT5, CTX_TS_GT7, CTX_TS_GT9};
+        bit ended;
+        n = pass2[i];
+        q = iabs(levels_at(k, gx * 4 + (porder[n] & 255), gy * 4 + (porder[n] >> 8)));
+        j = 0;
+        ended = 1'b0;
+        if (budget >= 4) begin
+          for (int t = 0; t < 4 && !ended; t++) begin
+            int bin;
+            bin = (q > 3 + 2 * t) ? 1 : 0;
+            enc_ctx(gtx_ctx[t] + chroma, bin);
+            budget--;
+            j++;
+            if (bin == 0) ended = 1'b1;
+          end
+        end
+        flags[n] = j;
+        if (!ended) pass3.push_back(n);
+      end
+
+      // Pass 3
+      foreach (pass3[i]) begin
+        int n, x, y, q;
+        n = pass3[i];
+        x = gx * 4 + (porder[n] & 255);
+        y = gy * 4 + (porder[n] >> 8);
+        q = iabs(levels_at(k, x, y));
+        enc_ts_rice(k, x, y, (q - 2 - 2 * flags[n]) >> 1);
+      end
+
+      // Bypass pass
+      foreach (bypass[i]) begin
+        int n, x, y, q;
+        n = bypass[i];
+        x = gx * 4 + (porder[n] & 255);
+        y = gy * 4 + (porder[n] >> 8);
+        q = levels_at(k, x, y);
+        enc_ts_rice(k, x, y, iabs(q));
+        if (q != 0) begin
+          state_of[pos_key(k, x, y)] = 0;
+          enc_bypass((q < 0) ? 1 : 0);
+        end
+      end
+    end
+  endfunction
+
   // Encode the whole tile
   function automatic void enc_tile();
     int prev_qp;
@@ -748,7 +892,10 @@ module tb_bacd;
       end
       prev_qp = blk_qp[k];
       enc_ctx(CTX_CBF + ((blk_comp[k] != 0) ? 1 : 0), blk_cbf[k]);
-      if (blk_cbf[k] != 0) enc_residual(k);
+      if (blk_cbf[k] != 0 && ts_on && blk_lw[k] <= 5 && blk_lh[k] <= 5)
+        enc_ctx(CTX_TS_FLAG + ((blk_comp[k] != 0) ? 1 : 0), blk_ts[k]);
+      if (blk_cbf[k] != 0 && blk_ts[k] != 0) enc_ts_residual(k);
+      else if (blk_cbf[k] != 0) enc_residual(k);
     end
     enc_term(1);
     enc_flush();
@@ -764,6 +911,65 @@ module tb_bacd;
     return rand_below(3);
   endfunction
 
+  // Overlay-like transform-skip block: flat areas, sharp edges and few distinct levels
+  function automatic void gen_ts_block(int k, int style);
+    int ws, hs, palette[4];
+    bit any;
+    blk_lw[k] = 2 + rand_below(4);
+    blk_lh[k] = 2 + rand_below(4);
+    blk_comp[k] = pick_comp();
+    blk_row[k] = rand_below(2);
+    blk_cbf[k] = 1;
+    blk_ts[k] = 1;
+    ws = 1 << blk_lw[k];
+    hs = 1 << blk_lh[k];
+    for (int i = 0; i < 4; i++) begin
+      int r;
+      r = rand_below(100);
+      if (style == 2 && r < 30) palette[i] = 1 + rand_below(32768);
+      else if (r < 30) palette[i] = 1;
+      else if (r < 55) palette[i] = 2 + rand_below(4);
+      else if (r < 80) palette[i] = 6 + rand_below(20);
+      else palette[i] = 26 + rand_below(1000);
+      if (rand_below(2) != 0) palette[i] = -palette[i];
+      if (palette[i] == 32768) palette[i] = -32768;
+    end
+    any = 1'b0;
+    if (style == 1) begin
+      // Dense small residual
+      for (int y = 0; y < hs; y++) begin
+        for (int x = 0; x < ws; x++) begin
+          int v;
+          if (rand_below(100) < 25) continue;
+          v = 1 + rand_below(12);
+          if (rand_below(2) != 0) v = -v;
+          level_of[pos_key(k, x, y)] = v;
+          any = 1'b1;
+        end
+      end
+    end else begin
+      // Rectangles of palette levels over a zero background
+      for (int r = 0; r < 1 + rand_below(4); r++) begin
+        int x0, y0, x1, y1, v;
+        x0 = rand_below(ws);
+        y0 = rand_below(hs);
+        x1 = x0 + rand_below(ws - x0);
+        y1 = y0 + rand_below(hs - y0);
+        v  = palette[rand_below(4)];
+        for (int y = y0; y <= y1; y++) begin
+          for (int x = x0; x <= x1; x++) begin
+            level_of[pos_key(k, x, y)] = v;
+            any = 1'b1;
+          end
+        end
+      end
+      for (int e = 0; e < rand_below(6); e++) begin
+        level_of[pos_key(k, rand_below(ws), rand_below(hs))] = palette[rand_below(4)];
+      end
+    end
+    if (!any) level_of[pos_key(k, rand_below(ws), rand_below(hs))] = -2;
+  endfunction
+
   // Random levels of varied density, with the sign-hiding rule kept
   function automatic void gen_random_block(int k, int density_pct, int big_pct);
     int ws, hs, porder[$], gorder[$];
@@ -772,6 +978,7 @@ module tb_bacd;
     blk_comp[k] = pick_comp();
     blk_row[k] = rand_below(2);
     blk_cbf[k] = (rand_below(100) < 90) ? 1 : 0;
+    blk_ts[k] = 0;
     ws = (blk_lw[k] > 5) ? 32 : (1 << blk_lw[k]);
     hs = (blk_lh[k] > 5) ? 32 : (1 << blk_lh[k]);
     if (blk_cbf[k] != 0) begin
@@ -855,6 +1062,7 @@ module tb_bacd;
     blk_comp[k] = (k % 4 < 2) ? 0 : (k % 4 == 2) ? 1 : 2;
     blk_row[k] = (k % 8 == 0) ? 1 : 0;
     blk_qp[k] = 4;
+    blk_ts[k] = 0;
     ws = (blk_lw[k] > 5) ? 32 : (1 << blk_lw[k]);
     hs = (blk_lh[k] > 5) ? 32 : (1 << blk_lh[k]);
     beta = (blk_lw[k] + blk_lh[k] + 1) / 2;
@@ -987,6 +1195,12 @@ module tb_bacd;
           "ERROR: block %0d header differs: got %0dx%0d comp %0d row %0d stored %0d, expected %0dx%0d comp %0d row %0d",
           k, cur_hdr.hdr.log2w, cur_hdr.hdr.log2h, cur_hdr.hdr.comp, cur_hdr.hdr.row_start,
           cur_hdr.hdr.stored, blk_lw[k], blk_lh[k], blk_comp[k], blk_row[k]);
+      errors++;
+    end
+    if (cur_hdr.hdr.ts != ((k < escape_at || escape_at < 0) && blk_cbf[k] != 0 && blk_ts[k] != 0))
+    begin
+      $display("ERROR: block %0d transform-skip flag %0d, expected %0d", k, cur_hdr.hdr.ts,
+               blk_ts[k]);
       errors++;
     end
     if (k < escape_at || escape_at < 0) begin
@@ -1218,8 +1432,11 @@ module tb_bacd;
     CutShortDst,
     CutExtraBlock,
     CutReadError,
-    CutReset
+    CutReset,
+    CutBadLevel
   } damage_e;
+
+  int bad_block;
 
   // Decode one tile and compare with the model
   task automatic run_tile(input string name, input damage_e damage);
@@ -1230,6 +1447,9 @@ module tb_bacd;
     int expect_blocks;
     start_errors = errors;
     tile_id = rand_below(64);
+    for (int k = 0; k < blk_count; k++) begin
+      if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
+    end
     enc_tile();
     dst_total = 0;
     for (int k = 0; k < blk_count; k++) dst_total += 8 + 2 * stored_of(k);
@@ -1274,6 +1494,7 @@ module tb_bacd;
     cfg.dir = DIR_DECODE;
     cfg.quant = quant_e'(quant_mode);
     cfg.chroma = chroma_e'(chroma_fmt);
+    cfg.ts_en = ts_on;
 
 `ifdef LANE
     items.delete();
@@ -1353,6 +1574,11 @@ module tb_bacd;
           $display("ERROR: %s: read error not reported", name);
           errors++;
         end
+        if (damage == CutBadLevel && (got_blocks != bad_block || rpt.status != 8'(1 << TS_DECODE_ERR))) begin
+          $display("ERROR: %s: %0d blocks written and status %h, expected %0d blocks and a decode error",
+                   name, got_blocks, rpt.status, bad_block);
+          errors++;
+        end
       end
     end else begin
       // Recover the lane for the next test
@@ -1372,6 +1598,7 @@ module tb_bacd;
     end
     level_of.delete();
     state_of.delete();
+    bad_escape_key = -1;
   endtask
 
   // Build a random tile
@@ -1401,6 +1628,78 @@ module tb_bacd;
     escape_at = -1;
   endfunction
 
+  // Transform-skip cycle counts of the parser
+`ifdef LANE
+  `define TB_BACD u_lane.u_bacd
+`else
+  `define TB_BACD u_bacd
+`endif
+
+  longint unsigned ts_state_cycles;
+  longint unsigned ts_ctx_cycles;
+  longint unsigned ts_ctx_bins;
+  longint unsigned ts_ctx_waits;
+  longint unsigned ts_bins;
+  longint unsigned ts_blocks;
+
+  always @(posedge clk) begin
+    if (rst_n && (`TB_BACD.state_q inside {[StTsFlag : StTsAbsSign]})) begin
+      ts_state_cycles++;
+      if (`TB_BACD.fire && !`TB_BACD.error) ts_bins += `TB_BACD.bin_count;
+      if (`TB_BACD.state_q inside {[StTsGroupFlag : StTsGtx]}) begin
+        ts_ctx_cycles++;
+        if (`TB_BACD.fire && !`TB_BACD.error) ts_ctx_bins++;
+        else if (!(`TB_BACD.bits_ok && `TB_BACD.out_free)) ts_ctx_waits++;
+      end
+      if (`TB_BACD.state_q == StTsFlag && `TB_BACD.fire && `TB_BACD.ctx_bin) ts_blocks++;
+    end
+  end
+
+  function automatic void ts_counts_clear();
+    ts_state_cycles = 0;
+    ts_ctx_cycles = 0;
+    ts_ctx_bins = 0;
+    ts_ctx_waits = 0;
+    ts_bins = 0;
+    ts_blocks = 0;
+  endfunction
+
+  // Put one 4x4 transform-skip block of a single level ahead of the damaged block
+  function automatic void ts_lead_block(int k);
+    blk_lw[k] = 2;
+    blk_lh[k] = 3;
+    blk_comp[k] = 0;
+    blk_row[k] = 1;
+    blk_qp[k] = tile_qp;
+    blk_cbf[k] = 1;
+    blk_ts[k] = 1;
+    level_of[pos_key(k, 1, 6)] = -7;
+  endfunction
+
+  // A 4x4 transform-skip block whose budget runs out at position 7
+  function automatic void ts_spent_block(int k);
+    blk_lw[k] = 2;
+    blk_lh[k] = 2;
+    blk_comp[k] = 0;
+    blk_row[k] = 0;
+    blk_qp[k] = tile_qp;
+    blk_cbf[k] = 1;
+    blk_ts[k] = 1;
+    for (int y = 0; y < 4; y++) for (int x = 0; x < 4; x++) level_of[pos_key(k, x, y)] = 2;
+  endfunction
+
+  // Build a tile of transform-skip and other blocks
+  function automatic void build_ts(int count, int ts_pct, int style, int escape_pct);
+    blk_count = count;
+    tile_qp = rand_below(64);
+    for (int k = 0; k < count; k++) begin
+      if (rand_below(100) < ts_pct) gen_ts_block(k, (style < 0) ? int'(rand_below(3)) : style);
+      else gen_random_block(k, 5 + rand_below(60), 1);
+      blk_qp[k] = tile_qp;
+    end
+    escape_at = (rand_below(100) < escape_pct) ? int'(rand_below(count)) : -1;
+  endfunction
+
   int unsigned seed;
   string test_name;
 
@@ -1417,6 +1716,8 @@ module tb_bacd;
     item_gap_pct = 20;
     deq_stall_pct = 10;
     bw_busy_pct = 10;
+    ts_on = 1'b0;
+    bad_escape_key = -1;
     make_table();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1512,6 +1813,220 @@ module tb_bacd;
     end
     $display("dense streams: %0d bins in %0d eligible cycles, %0.3f bins a cycle", perf_bins_sum,
              perf_eligible_sum, real'(perf_bins_sum) / real'(perf_eligible_sum));
+
+    // Transform-skip tiles. The lane variant runs none, because its dequantizer has no
+    // equation (5) yet and the written samples could not be compared.
+`ifdef LANE
+    $display("transform-skip tiles not run in the lane variant");
+`else
+    ts_on = 1'b1;
+    item_gap_pct = 20;
+    deq_stall_pct = 10;
+    bw_busy_pct = 10;
+    ts_counts_clear();
+
+    // One 4x4 group, inferred coded, with each pass
+    quant_mode = 0;
+    chroma_fmt = 1;
+    blk_count = 1;
+    tile_qp = 30;
+    blk_lw[0] = 2;
+    blk_lh[0] = 2;
+    blk_comp[0] = 0;
+    blk_row[0] = 1;
+    blk_qp[0] = 30;
+    blk_cbf[0] = 1;
+    blk_ts[0] = 1;
+    level_of[pos_key(0, 0, 0)] = 1;
+    level_of[pos_key(0, 1, 0)] = -3;
+    level_of[pos_key(0, 2, 0)] = 12;
+    level_of[pos_key(0, 0, 1)] = -1;
+    level_of[pos_key(0, 3, 3)] = 2;
+    escape_at = -1;
+    run_tile("ts_directed_4x4", CutNone);
+
+    // Three empty groups ahead of the inferred last group, the same-bank pair of the map
+    blk_count = 2;
+    for (int k = 0; k < 2; k++) begin
+      blk_lw[k] = 3;
+      blk_lh[k] = 3;
+      blk_comp[k] = k;
+      blk_row[k] = 0;
+      blk_qp[k] = 30;
+      blk_cbf[k] = 1;
+      blk_ts[k] = 1;
+    end
+    level_of[pos_key(0, 4, 4)] = 9;
+    level_of[pos_key(0, 7, 7)] = -1;
+    level_of[pos_key(1, 5, 6)] = -2;
+    run_tile("ts_directed_inferred_last", CutNone);
+
+    // The left neighbour two groups back in an 8x8 block and seven groups back in a 32x32 one
+    blk_count = 2;
+    for (int k = 0; k < 2; k++) begin
+      blk_lw[k] = 3 + 2 * k;
+      blk_lh[k] = 3 + 2 * k;
+      blk_comp[k] = 0;
+      blk_row[k] = k;
+      blk_qp[k] = 30;
+      blk_cbf[k] = 1;
+      blk_ts[k] = 1;
+    end
+    level_of[pos_key(0, 3, 5)] = -4;
+    level_of[pos_key(0, 3, 7)] = 6;
+    level_of[pos_key(0, 4, 5)] = 1;
+    level_of[pos_key(0, 4, 7)] = -1;
+    for (int y = 0; y < 32; y++) begin
+      level_of[pos_key(1, 3, y)] = (y % 3 == 0) ? -5 : (y % 3 == 1) ? 1 : 0;
+      if (level_of[pos_key(1, 3, y)] == 0) level_of.delete(pos_key(1, 3, y));
+      level_of[pos_key(1, 4, y)] = (y % 2 == 0) ? 2 : -1;
+    end
+    run_tile("ts_directed_left_far", CutNone);
+
+    // Budget spent in the middle of a group, and the narrow shapes
+    blk_count = 3;
+    ts_spent_block(0);
+    for (int k = 1; k < 3; k++) begin
+      blk_lw[k] = (k == 1) ? 2 : 5;
+      blk_lh[k] = (k == 1) ? 5 : 2;
+      blk_comp[k] = 2;
+      blk_row[k] = 0;
+      blk_qp[k] = 30;
+      blk_cbf[k] = 1;
+      blk_ts[k] = 1;
+      for (int i = 0; i < 32; i++) begin
+        int x, y;
+        x = (k == 1) ? i % 4 : i;
+        y = (k == 1) ? i : i % 4;
+        level_of[pos_key(k, x, y)] = (i % 5 == 0) ? -(3 + i) : 1 + (i % 4);
+      end
+    end
+    run_tile("ts_directed_budget_and_narrow", CutNone);
+
+    // Level limits in pass 3 and in the bypass pass
+    blk_count = 2;
+    ts_spent_block(0);
+    ts_spent_block(1);
+    level_of[pos_key(0, 0, 0)] = 32767;
+    level_of[pos_key(0, 1, 0)] = -32768;
+    level_of[pos_key(0, 3, 3)] = 32767;
+    level_of[pos_key(0, 2, 3)] = -32768;
+    level_of[pos_key(1, 3, 3)] = 0;
+    level_of.delete(pos_key(1, 3, 3));
+    level_of[pos_key(1, 3, 2)] = 1;
+    run_tile("ts_directed_level_limits", CutNone);
+
+    // Enabled frame whose blocks carry a flag of 0, and 64-wide blocks that carry none
+    for (int t = 0; t < 2; t++) begin
+      quant_mode = t + 1;
+      chroma_fmt = 2;
+      build_random(8, 30, 1, 0);
+      $sformat(test_name, "ts_enabled_no_ts_mode%0d", quant_mode);
+      run_tile(test_name, CutNone);
+    end
+
+    // Random tiles mixing transform-skip and other blocks, in every mode and chroma format
+    for (int t = 0; t < 30; t++) begin
+      quant_mode = t % 3;
+      chroma_fmt = (t / 3) % 4;
+      item_gap_pct = rand_below(60);
+      deq_stall_pct = rand_below(50);
+      build_ts(1 + rand_below(10), 70, -1, 15);
+      $sformat(test_name, "ts_random_%0d_mode%0d_chroma%0d", t, quant_mode, chroma_fmt);
+      run_tile(test_name, CutNone);
+    end
+    item_gap_pct = 10;
+    deq_stall_pct = 10;
+
+    // Levels outside the signed 16-bit range and an escape with 15 ones stop the tile
+    for (int t = 0; t < 4; t++) begin
+      quant_mode = 0;
+      chroma_fmt = 1;
+      blk_count = 3;
+      tile_qp = 20;
+      ts_lead_block(0);
+      ts_spent_block(1);
+      ts_lead_block(2);
+      bad_block = 1;
+      escape_at = -1;
+      case (t)
+        0: begin
+          for (int y = 0; y < 4; y++) for (int x = 0; x < 4; x++) level_of.delete(pos_key(1, x, y));
+          level_of[pos_key(1, 0, 0)] = 32768;
+        end
+        1: level_of[pos_key(1, 3, 3)] = 40000;
+        2: level_of[pos_key(1, 3, 3)] = 32768;
+        default: begin
+          level_of[pos_key(1, 0, 0)] = 100;
+          bad_escape_key = pos_key(1, 0, 0);
+        end
+      endcase
+      $sformat(test_name, "ts_error_%0d", t);
+      run_tile(test_name, CutBadLevel);
+    end
+
+    // Damaged transform-skip tiles must report an error or recover and never hang
+    for (int t = 0; t < 12; t++) begin
+      damage_e damage;
+      damage = damage_e'(1 + (t % 6));
+      quant_mode = t % 3;
+      chroma_fmt = 2;
+      build_ts(2 + rand_below(6), 80, -1, 10);
+      $sformat(test_name, "ts_damaged_%0d_%s", t, damage.name());
+      run_tile(test_name, damage);
+    end
+    $display("transform-skip tiles: %0d blocks, %0d context bins in %0d context cycles (%0d waiting for bits or output), %0d bins in %0d cycles",
+             ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins, ts_state_cycles);
+
+    // Measure dense transform-skip blocks with an always-ready output
+    item_gap_pct = 0;
+    deq_stall_pct = 0;
+    bw_busy_pct = 0;
+    for (int style = 0; style < 2; style++) begin
+      ts_counts_clear();
+      quant_mode = 0;
+      chroma_fmt = 2;
+      blk_count = 8;
+      tile_qp = 30;
+      for (int k = 0; k < blk_count; k++) begin
+        gen_ts_block(k, style);
+        blk_qp[k] = 30;
+      end
+      escape_at = -1;
+      $sformat(test_name, "ts_dense_style%0d", style);
+      run_tile(test_name, CutNone);
+      $display("%s: %0d blocks, %0d context bins in %0d context cycles (%0d waiting), %0d bins in %0d cycles, %0.3f bins a cycle",
+               test_name, ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins,
+               ts_state_cycles, real'(ts_bins) / real'(ts_state_cycles));
+      if (ts_ctx_bins + ts_ctx_waits != ts_ctx_cycles) begin
+        $display("ERROR: %s: %0d context cycles took no bin without waiting", test_name,
+                 ts_ctx_cycles - ts_ctx_bins - ts_ctx_waits);
+        failed++;
+      end
+    end
+
+    // One 16x16 block of every kind of pass, counted alone
+    ts_counts_clear();
+    blk_count = 1;
+    blk_lw[0] = 4;
+    blk_lh[0] = 4;
+    blk_comp[0] = 0;
+    blk_row[0] = 1;
+    blk_qp[0] = 30;
+    blk_cbf[0] = 1;
+    blk_ts[0] = 1;
+    for (int y = 0; y < 16; y++) begin
+      for (int x = 0; x < 16; x++) begin
+        int v;
+        v = ((x / 4 + y / 4) % 3 == 0) ? 0 : ((x + y) % 7 == 0) ? -37 : 1 + ((x * 3 + y) % 4);
+        if (v != 0) level_of[pos_key(0, x, y)] = v;
+      end
+    end
+    run_tile("ts_block_16x16", CutNone);
+    $display("ts_block_16x16: %0d context bins in %0d context cycles, %0d bins in %0d cycles of the block",
+             ts_ctx_bins, ts_ctx_cycles, ts_bins, ts_state_cycles);
+    ts_on = 1'b0;
+`endif
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scp_bacd unit test failed");
