@@ -154,6 +154,78 @@ int scp_model_dequantize(const int cfg[8], const int weights[64], const int leve
   return stored;
 }
 
+/* Transform-skip blocks */
+
+static int unit_ts_valid(const int cfg[8]) {
+  if (cfg[SCP_U_LW] < 2 || cfg[SCP_U_LW] > SCP_TS_MAX_LOG2) return 0;
+  if (cfg[SCP_U_LH] < 2 || cfg[SCP_U_LH] > SCP_TS_MAX_LOG2) return 0;
+  if (cfg[SCP_U_QP] < 0 || cfg[SCP_U_QP] > 63) return 0;
+  return cfg[SCP_U_COMP] >= 0 && cfg[SCP_U_COMP] <= 2;
+}
+
+static scp_block *unit_ts_block(const int cfg[8], scp_qparams *qparams) {
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  memset(qparams, 0, sizeof(*qparams));
+  qparams->bit_depth = 10;
+  scp_block_shape(blk, cfg[SCP_U_LW], cfg[SCP_U_LH]);
+  blk->qp = cfg[SCP_U_QP];
+  blk->comp = cfg[SCP_U_COMP];
+  blk->ts = 1;
+  return blk;
+}
+
+int scp_model_ts_quantize(const int cfg[8], const int samples[1024], int levels[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int stored;
+  int i;
+
+  if (!unit_ts_valid(cfg)) return -2;
+  blk = unit_ts_block(cfg, &qparams);
+  for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)samples[i];
+  scp_quantize(&qparams, blk);
+  for (i = 0; i < blk->stored; i++) levels[i] = blk->level[i];
+  stored = blk->stored;
+  free(blk);
+  return stored;
+}
+
+int scp_model_ts_wbound(int lw, int lh, const int levels[1024]) {
+  scp_block *blk;
+  int bound;
+  int i;
+
+  if (lw < 2 || lw > SCP_TS_MAX_LOG2 || lh < 2 || lh > SCP_TS_MAX_LOG2) return -1;
+  blk = calloc(1, sizeof(scp_block));
+  if (!blk) abort();
+  scp_block_shape(blk, lw, lh);
+  blk->ts = 1;
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  blk->cbf = blk->last_scan >= 0;
+  bound = (int)scp_wbound(blk);
+  free(blk);
+  return bound;
+}
+
+int scp_model_ts_dequantize(const int cfg[8], const int levels[1024], int samples[1024]) {
+  scp_qparams qparams;
+  scp_block *blk;
+  int stored;
+  int i;
+
+  if (!unit_ts_valid(cfg)) return -1;
+  blk = unit_ts_block(cfg, &qparams);
+  for (i = 0; i < blk->stored; i++) blk->level[i] = levels[i];
+  blk->last_scan = scp_last_scan(blk);
+  scp_dequantize(&qparams, blk);
+  for (i = 0; i < blk->stored; i++) samples[i] = blk->out[i];
+  stored = blk->stored;
+  free(blk);
+  return stored;
+}
+
 int scp_model_trellis(const int cfg[8], const int weights[64], const int coefs[1024],
                       const int shadow[208], int levels[1024]) {
   scp_qparams qparams;
@@ -211,8 +283,9 @@ void scp_model_lane_start(int bank, int chroma, int init_qp) {
   scp_enc_start(&lane->enc);
 }
 
-int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
-                         int levels[1024], int shadow[208]) {
+/* Lane block of either kind */
+static int lane_block(const int cfg[8], const int weights[64], const int coefs[1024], int ts,
+                      int levels[1024], int shadow[208]) {
   scp_qparams qparams;
   scp_block *blk;
   uint8_t pq[SCP_TABLE_ENTRIES];
@@ -233,11 +306,13 @@ int scp_model_lane_block(const int cfg[8], const int weights[64], const int coef
   for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
     if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
   }
-  if (qparams.quant == QUANT_TCQ) {
+  blk->ts = ts;
+  if (qparams.quant == QUANT_TCQ && !ts) {
     scp_trellis_block(&qparams, blk, lane->shadow[lane->block & 3], 0, NULL);
   } else {
     scp_quantize(&qparams, blk);
   }
+  if (!blk->cbf) blk->ts = 0;
   lane->syn.quant = qparams.quant;
   scp_encode_block(&lane->syn, &lane->enc, blk);
   memcpy(lane->shadow[lane->block & 3], lane->syn.ctx, sizeof(lane->syn.ctx));
@@ -250,4 +325,25 @@ int scp_model_lane_block(const int cfg[8], const int weights[64], const int coef
   last = blk->last_scan;
   free(blk);
   return last;
+}
+
+int scp_model_lane_block(const int cfg[8], const int weights[64], const int coefs[1024],
+                         int levels[1024], int shadow[208]) {
+  return lane_block(cfg, weights, coefs, 0, levels, shadow);
+}
+
+void scp_model_lane_set_ts(int on) {
+  if (lane) lane->syn.ts_on = on != 0;
+}
+
+int scp_model_lane_ts_block(const int cfg[8], const int samples[1024], int levels[1024],
+                            int shadow[208]) {
+  static const int flat[64] = {0};
+  int settings[8];
+
+  if (!lane || !lane->syn.ts_on || !unit_ts_valid(cfg)) return -2;
+  memcpy(settings, cfg, sizeof(settings));
+  settings[SCP_U_SCALING] = 0;
+  settings[SCP_U_BIT_DEPTH] = 10;
+  return lane_block(settings, flat, samples, 1, levels, shadow);
 }
