@@ -18,6 +18,17 @@ if [ ${#seeds[@]} -eq 0 ]; then
   seeds=(1 2 3)
 fi
 
+# Build the reference model, which encodes every tile a second time
+mkdir -p "$build/model"
+echo "building the reference model in $build/model"
+if ! make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libscp_model.a" >"$build/model.log" 2>&1 ||
+  ! gcc -O2 -std=c99 -Wall -I"$root/dv/model" -I"$root/sw" -c "$root/dv/unit/bacd/tb_bacd_model.c" \
+    -o "$build/model/tb_bacd_model.o" >>"$build/model.log" 2>&1; then
+  cat "$build/model.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 total_pass=0
 total_fail=0
 for variant in unit lane; do
@@ -35,7 +46,8 @@ for variant in unit lane; do
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \
     "$root/rtl/enc/scp_ctx.sv" "${rtl_dec[@]}" \
-    "$root/dv/unit/bacd/tb_bacd.sv" >"$dir/build.log" 2>&1; then
+    "$root/dv/unit/bacd/tb_bacd.sv" "$build/model/tb_bacd_model.o" "$build/model/libscp_model.a" \
+    >"$dir/build.log" 2>&1; then
     cat "$dir/build.log"
     total_fail=$((total_fail + 1))
     continue

@@ -1437,6 +1437,63 @@ module tb_bacd;
   } damage_e;
 
   int bad_block;
+  int model_tiles;
+
+  // Reference model encoder of a whole tile
+  import "DPI-C" function void tb_model_tile_start(
+    input int table_words[512],
+    input int ts_enable,
+    input int quant,
+    input int chroma,
+    input int tile_qp
+  );
+  import "DPI-C" function void tb_model_block(
+    input int lw,
+    input int lh,
+    input int comp,
+    input int row_start,
+    input int qp,
+    input int cbf,
+    input int ts,
+    input int levels[1024]
+  );
+  import "DPI-C" function int tb_model_tile_end();
+  import "DPI-C" function int tb_model_byte(input int index);
+
+  // Encode the tile with the model and compare its bytes with the testbench encoder's
+  function automatic int model_compare(string name);
+    int words[512];
+    int count;
+    int last;
+    for (int i = 0; i < TABLE_ENTRIES; i++) words[i] = int'(table_word[i]);
+    tb_model_tile_start(words, int'(ts_on), quant_mode, chroma_fmt, tile_qp);
+    last = (escape_at >= 0) ? escape_at : blk_count;
+    for (int k = 0; k < last; k++) begin
+      int levels[1024];
+      int ws, hs;
+      ws = (blk_lw[k] > 5) ? 32 : (1 << blk_lw[k]);
+      hs = (blk_lh[k] > 5) ? 32 : (1 << blk_lh[k]);
+      for (int i = 0; i < 1024; i++) levels[i] = 0;
+      for (int y = 0; y < hs; y++) for (int x = 0; x < ws; x++) levels[y * ws + x] = levels_at(k, x, y);
+      tb_model_block(blk_lw[k], blk_lh[k], blk_comp[k], blk_row[k], blk_qp[k], blk_cbf[k],
+                     blk_ts[k], levels);
+    end
+    count = tb_model_tile_end();
+    if (count + blk_count - last != stream.size()) begin
+      $display("ERROR: %s: the model codes %0d bytes ahead of the raw headers, the testbench %0d",
+               name, count, stream.size() - (blk_count - last));
+      return 1;
+    end
+    for (int i = 0; i < count; i++) begin
+      if (tb_model_byte(i) != int'(stream[i])) begin
+        $display("ERROR: %s: byte %0d is %h in the model's stream and %h in the testbench's", name,
+                 i, tb_model_byte(i), stream[i]);
+        return 1;
+      end
+    end
+    model_tiles++;
+    return 0;
+  endfunction
 
   // Decode one tile and compare with the model
   task automatic run_tile(input string name, input damage_e damage);
@@ -1451,6 +1508,7 @@ module tb_bacd;
       if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
     end
     enc_tile();
+    if (damage != CutBadLevel && model_compare(name) != 0) errors++;
     dst_total = 0;
     for (int k = 0; k < blk_count; k++) dst_total += 8 + 2 * stored_of(k);
     src_addr = SrcBase + longint'(rand_below(4096));
@@ -1718,6 +1776,7 @@ module tb_bacd;
     bw_busy_pct = 10;
     ts_on = 1'b0;
     bad_escape_key = -1;
+    model_tiles = 0;
     make_table();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1814,8 +1873,8 @@ module tb_bacd;
     $display("dense streams: %0d bins in %0d eligible cycles, %0.3f bins a cycle", perf_bins_sum,
              perf_eligible_sum, real'(perf_bins_sum) / real'(perf_eligible_sum));
 
-    // Transform-skip tiles. The lane variant runs none, because its dequantizer has no
-    // equation (5) yet and the written samples could not be compared.
+    // Transform-skip tiles. The lane variant leaves them out, because its check of the
+    // written samples holds no reconstruction by equation (5).
 `ifdef LANE
     $display("transform-skip tiles not run in the lane variant");
 `else
@@ -2028,6 +2087,7 @@ module tb_bacd;
     ts_on = 1'b0;
 `endif
 
+    $display("%0d tiles coded alike by the testbench and the reference model", model_tiles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scp_bacd unit test failed");
     $finish;
