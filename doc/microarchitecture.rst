@@ -504,6 +504,7 @@ Module               Contents
 ``scp_bacd_tmpl``    template window and the template sums
 ``scp_bacd_plan``    context reads, selection and write-back
 ``scp_bacd_field``   Rice, Exp-Golomb and fixed-length bypass fields
+``scp_bacd_ts``      transform-skip walk, its template buffers and contexts
 ``scp_bacd_emit``    output register towards ``scp_deq``
 ==================== ==========================================================
 
@@ -546,6 +547,71 @@ The loop takes a cycle without a bin (a fetch cycle) in these cases:
 - both candidates in one bank, where only the candidate for a bin of 1 is read
   (the top-left position of a group, the inferred last significance flag of a
   group and the last-position prefix).
+
+Transform-skip blocks
+~~~~~~~~~~~~~~~~~~~~~
+
+When the frame enables transform skip (``ts_en`` of ``frame_cfg_t``), a block
+with ``cbf = 1`` and both dimensions at most 32 decodes its ``ts_flag`` before
+the last position, and ``scp_bacd`` sends the block header after that flag, with
+``hdr.ts`` set to its value. A block with ``cbf = 0``, a block that cannot carry
+the flag and every escaped block is sent with ``hdr.ts`` clear. A frame without
+the enable takes the same states and cycles as before transform skip existed.
+
+``scp_bacd_ts`` walks a flagged block in ascending groups and positions and
+keeps its own budget, group masks and pass state. Each position keeps its
+significance and sign in the current group (4x4 cells) once they are known. Two
+buffers keep the edges that the next groups read:
+
+=============== ===================== ==========================================
+Buffer          Index                 Holds
+=============== ===================== ==========================================
+column buffer   group column (0 to 7) bottom row of the latest group of the column
+row buffer      group row (0 to 7)    right column of the latest group of the row
+=============== ===================== ==========================================
+
+A position writes its cell when its sign is decoded or its level is found to
+be zero, and an uncoded group writes zeros into both edges. The left group of a
+position can lie several groups back in diagonal order, which the row buffer
+covers. Within a group, the position before ``n`` in scan is a neighbour of
+``n`` only at ``n`` equal to 1 and 15, and there the candidate for a bin of 0
+takes that neighbour as zero, which it is until its sign is decoded.
+
+The walk forms the context of the current bin and the two candidates of the
+next one from registers alone, as ``scp_bacd_plan`` expects. The context map
+puts the two candidates of every branching transform-skip bin in different
+banks. The one pair in a single bank, the coded-group flag of group ``G - 2``
+when no earlier group is coded, has two equal candidates, and the planner reads
+it once. The walk does not branch on a decoded bin beyond choosing between two
+prepared steps. During a pass-3 or bypass-pass field the planner reads the
+coded-group flag of the next group ahead (a guess that is always exact, because
+that flag is the next context-coded bin), so the first bin after a field takes
+no fetch cycle either. Every context-coded transform-skip bin therefore takes
+one cycle, and an assertion in ``scp_bacd_plan`` checks that every cycle in a
+context state of the walk has its entry ready.
+
+Levels leave as they become final: a ``gt1`` of 0, the last greater-than flag of
+0 in pass 2, the end of a pass-3 field, or the sign of a bypass-pass level. One
+level goes out a beat, always with TCQ state 0. Because a level can become final
+on any bin, every transform-skip state waits for room at the output before it
+decodes.
+
+The walk stops the tile with a decode error on a level above 32768 or of 32768
+with a positive sign. The field decoder stops it on 15 ones in the Exp-Golomb
+part of an escape, and the header parser on a bit past the tile's bytes. A
+block has at most 64 groups, each with a bounded number of bins, so a corrupt
+stream cannot hold the walk.
+
+The unit testbench measures these rates with an always-ready output and no
+gaps in the substream:
+
+=========================== =============================== ===================
+Content                     Context-coded bins               All bins a cycle
+=========================== =============================== ===================
+16x16 block, every pass     461 bins in 461 cycles           956 in 675 cycles
+dense small levels, seed 1  3,117 bins in 3,117 cycles       1.577
+overlay rectangles, seed 1  896 bins in 896 cycles           1.798
+=========================== =============================== ===================
 
 ``scp_deq`` works in four stages: the scaling weight and the TCQ level, the
 product with the weight, the product with the level scale of equation (4)
