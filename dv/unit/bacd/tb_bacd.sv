@@ -1352,6 +1352,15 @@ module tb_bacd;
     key   = pos_key(k, x, y);
     beta  = (blk_lw[k] + blk_lh[k] + 1) / 2;
     gamma = 2 * beta - blk_lw[k] - blk_lh[k];
+    if (blk_ts[k] != 0) begin
+      // Equation (5), with the QP floor of transform skip
+      int qp_floor;
+      qp_floor = (blk_qp[k] < 4) ? 4 : blk_qp[k];
+      t = ((longint'(a_tbl[0][qp_floor % 6]) << (qp_floor / 6 + 4)) * longint'(q) + 512) >>> 10;
+      if (t > 32767) t = 32767;
+      if (t < -32768) t = -32768;
+      return int'(t);
+    end
     if (quant_mode == 2) begin
       qq = 2 * longint'(q) - ((state_of[key] >> 1) * ((q > 0) ? 1 : -1));
       b  = bit_depth + beta - 4;
@@ -1391,7 +1400,14 @@ module tb_bacd;
       ws = (blk_lw[k] > 5) ? 32 : (1 << blk_lw[k]);
       hs = (blk_lh[k] > 5) ? 32 : (1 << blk_lh[k]);
       want = {
-        16'd0, 16'(ws * hs), 7'd0, 1'(blk_row[k]), 8'(blk_comp[k]), 8'(blk_lh[k]), 8'(blk_lw[k])
+        16'd0,
+        16'(ws * hs),
+        6'd0,
+        1'((escape_at < 0 || k < escape_at) && blk_cbf[k] != 0 && blk_ts[k] != 0),
+        1'(blk_row[k]),
+        8'(blk_comp[k]),
+        8'(blk_lh[k]),
+        8'(blk_lw[k])
       };
       if (at >= items.size() || items[at].kind != BW_ITEM_HEADER ||
           (content && items[at].data != want)) begin
@@ -1873,11 +1889,7 @@ module tb_bacd;
     $display("dense streams: %0d bins in %0d eligible cycles, %0.3f bins a cycle", perf_bins_sum,
              perf_eligible_sum, real'(perf_bins_sum) / real'(perf_eligible_sum));
 
-    // Transform-skip tiles. The lane variant leaves them out, because its check of the
-    // written samples holds no reconstruction by equation (5).
-`ifdef LANE
-    $display("transform-skip tiles not run in the lane variant");
-`else
+    // Transform-skip tiles
     ts_on = 1'b1;
     item_gap_pct = 20;
     deq_stall_pct = 10;
@@ -2085,7 +2097,6 @@ module tb_bacd;
     $display("ts_block_16x16: %0d context bins in %0d context cycles, %0d bins in %0d cycles of the block",
              ts_ctx_bins, ts_ctx_cycles, ts_bins, ts_state_cycles);
     ts_on = 1'b0;
-`endif
 
     $display("%0d tiles coded alike by the testbench and the reference model", model_tiles);
     $display("%0d passed, %0d failed", passed, failed);
