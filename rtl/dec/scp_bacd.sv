@@ -301,58 +301,58 @@ module scp_bacd
   assign cmax_y = 4'({height_log, 1'b0} - 4'd1);
 
   scp_bacd_plan u_plan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .state_i       (state_q),
-      .chroma_i      (chroma),
-      .tcq_on_i      (tcq_on_q),
-      .ts_on_i       (ts_on_q),
-      .lw_i          (lw_q),
-      .lh_i          (lh_q),
-      .cmax_x_i      (cmax_x),
-      .cmax_y_i      (cmax_y),
-      .wg_last_i     (wg_last),
-      .hg_last_i     (hg_last),
-      .prefix_i      (prefix_q),
-      .prefix_x_i    (prefix_x_q),
-      .gx_i          (gx_q),
-      .gy_i          (gy_q),
-      .cg_i          (cg_q),
-      .n_i           (n_q),
-      .budget_i      (budget_q),
-      .first_group_i (first_group_q),
-      .group_origin_i(group_origin),
-      .sig_seen_i    (sig_seen_q),
-      .is_last_i     (is_last_q),
-      .pass1_done_i  (pass1_done_q),
-      .tcq_i         (tcq_q),
-      .partial_i     (partial_q),
-      .cur_psum_i    (cur_psum),
-      .cur_excess_i  (cur_excess),
-      .cur_diag_i    (cur_diag),
-      .sums_valid_i  (sums_valid),
-      .here_psum_i   (here_psum),
-      .here_excess_i (here_excess),
-      .ahead_psum_i  (ahead_psum),
-      .ahead_excess_i(ahead_excess),
-      .next_diag_i   (next_diag),
-      .fire_i        (fire),
-      .error_i       (error),
-      .ctx_bin_i     (ctx_bin),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state_q),
+      .chroma_i       (chroma),
+      .tcq_on_i       (tcq_on_q),
+      .ts_on_i        (ts_on_q),
+      .lw_i           (lw_q),
+      .lh_i           (lh_q),
+      .cmax_x_i       (cmax_x),
+      .cmax_y_i       (cmax_y),
+      .wg_last_i      (wg_last),
+      .hg_last_i      (hg_last),
+      .prefix_i       (prefix_q),
+      .prefix_x_i     (prefix_x_q),
+      .gx_i           (gx_q),
+      .gy_i           (gy_q),
+      .cg_i           (cg_q),
+      .n_i            (n_q),
+      .budget_i       (budget_q),
+      .first_group_i  (first_group_q),
+      .group_origin_i (group_origin),
+      .sig_seen_i     (sig_seen_q),
+      .is_last_i      (is_last_q),
+      .pass1_done_i   (pass1_done_q),
+      .tcq_i          (tcq_q),
+      .partial_i      (partial_q),
+      .cur_psum_i     (cur_psum),
+      .cur_excess_i   (cur_excess),
+      .cur_diag_i     (cur_diag),
+      .sums_valid_i   (sums_valid),
+      .here_psum_i    (here_psum),
+      .here_excess_i  (here_excess),
+      .ahead_psum_i   (ahead_psum),
+      .ahead_excess_i (ahead_excess),
+      .next_diag_i    (next_diag),
+      .fire_i         (fire),
+      .error_i        (error),
+      .ctx_bin_i      (ctx_bin),
       .ts_cur_is_ctx_i(ts_cur_is_ctx),
-      .ts_cur_idx_i  (ts_cur_idx),
-      .ts_cand_en_i  (ts_cand_en),
-      .ts_cand_idx_i (ts_cand_idx),
-      .ts_guess_en_i (ts_guess_en),
-      .ts_guess_idx_i(ts_guess_idx),
-      .entry_ok_o    (entry_ok),
-      .entry_o       (entry),
-      .ctx_rd_en_o   (ctx_rd_en_o),
-      .ctx_rd_idx_o  (ctx_rd_idx_o),
-      .ctx_rd_entry_i(ctx_rd_entry_i),
-      .ctx_wr_en_o   (ctx_wr_en_o),
-      .ctx_wr_idx_o  (ctx_wr_idx_o),
-      .ctx_wr_entry_o(ctx_wr_entry_o)
+      .ts_cur_idx_i   (ts_cur_idx),
+      .ts_cand_en_i   (ts_cand_en),
+      .ts_cand_idx_i  (ts_cand_idx),
+      .ts_guess_en_i  (ts_guess_en),
+      .ts_guess_idx_i (ts_guess_idx),
+      .entry_ok_o     (entry_ok),
+      .entry_o        (entry),
+      .ctx_rd_en_o    (ctx_rd_en_o),
+      .ctx_rd_idx_o   (ctx_rd_idx_o),
+      .ctx_rd_entry_i (ctx_rd_entry_i),
+      .ctx_wr_en_o    (ctx_wr_en_o),
+      .ctx_wr_idx_o   (ctx_wr_idx_o),
+      .ctx_wr_entry_o (ctx_wr_entry_o)
   );
 
   // Field decoder
@@ -710,7 +710,7 @@ module scp_bacd
     // Take the transform-skip walk's decision in its own states
     if (state_q inside {[StTsFlag : StTsAbsSign]}) begin
       state_d = ts_state;
-      error = error_a || ts_error;
+      error   = error_a || ts_error;
 
       // Start a field in every context state, so that the restart waits for no bin
       if (ts_restart || (state_q inside {[StTsFlag : StTsGtx]})) begin
@@ -885,10 +885,14 @@ module scp_bacd
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_ASSERT(rice_ahead_rem, state_q == StRemainder |-> rice == cur_rice_rem)
   `SCP_ASSERT(rice_ahead_abs, state_q == StAbs |-> rice == cur_rice_abs)
-  `SCP_ASSERT(ts_header_coded,
-              beat && beat_hdr_en && beat_hdr.hdr.ts |-> !beat_hdr.zero && ts_on_q && state_q == StTsFlag)
-  `SCP_ASSERT(ts_level_state, beat && (state_q inside {[StTsFlag : StTsAbsSign]}) |->
-              beat_lvl[0].state == '0 && !beat_lvl_en[1])
+  // A header with the transform-skip flag comes only from a decoded flag
+  logic ts_header_ok;
+  assign ts_header_ok = !beat_hdr.zero && ts_on_q && state_q == StTsFlag && ts_shape_ok(lw_q, lh_q);
+
+  `SCP_ASSERT(ts_header_coded, beat && beat_hdr_en && beat_hdr.hdr.ts |-> ts_header_ok)
+  `SCP_ASSERT(
+      ts_level_state,
+      beat && (state_q inside {[StTsFlag : StTsAbsSign]}) |-> beat_lvl[0].state == '0 && !beat_lvl_en[1])
   `SCP_COVER(ts_block, beat && beat_hdr_en && beat_hdr.hdr.ts)
   `SCP_COVER(escape_taken, state_q == StAlign)
   `SCP_COVER(hidden_sign, state_q == StHidden && out_free)

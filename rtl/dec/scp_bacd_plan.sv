@@ -227,7 +227,7 @@ module scp_bacd_plan
         cand_idx[1] = sig_index(chroma_i, tcq_i, 6'(here_psum_i), next_diag_i);
       end
       StCbf: begin
-        cand_en[1]  = 1'b1;
+        cand_en[1] = 1'b1;
         cand_idx[1] = (ts_on_i && ts_shape_ok(lw_i, lh_i)) ? ctx_idx_t'(CTX_TS_FLAG) +
             ctx_idx_t'(chroma_i) : last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
       end

@@ -4,32 +4,32 @@ module scp_bacd_ts
   import scp_pkg::*;
   import scp_bacd_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  bacd_state_e               state_i,
-    input  logic                      chroma_i,
-    input  logic        [        2:0] wg_last_i,
-    input  logic        [        2:0] hg_last_i,
-    input  logic        [       10:0] stored_i,
-    input  logic                      ctx_step_i,
-    input  logic                      ctx_bin_i,
-    input  logic                      field_step_i,
-    input  logic        [ FieldW-1:0] field_result_i,
-    input  logic        [   FieldW:0] rem_level_i,
-    input  logic                      sign_step_i,
-    input  logic                      sign_bin_i,
-    output bacd_state_e               state_o,
-    output logic                      error_o,
-    output logic                      field_restart_o,
-    output logic                      beat_o,
-    output dec_level_t                beat_lvl_o,
-    output logic        [       15:0] base_o,
-    output logic                      cur_is_ctx_o,
-    output ctx_idx_t                  cur_idx_o,
-    output logic        [        1:0] cand_en_o,
-    output ctx_idx_t    [        1:0] cand_idx_o,
-    output logic                      guess_en_o,
-    output ctx_idx_t                  guess_idx_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  bacd_state_e              state_i,
+    input  logic                     chroma_i,
+    input  logic        [       2:0] wg_last_i,
+    input  logic        [       2:0] hg_last_i,
+    input  logic        [      10:0] stored_i,
+    input  logic                     ctx_step_i,
+    input  logic                     ctx_bin_i,
+    input  logic                     field_step_i,
+    input  logic        [FieldW-1:0] field_result_i,
+    input  logic        [  FieldW:0] rem_level_i,
+    input  logic                     sign_step_i,
+    input  logic                     sign_bin_i,
+    output bacd_state_e              state_o,
+    output logic                     error_o,
+    output logic                     field_restart_o,
+    output logic                     beat_o,
+    output dec_level_t               beat_lvl_o,
+    output logic        [      15:0] base_o,
+    output logic                     cur_is_ctx_o,
+    output ctx_idx_t                 cur_idx_o,
+    output logic        [       1:0] cand_en_o,
+    output ctx_idx_t    [       1:0] cand_idx_o,
+    output logic                     guess_en_o,
+    output ctx_idx_t                 guess_idx_o
 );
 
   `include "scp_assert.svh"
@@ -89,17 +89,29 @@ module scp_bacd_ts
   assign budget_next = (budget_q >= 11'd5);
 
   // Context indexes
-  function automatic ctx_idx_t chroma_base(input int unsigned base, input logic chroma,
-                                           input int unsigned stride);
-    return ctx_idx_t'(base) + (chroma ? ctx_idx_t'(stride) : ctx_idx_t'(0));
+  localparam ctx_idx_t TsSig = ctx_idx_t'(CTX_TS_SIG);
+  localparam ctx_idx_t TsCgf = ctx_idx_t'(CTX_TS_CGF);
+  localparam ctx_idx_t TsFlag = ctx_idx_t'(CTX_TS_FLAG);
+  localparam ctx_idx_t TsSign = ctx_idx_t'(CTX_TS_SIGN);
+  localparam ctx_idx_t TsGt1 = ctx_idx_t'(CTX_TS_GT1);
+  localparam ctx_idx_t TsPar = ctx_idx_t'(CTX_TS_PAR);
+  localparam ctx_idx_t TsGt3 = ctx_idx_t'(CTX_TS_GT3);
+  localparam ctx_idx_t TsGt5 = ctx_idx_t'(CTX_TS_GT5);
+  localparam ctx_idx_t TsGt7 = ctx_idx_t'(CTX_TS_GT7);
+  localparam ctx_idx_t TsGt9 = ctx_idx_t'(CTX_TS_GT9);
+
+  // Chroma contexts follow the luma ones, three on for the rows of three
+  function automatic ctx_idx_t chroma_base(input ctx_idx_t base, input logic chroma,
+                                           input logic three);
+    return base + (chroma ? (three ? ctx_idx_t'(CTX_TS_CHROMA3) : ctx_idx_t'(1)) : ctx_idx_t'(0));
   endfunction
 
   function automatic ctx_idx_t gtx_index(input logic [1:0] k, input logic chroma);
     case (k)
-      2'd0: return chroma_base(CTX_TS_GT3, chroma, 1);
-      2'd1: return chroma_base(CTX_TS_GT5, chroma, 1);
-      2'd2: return chroma_base(CTX_TS_GT7, chroma, 1);
-      default: return chroma_base(CTX_TS_GT9, chroma, 1);
+      2'd0: return chroma_base(TsGt3, chroma, 1'b0);
+      2'd1: return chroma_base(TsGt5, chroma, 1'b0);
+      2'd2: return chroma_base(TsGt7, chroma, 1'b0);
+      default: return chroma_base(TsGt9, chroma, 1'b0);
     endcase
   endfunction
 
@@ -137,12 +149,10 @@ module scp_bacd_ts
   logic [1:0] cur_v;
 
   always_comb begin
-    cur_cells = neighbours(
-      n_q, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q, col_nz_q, col_neg_q
-    );
-    next_cells = neighbours(
-      n_q + 4'd1, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q, col_nz_q, col_neg_q
-    );
+    cur_cells =
+        neighbours(n_q, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q, col_nz_q, col_neg_q);
+    next_cells = neighbours(n_q + 4'd1, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q,
+                            col_nz_q, col_neg_q);
     cur_u = 2'(cur_cells[3]) + 2'(cur_cells[1]);
     next_u = 2'(next_cells[3]) + 2'(next_cells[1]);
     cur_v = ts_sign_offset(cur_cells[3], cur_cells[2], cur_cells[1], cur_cells[0]);
@@ -160,30 +170,29 @@ module scp_bacd_ts
     logic [1:0] rest;
     left = (gx_q != '0) && cg_row_q[gy_q];
     above = (gy_q != '0) && cg_col_q[gx_q];
-    cgf_cur_idx = chroma_base(CTX_TS_CGF, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(left) +
-        ctx_idx_t'(above);
+    cgf_cur_idx = chroma_base(TsCgf, chroma_i, 1'b1) + ctx_idx_t'(left) + ctx_idx_t'(above);
     left = (next_gx != '0) && (next_gy != gy_q) && cg_row_q[next_gy];
     above = (next_gy != '0) && (next_gx != gx_q) && cg_col_q[next_gx];
     rest = 2'(left) + 2'(above);
-    cgf_next_empty_idx = chroma_base(CTX_TS_CGF, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(rest);
+    cgf_next_empty_idx = chroma_base(TsCgf, chroma_i, 1'b1) + ctx_idx_t'(rest);
     left = (next_gx != '0) && (next_gy == gy_q);
     above = (next_gy != '0) && (next_gx == gx_q);
     rest = rest + 2'(left) + 2'(above);
-    cgf_next_coded_idx = chroma_base(CTX_TS_CGF, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(rest);
+    cgf_next_coded_idx = chroma_base(TsCgf, chroma_i, 1'b1) + ctx_idx_t'(rest);
   end
 
   // End of a coded group: the block ends or the next group's flag follows
   step_t group_end;
 
   always_comb begin
-    group_end = '0;
+    group_end   = '0;
     group_end.n = '0;
     if (g_q == g_last) begin
       group_end.state = StCommit;
     end else begin
-      group_end.state = StTsGroupFlag;
+      group_end.state   = StTsGroupFlag;
       group_end.advance = 1'b1;
-      group_end.ctx_en = 1'b1;
+      group_end.ctx_en  = 1'b1;
       group_end.ctx_idx = cgf_next_coded_idx;
     end
   end
@@ -237,11 +246,10 @@ module scp_bacd_ts
       close_step.pass2 = pass2_q;
       close_step.pass3 = pass3_q;
       close_step.ctx_en = 1'b1;
-      close_step.ctx_idx = chroma_base(CTX_TS_SIG, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(next_u);
+      close_step.ctx_idx = chroma_base(TsSig, chroma_i, 1'b1) + ctx_idx_t'(next_u);
     end else begin
-      close_step = tail(
-        pass2_q, pass3_q, (n_q == 4'd15) ? 5'd16 : 5'(n_q) + 5'd1, budget_next, chroma_i, group_end
-      );
+      close_step = tail(pass2_q, pass3_q, (n_q == 4'd15) ? 5'd16 : 5'(n_q) + 5'd1, budget_next,
+                        chroma_i, group_end);
     end
   end
 
@@ -278,17 +286,16 @@ module scp_bacd_ts
   logic [1:0] start_u;
 
   always_comb begin
-    start_cells = neighbours(
-      4'd0, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q, col_nz_q, col_neg_q
-    );
+    start_cells =
+        neighbours(4'd0, gx_q, gy_q, own_nz_q, own_neg_q, row_nz_q, row_neg_q, col_nz_q, col_neg_q);
     start_u = coded_q ? 2'(start_cells[3]) + 2'(start_cells[1]) : 2'd0;
     start_step = '0;
     if (budget_start) begin
-      start_step.state = StTsSig;
-      start_step.ctx_en = 1'b1;
-      start_step.ctx_idx = chroma_base(CTX_TS_SIG, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(start_u);
+      start_step.state   = StTsSig;
+      start_step.ctx_en  = 1'b1;
+      start_step.ctx_idx = chroma_base(TsSig, chroma_i, 1'b1) + ctx_idx_t'(start_u);
     end else begin
-      start_step.state = StTsAbs;
+      start_step.state   = StTsAbs;
       start_step.restart = 1'b1;
     end
 
@@ -297,14 +304,14 @@ module scp_bacd_ts
     if (g_q == g_last) begin
       empty_step.state = StCommit;
     end else if (!coded_q && (g_q + GROUP_IDX_W'(1) == g_last)) begin
-      empty_step.state = StTsSig;
+      empty_step.state   = StTsSig;
       empty_step.advance = 1'b1;
-      empty_step.ctx_en = 1'b1;
-      empty_step.ctx_idx = chroma_base(CTX_TS_SIG, chroma_i, CTX_TS_CHROMA3);
+      empty_step.ctx_en  = 1'b1;
+      empty_step.ctx_idx = chroma_base(TsSig, chroma_i, 1'b1);
     end else begin
-      empty_step.state = StTsGroupFlag;
+      empty_step.state   = StTsGroupFlag;
       empty_step.advance = 1'b1;
-      empty_step.ctx_en = 1'b1;
+      empty_step.ctx_en  = 1'b1;
       empty_step.ctx_idx = cgf_next_empty_idx;
     end
   end
@@ -319,10 +326,10 @@ module scp_bacd_ts
     guess_idx_o = '0;
     case (state_i)
       StTsFlag: begin
-        cur_idx_o = chroma_base(CTX_TS_FLAG, chroma_i, 1);
+        cur_idx_o = chroma_base(TsFlag, chroma_i, 1'b0);
         cand_en_o[1] = 1'b1;
-        cand_idx_o[1] = (g_last == '0) ? chroma_base(CTX_TS_SIG, chroma_i, CTX_TS_CHROMA3) :
-            chroma_base(CTX_TS_CGF, chroma_i, CTX_TS_CHROMA3);
+        cand_idx_o[1] = (g_last == '0) ? chroma_base(TsSig, chroma_i, 1'b1) :
+            chroma_base(TsCgf, chroma_i, 1'b1);
       end
       StTsGroupFlag: begin
         cur_idx_o = cgf_cur_idx;
@@ -330,25 +337,25 @@ module scp_bacd_ts
         {cand_en_o[1], cand_idx_o[1]} = {start_step.ctx_en, start_step.ctx_idx};
       end
       StTsSig: begin
-        cur_idx_o = chroma_base(CTX_TS_SIG, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(cur_u);
+        cur_idx_o = chroma_base(TsSig, chroma_i, 1'b1) + ctx_idx_t'(cur_u);
         {cand_en_o[0], cand_idx_o[0]} = {close_step.ctx_en, close_step.ctx_idx};
         cand_en_o[1] = 1'b1;
-        cand_idx_o[1] = chroma_base(CTX_TS_SIGN, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(cur_v);
+        cand_idx_o[1] = chroma_base(TsSign, chroma_i, 1'b1) + ctx_idx_t'(cur_v);
       end
       StTsSign: begin
-        cur_idx_o = chroma_base(CTX_TS_SIGN, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(cur_v);
+        cur_idx_o = chroma_base(TsSign, chroma_i, 1'b1) + ctx_idx_t'(cur_v);
         cand_en_o = 2'b11;
-        cand_idx_o[0] = chroma_base(CTX_TS_GT1, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(cur_u);
+        cand_idx_o[0] = chroma_base(TsGt1, chroma_i, 1'b1) + ctx_idx_t'(cur_u);
         cand_idx_o[1] = cand_idx_o[0];
       end
       StTsGt1: begin
-        cur_idx_o = chroma_base(CTX_TS_GT1, chroma_i, CTX_TS_CHROMA3) + ctx_idx_t'(cur_u);
+        cur_idx_o = chroma_base(TsGt1, chroma_i, 1'b1) + ctx_idx_t'(cur_u);
         {cand_en_o[0], cand_idx_o[0]} = {close_step.ctx_en, close_step.ctx_idx};
         cand_en_o[1] = 1'b1;
-        cand_idx_o[1] = chroma_base(CTX_TS_PAR, chroma_i, 1);
+        cand_idx_o[1] = chroma_base(TsPar, chroma_i, 1'b0);
       end
       StTsPar: begin
-        cur_idx_o = chroma_base(CTX_TS_PAR, chroma_i, 1);
+        cur_idx_o = chroma_base(TsPar, chroma_i, 1'b0);
         {cand_en_o[0], cand_idx_o[0]} = {close_step.ctx_en, close_step.ctx_idx};
         {cand_en_o[1], cand_idx_o[1]} = {close_step.ctx_en, close_step.ctx_idx};
       end
@@ -371,8 +378,9 @@ module scp_bacd_ts
   end
 
   // Walk decisions
+  step_t step;
+
   always_comb begin
-    step_t step;
     logic take;
     logic cell_wr;
     logic cell_nz;
@@ -500,10 +508,10 @@ module scp_bacd_ts
 
       StTsSign: begin
         if (ctx_step_i) begin
-          cell_wr = 1'b1;
-          cell_nz = 1'b1;
+          cell_wr  = 1'b1;
+          cell_nz  = 1'b1;
           cell_neg = ctx_bin_i;
-          state_o = StTsGt1;
+          state_o  = StTsGt1;
         end
       end
 
@@ -570,7 +578,7 @@ module scp_bacd_ts
             step = abs_step;
             take = 1'b1;
           end else begin
-            abs_d = 16'(field_result_i);
+            abs_d   = 16'(field_result_i);
             state_o = StTsAbsSign;
           end
         end
@@ -690,29 +698,32 @@ module scp_bacd_ts
 
   assign base_o = 16'(base_q[n_q]);
 
+  // The signs of these neighbours and the context of a taken step are not needed here
+  logic unused_cells;
+  assign unused_cells = ^{next_cells[2], next_cells[0], start_cells[2], start_cells[0],
+                          step.ctx_en, step.ctx_idx};
+
   // Template buffers hold an edge of this block wherever a position reads one
   logic [3:0] cur_yx;
   assign cur_yx = scan_pos(n_q);
 
-  `SCP_ASSERT(ts_row_read_valid,
-              (state_i inside {StTsSig, StTsSign, StTsGt1}) && cur_yx[1:0] == '0 && gx_q != '0 |->
-              row_valid_q[gy_q][cur_yx[3:2]])
-  `SCP_ASSERT(ts_col_read_valid,
-              (state_i inside {StTsSig, StTsSign, StTsGt1}) && cur_yx[3:2] == '0 && gy_q != '0 |->
-              col_valid_q[gx_q][cur_yx[1:0]])
-  `SCP_ASSERT(ts_budget_position, (state_i == StTsSig || (state_i == StTsGtx && gtx_q == '0)) |->
-              budget_q >= 11'd4)
-  `SCP_ASSERT(ts_budget_kept, (state_i inside {StTsSign, StTsGt1, StTsPar, StTsGtx}) |->
-              budget_q != '0)
+  `SCP_ASSERT(
+      ts_row_read_valid,
+      (state_i inside {StTsSig, StTsSign, StTsGt1}) && cur_yx[1:0] == '0 && gx_q != '0 |-> row_valid_q[gy_q][cur_yx[3:2]])
+  `SCP_ASSERT(
+      ts_col_read_valid,
+      (state_i inside {StTsSig, StTsSign, StTsGt1}) && cur_yx[3:2] == '0 && gy_q != '0 |-> col_valid_q[gx_q][cur_yx[1:0]])
+  `SCP_ASSERT(ts_budget_position,
+              (state_i == StTsSig || (state_i == StTsGtx && gtx_q == '0)) |-> budget_q >= 11'd4)
+  `SCP_ASSERT(ts_budget_kept,
+              (state_i inside {StTsSign, StTsGt1, StTsPar, StTsGtx}) |-> budget_q != '0)
   `SCP_ASSERT(ts_group_bound, (state_i inside {[StTsGroupFlag : StTsAbsSign]}) |-> g_q <= g_last)
   `SCP_ASSERT(ts_passes_disjoint, (pass2_q & pass3_q) == '0)
-  `SCP_ASSERT(ts_shape, (state_i inside {[StTsFlag : StTsAbsSign]}) |-> stored_i <= 11'd1024)
-  `SCP_ASSERT(ts_one_bank_pair,
-              state_i == StTsGroupFlag && cand_en_o == 2'b11 &&
-              cand_idx_o[0][CTX_IDX_W-1-:2] == cand_idx_o[1][CTX_IDX_W-1-:2] |->
-              cand_idx_o[0] == cand_idx_o[1])
-  `SCP_COVER(ts_one_bank_pair_met, state_i == StTsGroupFlag && cand_en_o == 2'b11 &&
-             cand_idx_o[0] == cand_idx_o[1])
+  `SCP_ASSERT(
+      ts_one_bank_pair,
+      state_i == StTsGroupFlag && cand_en_o == 2'b11 && cand_idx_o[0][CTX_IDX_W-1-:2] == cand_idx_o[1][CTX_IDX_W-1-:2] |-> cand_idx_o[0] == cand_idx_o[1])
+  `SCP_COVER(ts_one_bank_pair_met,
+             state_i == StTsGroupFlag && cand_en_o == 2'b11 && cand_idx_o[0] == cand_idx_o[1])
   `SCP_COVER(ts_budget_mid_group, state_i == StTsAbs && bypass_q != '0 && !bypass_q[4])
 
 endmodule

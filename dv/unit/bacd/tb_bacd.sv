@@ -750,10 +750,10 @@ module tb_bacd;
     bypass_on = 1'b0;
     for (int g = 0; g < wg * hg; g++) begin
       int gx, gy, flag;
-      int pass2[$];
-      int pass3[$];
-      int bypass[$];
-      int flags[16];
+      int pass2 [ $];
+      int pass3 [ $];
+      int bypass[ $];
+      int flags [16];
       gx   = gorder[g] & 255;
       gy   = gorder[g] >> 8;
       flag = 0;
@@ -1356,7 +1356,7 @@ module tb_bacd;
       // Equation (5), with the QP floor of transform skip
       int qp_floor;
       qp_floor = (blk_qp[k] < 4) ? 4 : blk_qp[k];
-      t = ((longint'(a_tbl[0][qp_floor % 6]) << (qp_floor / 6 + 4)) * longint'(q) + 512) >>> 10;
+      t = ((longint'(a_tbl[0][qp_floor%6]) << (qp_floor / 6 + 4)) * longint'(q) + 512) >>> 10;
       if (t > 32767) t = 32767;
       if (t < -32768) t = -32768;
       return int'(t);
@@ -1478,7 +1478,7 @@ module tb_bacd;
 
   // Encode the tile with the model and compare its bytes with the testbench encoder's
   function automatic int model_compare(string name);
-    int words[512];
+    int words [512];
     int count;
     int last;
     for (int i = 0; i < TABLE_ENTRIES; i++) words[i] = int'(table_word[i]);
@@ -1490,7 +1490,7 @@ module tb_bacd;
       ws = (blk_lw[k] > 5) ? 32 : (1 << blk_lw[k]);
       hs = (blk_lh[k] > 5) ? 32 : (1 << blk_lh[k]);
       for (int i = 0; i < 1024; i++) levels[i] = 0;
-      for (int y = 0; y < hs; y++) for (int x = 0; x < ws; x++) levels[y * ws + x] = levels_at(k, x, y);
+      for (int y = 0; y < hs; y++) for (int x = 0; x < ws; x++) levels[y*ws+x] = levels_at(k, x, y);
       tb_model_block(blk_lw[k], blk_lh[k], blk_comp[k], blk_row[k], blk_qp[k], blk_cbf[k],
                      blk_ts[k], levels);
     end
@@ -1649,8 +1649,9 @@ module tb_bacd;
           errors++;
         end
         if (damage == CutBadLevel && (got_blocks != bad_block || rpt.status != 8'(1 << TS_DECODE_ERR))) begin
-          $display("ERROR: %s: %0d blocks written and status %h, expected %0d blocks and a decode error",
-                   name, got_blocks, rpt.status, bad_block);
+          $display(
+              "ERROR: %s: %0d blocks written and status %h, expected %0d blocks and a decode error",
+              name, got_blocks, rpt.status, bad_block);
           errors++;
         end
       end
@@ -1752,20 +1753,20 @@ module tb_bacd;
 
   // A 4x4 transform-skip block whose budget runs out at position 7
   function automatic void ts_spent_block(int k);
-    blk_lw[k] = 2;
-    blk_lh[k] = 2;
+    blk_lw[k]   = 2;
+    blk_lh[k]   = 2;
     blk_comp[k] = 0;
-    blk_row[k] = 0;
-    blk_qp[k] = tile_qp;
-    blk_cbf[k] = 1;
-    blk_ts[k] = 1;
+    blk_row[k]  = 0;
+    blk_qp[k]   = tile_qp;
+    blk_cbf[k]  = 1;
+    blk_ts[k]   = 1;
     for (int y = 0; y < 4; y++) for (int x = 0; x < 4; x++) level_of[pos_key(k, x, y)] = 2;
   endfunction
 
   // Build a tile of transform-skip and other blocks
   function automatic void build_ts(int count, int ts_pct, int style, int escape_pct);
     blk_count = count;
-    tile_qp = rand_below(64);
+    tile_qp   = rand_below(64);
     for (int k = 0; k < count; k++) begin
       if (rand_below(100) < ts_pct) gen_ts_block(k, (style < 0) ? int'(rand_below(3)) : style);
       else gen_random_block(k, 5 + rand_below(60), 1);
@@ -1919,13 +1920,13 @@ module tb_bacd;
     // Three empty groups ahead of the inferred last group, the same-bank pair of the map
     blk_count = 2;
     for (int k = 0; k < 2; k++) begin
-      blk_lw[k] = 3;
-      blk_lh[k] = 3;
+      blk_lw[k]   = 3;
+      blk_lh[k]   = 3;
       blk_comp[k] = k;
-      blk_row[k] = 0;
-      blk_qp[k] = 30;
-      blk_cbf[k] = 1;
-      blk_ts[k] = 1;
+      blk_row[k]  = 0;
+      blk_qp[k]   = 30;
+      blk_cbf[k]  = 1;
+      blk_ts[k]   = 1;
     end
     level_of[pos_key(0, 4, 4)] = 9;
     level_of[pos_key(0, 7, 7)] = -1;
@@ -1935,13 +1936,13 @@ module tb_bacd;
     // The left neighbour two groups back in an 8x8 block and seven groups back in a 32x32 one
     blk_count = 2;
     for (int k = 0; k < 2; k++) begin
-      blk_lw[k] = 3 + 2 * k;
-      blk_lh[k] = 3 + 2 * k;
+      blk_lw[k]   = 3 + 2 * k;
+      blk_lh[k]   = 3 + 2 * k;
       blk_comp[k] = 0;
-      blk_row[k] = k;
-      blk_qp[k] = 30;
-      blk_cbf[k] = 1;
-      blk_ts[k] = 1;
+      blk_row[k]  = k;
+      blk_qp[k]   = 30;
+      blk_cbf[k]  = 1;
+      blk_ts[k]   = 1;
     end
     level_of[pos_key(0, 3, 5)] = -4;
     level_of[pos_key(0, 3, 7)] = 6;
@@ -1958,13 +1959,13 @@ module tb_bacd;
     blk_count = 3;
     ts_spent_block(0);
     for (int k = 1; k < 3; k++) begin
-      blk_lw[k] = (k == 1) ? 2 : 5;
-      blk_lh[k] = (k == 1) ? 5 : 2;
+      blk_lw[k]   = (k == 1) ? 2 : 5;
+      blk_lh[k]   = (k == 1) ? 5 : 2;
       blk_comp[k] = 2;
-      blk_row[k] = 0;
-      blk_qp[k] = 30;
-      blk_cbf[k] = 1;
-      blk_ts[k] = 1;
+      blk_row[k]  = 0;
+      blk_qp[k]   = 30;
+      blk_cbf[k]  = 1;
+      blk_ts[k]   = 1;
       for (int i = 0; i < 32; i++) begin
         int x, y;
         x = (k == 1) ? i % 4 : i;
@@ -2006,7 +2007,7 @@ module tb_bacd;
       $sformat(test_name, "ts_random_%0d_mode%0d_chroma%0d", t, quant_mode, chroma_fmt);
       run_tile(test_name, CutNone);
     end
-    item_gap_pct = 10;
+    item_gap_pct  = 10;
     deq_stall_pct = 10;
 
     // Levels outside the signed 16-bit range and an escape with 15 ones stop the tile
@@ -2046,13 +2047,14 @@ module tb_bacd;
       $sformat(test_name, "ts_damaged_%0d_%s", t, damage.name());
       run_tile(test_name, damage);
     end
-    $display("transform-skip tiles: %0d blocks, %0d context bins in %0d context cycles (%0d waiting for bits or output), %0d bins in %0d cycles",
-             ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins, ts_state_cycles);
+    $display(
+        "transform-skip tiles: %0d blocks, %0d context bins in %0d context cycles (%0d waiting for bits or output), %0d bins in %0d cycles",
+        ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins, ts_state_cycles);
 
     // Measure dense transform-skip blocks with an always-ready output
-    item_gap_pct = 0;
+    item_gap_pct  = 0;
     deq_stall_pct = 0;
-    bw_busy_pct = 0;
+    bw_busy_pct   = 0;
     for (int style = 0; style < 2; style++) begin
       ts_counts_clear();
       quant_mode = 0;
@@ -2066,9 +2068,10 @@ module tb_bacd;
       escape_at = -1;
       $sformat(test_name, "ts_dense_style%0d", style);
       run_tile(test_name, CutNone);
-      $display("%s: %0d blocks, %0d context bins in %0d context cycles (%0d waiting), %0d bins in %0d cycles, %0.3f bins a cycle",
-               test_name, ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins,
-               ts_state_cycles, real'(ts_bins) / real'(ts_state_cycles));
+      $display(
+          "%s: %0d blocks, %0d context bins in %0d context cycles (%0d waiting), %0d bins in %0d cycles, %0.3f bins a cycle",
+          test_name, ts_blocks, ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins, ts_state_cycles,
+          real'(ts_bins) / real'(ts_state_cycles));
       if (ts_ctx_bins + ts_ctx_waits != ts_ctx_cycles) begin
         $display("ERROR: %s: %0d context cycles took no bin without waiting", test_name,
                  ts_ctx_cycles - ts_ctx_bins - ts_ctx_waits);
@@ -2078,14 +2081,14 @@ module tb_bacd;
 
     // One 16x16 block of every kind of pass, counted alone
     ts_counts_clear();
-    blk_count = 1;
-    blk_lw[0] = 4;
-    blk_lh[0] = 4;
+    blk_count   = 1;
+    blk_lw[0]   = 4;
+    blk_lh[0]   = 4;
     blk_comp[0] = 0;
-    blk_row[0] = 1;
-    blk_qp[0] = 30;
-    blk_cbf[0] = 1;
-    blk_ts[0] = 1;
+    blk_row[0]  = 1;
+    blk_qp[0]   = 30;
+    blk_cbf[0]  = 1;
+    blk_ts[0]   = 1;
     for (int y = 0; y < 16; y++) begin
       for (int x = 0; x < 16; x++) begin
         int v;
@@ -2094,8 +2097,9 @@ module tb_bacd;
       end
     end
     run_tile("ts_block_16x16", CutNone);
-    $display("ts_block_16x16: %0d context bins in %0d context cycles, %0d bins in %0d cycles of the block",
-             ts_ctx_bins, ts_ctx_cycles, ts_bins, ts_state_cycles);
+    $display(
+        "ts_block_16x16: %0d context bins in %0d context cycles, %0d bins in %0d cycles of the block",
+        ts_ctx_bins, ts_ctx_cycles, ts_bins, ts_state_cycles);
     ts_on = 1'b0;
 
     $display("%0d tiles coded alike by the testbench and the reference model", model_tiles);
