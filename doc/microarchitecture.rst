@@ -668,16 +668,17 @@ part of an escape, and the header parser on a bit past the tile's bytes. A
 block has at most 64 groups, each with a bounded number of bins, so a corrupt
 stream cannot hold the walk.
 
-The unit testbench measures these rates with an always-ready output and no
-gaps in the substream:
+The unit testbench counts these bins and cycles in the walk's states, with an
+always-ready output and no gaps in the substream (seed 1):
 
-=========================== =============================== ===================
-Content                     Context-coded bins               All bins a cycle
-=========================== =============================== ===================
-16x16 block, every pass     461 bins in 461 cycles           956 in 675 cycles
-dense small levels, seed 1  3,117 bins in 3,117 cycles       1.577
-overlay rectangles, seed 1  896 bins in 896 cycles           1.798
-=========================== =============================== ===================
+=========================== ======================= ======================
+Content                     Context-coded bins in   All bins in cycles
+                            cycles
+=========================== ======================= ======================
+16x16 block with every pass 461 in 461              956 in 675
+eight dense blocks          3,117 in 3,117          9,103 in 5,771
+eight overlay blocks        896 in 896              2,893 in 1,609
+=========================== ======================= ======================
 
 ``scp_deq`` works in four stages: the scaling weight and the TCQ level, the
 product with the weight, the product with the level scale of equation (4)
