@@ -24,7 +24,13 @@ package scp_bin_pkg;
     StEscape,
     StRawDrain,
     StRaw,
-    StRawMeta
+    StRawMeta,
+    StTsFlag,
+    StTsGroup,
+    StTsPass1,
+    StTsPass2,
+    StTsPass3,
+    StTsBypass
   } bin_state_e;
 
   // Item of a block header state, towards the binarizer
@@ -36,5 +42,23 @@ package scp_bin_pkg;
     logic [15:0]          value;
     logic [4:0]           length;
   } bin_head_item_t;
+
+  // Item of a transform-skip residual state
+  typedef struct packed {
+    logic                 valid;
+    logic                 ctx_valid;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+    logic                 ctx_bin;
+    logic                 rice;
+    logic [16:0]          value;
+    logic [1:0]           rice_m;
+  } bin_ts_item_t;
+
+  // Pool word of group g of a transform-skip block, counted from the block base.
+  // The quantizer writes every group from the last down to 0, as for other blocks.
+  function automatic logic [GROUP_IDX_W-1:0] ts_pool_offset(input logic [GROUP_IDX_W-1:0] group,
+                                                            input logic [GROUP_IDX_W-1:0] last);
+    return last - group;
+  endfunction
 
 endpackage
