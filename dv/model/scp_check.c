@@ -277,7 +277,18 @@ long long scp_model_tile_result(int tile, int what) {
       return t->final_qp;
     case SCP_T_ESCAPED:
       return t->escaped;
+    case SCP_T_COEFS:
+      return t->coef_count;
+    case SCP_T_CODED_COEFS:
+      return t->coded_coefs;
+    case SCP_T_CTX_BINS:
+      return (long long)t->ctx_bins;
+    case SCP_T_TERM_BINS:
+      return (long long)t->term_bins;
     default:
+      if (what >= SCP_T_KIND_BINS && what < SCP_T_KIND_BINS + SCP_KINDS) {
+        return (long long)t->kind_bins[what - SCP_T_KIND_BINS];
+      }
       return -1;
   }
 }

@@ -206,11 +206,23 @@ static void put_out(scp_encoder *enc) {
   }
 }
 
+int scp_syntax_kind(int ctx) {
+  if (ctx < CTX_GT1) return SCP_KIND_SIG;
+  if (ctx < CTX_PAR) return SCP_KIND_GT1;
+  if (ctx < CTX_GT3) return SCP_KIND_PAR;
+  if (ctx < CTX_LAST_X) return SCP_KIND_GT3;
+  if (ctx < CTX_CGF) return SCP_KIND_LAST;
+  if (ctx < CTX_CBF) return SCP_KIND_CGF;
+  if (ctx < CTX_ROW_START) return SCP_KIND_CBF;
+  return SCP_KIND_HEADER;
+}
+
 void scp_enc_ctx(scp_encoder *enc, scp_context *ctx, int bin) {
   if (enc->trace && enc->trace_count < enc->trace_capacity) {
     enc->trace[enc->trace_count++] = (int)(ctx - enc->trace_base);
   }
   if (enc->stats) enc->stats[ctx - enc->trace_base][bin]++;
+  if (enc->trace_base) enc->kind_bins[scp_syntax_kind((int)(ctx - enc->trace_base))]++;
   scp_enc_prob(enc, ((unsigned)ctx->p0 + ctx->p1) >> 1, bin);
   scp_ctx_update(ctx, bin);
 }
@@ -295,6 +307,7 @@ void scp_enc_term(scp_encoder *enc, int bin) {
     enc->bitpos++;
   }
   enc->bins++;
+  enc->term_bins++;
   check_range(enc);
   put_out(enc);
   steer_restart(enc);

@@ -317,6 +317,12 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   tile->slot_offset = SCP_HEADER_BYTES + (uint64_t)t * frame->cap;
   frame->bins += enc.bins;
   frame->ctx_bins += enc.ctx_bins;
+  tile->ctx_bins = enc.ctx_bins;
+  tile->term_bins = enc.term_bins;
+  memcpy(tile->kind_bins, enc.kind_bins, sizeof(tile->kind_bins));
+  for (k = 0; k < good; k++) {
+    if (!tile->blocks_data[k].escaped) tile->coded_coefs += (uint32_t)tile->blocks_data[k].stored;
+  }
   tile->range_fault = enc.range_fault;
   if (enc.longest_carry_run > frame->longest_carry_run) frame->longest_carry_run = enc.longest_carry_run;
 }

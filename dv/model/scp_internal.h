@@ -27,6 +27,20 @@
 #define CTX_ROW_START 308
 #define CTX_QP_DELTA 309
 
+/* Context-coded bins by syntax element, for the throughput figures */
+enum scp_syntax_kind {
+  SCP_KIND_HEADER,
+  SCP_KIND_CBF,
+  SCP_KIND_LAST,
+  SCP_KIND_CGF,
+  SCP_KIND_SIG,
+  SCP_KIND_GT1,
+  SCP_KIND_PAR,
+  SCP_KIND_GT3,
+  SCP_KINDS
+};
+int scp_syntax_kind(int ctx);
+
 /* Tile status bits */
 #define TS_READ_ERR 0x01
 #define TS_BAD_HEADER 0x02
@@ -116,6 +130,8 @@ typedef struct {
   uint64_t bitpos;
   uint64_t bins;
   uint64_t ctx_bins;
+  uint64_t term_bins;
+  uint64_t kind_bins[SCP_KINDS];
   uint32_t longest_carry_run;
   int range_fault;
   int steer;
@@ -287,6 +303,10 @@ typedef struct {
   int block_count;
   int block_capacity;
   int range_fault;
+  uint64_t ctx_bins;
+  uint64_t term_bins;
+  uint64_t kind_bins[SCP_KINDS];
+  uint32_t coded_coefs;
   scp_block *blocks_data;
 } scp_tile;
 

@@ -190,7 +190,13 @@ enum scp_tile_result {
   SCP_T_BLOCKS = 2,        /* blocks coded or written */
   SCP_T_FIRST_QP = 3,
   SCP_T_FINAL_QP = 4,
-  SCP_T_ESCAPED = 5
+  SCP_T_ESCAPED = 5,
+  SCP_T_COEFS = 6,         /* stored coefficients of the blocks read (encode) */
+  SCP_T_CODED_COEFS = 7,   /* the same, less blocks of the tail escape */
+  SCP_T_CTX_BINS = 8,      /* context-coded bins */
+  SCP_T_TERM_BINS = 9,     /* terminate bins */
+  SCP_T_KIND_BINS = 10     /* context-coded bins of 10 + kind: header flags, cbf, last prefix,
+                              coded-group flag, sig, gt1, par, gt3 */
 };
 long long scp_model_tile_result(int tile, int what);
 

@@ -1260,6 +1260,9 @@ class scp_tb_env;
       vif.d_counted[i] = 0;
       vif.q_first[i]   = 0;
       vif.q_last[i]    = 0;
+      vif.c_kind_bins[i] = '{default: 0};
+      vif.c_term_bins[i] = 0;
+      vif.c_packets[i] = 0;
     end
   endfunction
 

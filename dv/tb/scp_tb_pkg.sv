@@ -145,6 +145,11 @@ package scp_tb_pkg;
   localparam int T_FIRST_QP = 3;
   localparam int T_FINAL_QP = 4;
   localparam int T_ESCAPED = 5;
+  localparam int T_COEFS = 6;
+  localparam int T_CODED_COEFS = 7;
+  localparam int T_CTX_BINS = 8;
+  localparam int T_TERM_BINS = 9;
+  localparam int T_KIND_BINS = 10;
 
   // Model block information slots
   localparam int B_LW = 0;

@@ -178,6 +178,44 @@
     test_smoke_frame();
   endtask
 
+  // Print each lane's context-coded bins a coefficient from the model and check them against
+  // the bins its coder took. The coder takes one context-coded bin a cycle and a terminate bin
+  // in a cycle of its own, so the coefficients over those bins bound the lane's rate.
+  function void report_coder_bound(int quant);
+    string kind_name[8] = '{"header", "cbf", "last", "cgf", "sig", "gt1", "par", "gt3"};
+    longint unsigned coefs;
+    longint unsigned ctx_bins;
+    longint unsigned term_bins;
+    longint unsigned seen;
+    longint unsigned model_kind;
+    string line;
+    for (int i = 0; i < int'(num_lanes); i++) begin
+      coefs = longint'(scp_model_tile_result(i, T_COEFS));
+      ctx_bins = longint'(scp_model_tile_result(i, T_CTX_BINS));
+      term_bins = longint'(scp_model_tile_result(i, T_TERM_BINS));
+      line = "";
+      seen = 0;
+      for (int k = 0; k < 8; k++) begin
+        model_kind = longint'(scp_model_tile_result(i, T_KIND_BINS + k));
+        line = {line, $sformatf(" %s %.3f", kind_name[k], ratio(model_kind, coefs))};
+        seen += vif.c_kind_bins[i][k];
+        expect_equal($sformatf("quantizer %0d lane %0d %s bins", quant, i, kind_name[k]),
+                     longint'(vif.c_kind_bins[i][k]), longint'(model_kind));
+      end
+      expect_equal($sformatf("quantizer %0d lane %0d context-coded bins", quant, i),
+                   longint'(seen), longint'(ctx_bins));
+      expect_equal($sformatf("quantizer %0d lane %0d terminate bins", quant, i),
+                   longint'(vif.c_term_bins[i]), longint'(term_bins));
+      $display("[tb] quantizer %0d lane %0d: %0d coefficients (%0d coded), %0d context-coded and %0d terminate bins",
+               quant, i, coefs, scp_model_tile_result(i, T_CODED_COEFS), ctx_bins, term_bins);
+      $display("[tb] quantizer %0d lane %0d: context-coded bins a coefficient%s", quant, i, line);
+      $display("[tb] quantizer %0d lane %0d: %.3f context-coded bins a coefficient, bound %.3f; with terminate bins %.3f, bound %.3f; coder took packets in %0d cycles",
+               quant, i, ratio(ctx_bins, coefs), ratio(coefs, ctx_bins),
+               ratio(ctx_bins + term_bins, coefs), ratio(coefs, ctx_bins + term_bins),
+               vif.c_packets[i]);
+    end
+  endfunction
+
   // Tiles of 4x4 blocks alone, one a lane, at the example's QP and bits per sample with AXI
   // latency of 150 cycles. Each lane's rate runs from its first coefficient to its last, so
   // that the retirement waits count against it.
@@ -245,6 +283,7 @@
         if (span == 0) fail($sformatf("lane %0d took no coefficient", i));
         else if (rate < REALTIME_QUANT) misses++;
       end
+      report_coder_bound(quant);
     end
     if (misses != 0) fail($sformatf("%0d lane figures are below %.3f", misses, REALTIME_QUANT));
   endtask

@@ -263,6 +263,34 @@ module tb;
     end
   end
 
+  // Count the bins each encoder lane's coder takes, context-coded ones by syntax element
+  function automatic int syntax_kind(logic [CTX_IDX_W-1:0] ctx);
+    if (ctx < CTX_GT1) return 4;
+    if (ctx < CTX_PAR) return 5;
+    if (ctx < CTX_GT3) return 6;
+    if (ctx < CTX_LAST_X) return 7;
+    if (ctx < CTX_CGF) return 2;
+    if (ctx < CTX_CBF) return 3;
+    if (ctx < CTX_ROW_START) return 1;
+    return 0;
+  endfunction
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_bins
+    always @(posedge bus.clk) begin
+      if (bus.rst_n && dut.gen_enc_lane[i].u_enc_lane.bin_pkt_valid &&
+          dut.gen_enc_lane[i].u_enc_lane.bin_pkt_ready) begin
+        if (dut.gen_enc_lane[i].u_enc_lane.bin_pkt.ctx_valid) begin
+          bus.c_kind_bins[i][syntax_kind(dut.gen_enc_lane[i].u_enc_lane.bin_pkt.ctx_idx)]++;
+        end
+        if (dut.gen_enc_lane[i].u_enc_lane.bin_pkt.term_valid) bus.c_term_bins[i]++;
+      end
+      if (bus.rst_n && dut.gen_enc_lane[i].u_enc_lane.coder_pkt_valid &&
+          dut.gen_enc_lane[i].u_enc_lane.coder_pkt_ready) begin
+        bus.c_packets[i]++;
+      end
+    end
+  end
+
   // Count decoder tiles stopped with reads of their substream still outstanding
   initial bus.aborts_present = 1'b1;
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_aborts
