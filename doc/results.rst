@@ -38,6 +38,49 @@ decoder give 2.780 to 2.809 and 2.591 to 2.618 bins a cycle on the large
 build. To sort the counted cycles without a coefficient by cause, run the test
 with ``+stall_detail``.
 
+Small blocks
+~~~~~~~~~~~~
+
+``throughput_small`` of ``make test`` codes one tile of 1,024 4x4 blocks a
+lane with each of the three quantizers, at QP 24 and the example's bits a
+sample, and counts each lane from its first coefficient to its last. The
+context-coded bins of every block (header flags, cbf, last-position
+prefixes, coded-group flags, sig, gt1, par and gt3) are taken from the C
+model per tile and checked against a count of the bins that each lane's
+``scp_ctx`` takes from ``scp_bin``, and the two agree on every lane, mode and
+syntax element. The terminate bins (1,024 tail flags and the end of the
+tile) are counted apart. Each lane's tile is the same on both builds, so the
+small build's two lanes give the figures of lanes 0 and 1 below (seed 1,
+commit ``c1ce118``).
+
+==== ===================== ===================== =====================
+Lane Uniform               Sign hiding           TCQ
+==== ===================== ===================== =====================
+0    0.324, 3.08, 2.59     0.321, 3.11, 2.61     0.256, 3.91, 3.14
+1    0.315, 3.18, 2.65     0.291, 3.44, 2.83     0.257, 3.89, 3.15
+2    0.288, 3.47, 2.85     0.298, 3.36, 2.78     0.245, 4.09, 3.35
+3    0.286, 3.49, 2.87     0.307, 3.26, 2.71     0.272, 3.68, 2.99
+4    0.273, 3.66, 2.98     0.288, 3.47, 2.85     0.238, 4.20, 3.33
+5    0.280, 3.58, 2.92     0.338, 2.96, 2.50     0.234, 4.28, 3.38
+6    0.286, 3.50, 2.87     0.317, 3.15, 2.64     0.211, 4.74, 3.97
+7    0.302, 3.31, 2.74     0.315, 3.17, 2.65     0.255, 3.92, 3.22
+==== ===================== ===================== =====================
+
+Each cell gives the context-coded bins a coefficient, the coder's bound in
+coefficients a cycle (one over that figure, since ``scp_bace`` takes one
+context-coded bin a cycle) and the bound with each terminate bin counted as a
+cycle of its own. Coefficients are every stored coefficient that the lane's
+quantizer takes, including blocks of the tail escape, as in the test's rate.
+Most bins are the block header's: on lane 0 with the uniform quantizer a
+coefficient takes 0.125 header flag bins, 0.062 cbf bins, 0.044
+last-position bins, 0.080 sig bins and 0.013 gt1 bins, and no coded-group
+flag, because a 4x4 block has one group. Every bound is at least 2.50
+(counting terminate bins), well above the 1.384 of 8K 4:2:2 at 60 frames a
+second, so the coder does not set the figure. Counting every packet that
+``scp_bace`` takes as a cycle, bypass-only packets included, the lanes need
+4,933 to 7,746 coder cycles for their 16,384 coefficients, 2.12 to 3.32
+coefficients a coder cycle.
+
 The trellis unit testbench (``tcq_trellis`` of ``make unit``) measures
 ``scp_tcq`` back to back with an always-ready consumer on 120 dense QP-4
 10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.982
