@@ -128,7 +128,11 @@ nonzero. The walk runs ahead of the quantizer in the same order, and the final
 coded-group flags are written into the block's metadata when its last group has
 been quantized. ``scp_sdh`` fixes the
 parity of groups that need it, computes the block bound ``W`` and writes the
-level pool of ``scp_bin`` and the block's ``block_meta_t``.
+level pool of ``scp_bin`` and the block's ``block_meta_t``. Its search for the
+change takes three of its seven stages. An item that needs no change skips
+them while no item is in the search, which keeps the order, so with the
+uniform and TCQ quantizers, and for most blocks with sign hiding, a block's
+metadata leaves four cycles after its last item arrives.
 
 Inside a group, levels, residuals and coefficient signs are carried in raster
 order (``y * 4 + x``), both in ``tq_item_t`` and in the level pool. A block's
@@ -145,6 +149,10 @@ once. ``scp_tcq``, ``scp_rc`` and ``scp_bin`` count these pulses.
 
 ``scp_bin`` codes a block once its metadata is present, its cap check is
 complete and the context copy is done, and sends ``bin_pkt_t`` to ``scp_ctx``.
+The tail flag goes out in the cycle the block is taken, and the block end is
+marked on the last packet of the block's last item, so that a block costs no
+cycle beyond its items. Only a block whose last group sends no item takes a
+cycle of its own for the mark.
 The state machine of the sequencer, the residual passes and the tail escape
 are in ``scp_bin`` itself. The other stages are submodules:
 
@@ -238,9 +246,12 @@ Cap check and tail escape
 ``scp_bin_cap`` checks the block at the head of ``scp_bin``'s metadata queue
 while the block before it is coded. It keeps the bit positions of the last four
 retirements, the bounds ``W`` of the last three blocks taken and the raw-header
-reserve ``32 + 8 (K - 1 - k)``, and sums them with ``W(k)`` in three register
-stages. A block is taken only once its check is complete, which costs no cycle
-unless the block reaches the queue less than three cycles before it is needed.
+reserve ``32 + 8 (K - 1 - k)``. In two register stages it takes the position,
+the reserve and the three bounds off the capacity, and in a third it compares
+``W(k)`` with the room that is left. The room is ready three cycles after the
+block before is taken. A block that enters an empty queue later is compared as
+it enters, so a block held back by the retirement wait loses no cycle to its
+check.
 The bit position of block ``k - 4`` is always present by then, because the
 quantizer started block ``k`` only after that retirement.
 

@@ -275,13 +275,17 @@ module scp_bin
             cap_pop = 1'b1;
             block_start = 1'b1;
             block_escaped = !cap_fits;
-            state_d = cap_fits ? StTail : StEscape;
+
+            // Send the tail flag of a block that fits with its start
+            emit = cap_fits;
+            item_term_valid_d = cap_fits;
+            state_d = cap_fits ? StShape : StEscape;
           end
         end
       end
 
       // Block header
-      StTail, StShape, StQp, StCbf, StLastX, StLastY: begin
+      StShape, StQp, StCbf, StLastX, StLastY: begin
         emit = item_free;
         item_ctx_valid_d = header_item.ctx_valid;
         item_ctx_idx_d = header_item.ctx_idx;
@@ -478,6 +482,13 @@ module scp_bin
     if (record_pop && record_group == '0 && state_q != StRawDrain) begin
       state_d = StBlockEnd;
     end
+
+    // Mark the block's last item as its end. A block whose last group sends no item
+    // takes a cycle of its own for the mark.
+    if (state_d == StBlockEnd && emit) begin
+      item_end_block_d = 1'b1;
+      state_d = block.tile_last ? StTileEnd : StMeta;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,6 +577,9 @@ module scp_bin
   `SCP_ASSERT(budget_kept, state_q == StPass1 && emit |-> (rem_q != '0))
   `SCP_ASSERT(tile_start_idle, tile_start_i |-> state_q == StIdle)
   `SCP_ASSERT(record_in_group_states, record_pop |-> record_valid)
+  `SCP_ASSERT(
+      end_with_bins,
+      emit && item_end_block_d && state_q != StBlockEnd |-> item_ctx_valid_d || item_term_valid_d || item_rice_d || (item_length_d != '0))
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_COVER(budget_mid_group, state_q == StPass1 && emit && state_d == StPass2 && pass3_here_d)
   `SCP_COVER(pass3_entered, state_q == StPass3 && emit)

@@ -91,19 +91,21 @@ module scp_bin_block
 
   // Cap check of the block at the head of the queue
   scp_bin_cap u_cap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_start_i  (tile_start_i),
-      .tile_job_i    (tile_job_i),
-      .head_valid_i  (meta_valid && !meta.no_block),
-      .head_wbound_i (meta.wbound),
-      .pop_i         (cap_pop_i),
-      .escape_start_i(state_i == StEscape && item_free_i),
-      .escaped_o     (escaped_o),
-      .retire_valid_i(retire_valid_i),
-      .retire_i      (retire_i),
-      .check_valid_o (cap_check_valid_o),
-      .fits_o        (cap_fits_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_start_i   (tile_start_i),
+      .tile_job_i     (tile_job_i),
+      .head_valid_i   (meta_valid && !meta.no_block),
+      .head_wbound_i  (meta.wbound),
+      .arrive_valid_i (meta_valid_i && meta_ready_o && !meta_valid && !meta_i.no_block),
+      .arrive_wbound_i(meta_i.wbound),
+      .pop_i          (cap_pop_i),
+      .escape_start_i (state_i == StEscape && item_free_i),
+      .escaped_o      (escaped_o),
+      .retire_valid_i (retire_valid_i),
+      .retire_i       (retire_i),
+      .check_valid_o  (cap_check_valid_o),
+      .fits_o         (cap_fits_o)
   );
 
   // Header fields
@@ -150,13 +152,6 @@ module scp_bin_block
     prefix_bin_d = prefix_bin_q;
 
     unique case (state_i)
-      StTail: begin
-        item_o.term_valid = 1'b1;
-        if (item_free_i) begin
-          state_o = StShape;
-        end
-      end
-
       StShape: begin
         item_o.ctx_valid = 1'b1;
         item_o.ctx_idx = CTX_IDX_W'(CTX_ROW_START);

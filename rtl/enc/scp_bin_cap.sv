@@ -9,6 +9,8 @@ module scp_bin_cap
     input  tile_job_t                tile_job_i,
     input  logic                     head_valid_i,
     input  logic      [WBOUND_W-1:0] head_wbound_i,
+    input  logic                     arrive_valid_i,
+    input  logic      [WBOUND_W-1:0] arrive_wbound_i,
     input  logic                     pop_i,
     input  logic                     retire_valid_i,
     input  retire_t                  retire_i,
@@ -73,37 +75,42 @@ module scp_bin_cap
     end
   end
 
-  // Sum the bound over three cycles while the block waits at the head
+  // Keep the room left for the head's own bound, two stages behind the tile's state, and compare
+  // the head's bound with it. A block that enters an empty queue is compared as it enters, so a
+  // block that the retirement wait held back is checked by the time it reaches the head.
+  localparam int unsigned RoomW = NeedW + 2;
+
   logic [AgeW-1:0] age_q;
-  logic [WBOUND_W:0] newer_q;
-  logic [WBOUND_W:0] older_q;
+  logic [WBOUND_W+1:0] recent_q;
   logic [NeedW-1:0] base_q;
-  logic [NeedW-1:0] need_q;
+  logic signed [RoomW-1:0] room_q;
+  logic head_seen_q;
   logic fits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q   <= '0;
-      newer_q <= '0;
-      older_q <= '0;
-      base_q  <= '0;
-      need_q  <= '0;
-      fits_q  <= 1'b0;
+      age_q       <= '0;
+      recent_q    <= '0;
+      base_q      <= '0;
+      room_q      <= '0;
+      head_seen_q <= 1'b0;
+      fits_q      <= 1'b0;
     end else begin
-      if (tile_start_i || pop_i || !head_valid_i) begin
+      if (tile_start_i || pop_i) begin
         age_q <= '0;
       end else if (age_q != AgeW'(Stages)) begin
         age_q <= age_q + 1'b1;
       end
-      newer_q <= (WBOUND_W + 1)'(head_wbound_i) + (WBOUND_W + 1)'(wbound_q[0]);
-      older_q <= (WBOUND_W + 1)'(wbound_q[1]) + (WBOUND_W + 1)'(wbound_q[2]);
-      base_q  <= NeedW'(position) + reserve_q;
-      need_q  <= NeedW'(newer_q) + NeedW'(older_q) + base_q;
-      fits_q  <= (need_q <= capacity_q);
+      head_seen_q <= ((head_valid_i && !pop_i) || arrive_valid_i) && !tile_start_i;
+      recent_q <= (WBOUND_W + 2)'(wbound_q[0]) + (WBOUND_W + 2)'(wbound_q[1])
+          + (WBOUND_W + 2)'(wbound_q[2]);
+      base_q <= NeedW'(position) + reserve_q;
+      room_q <= RoomW'(capacity_q) - RoomW'(base_q) - RoomW'(recent_q);
+      fits_q <= ($signed(RoomW'(arrive_valid_i ? arrive_wbound_i : head_wbound_i)) <= room_q);
     end
   end
 
-  assign check_valid_o = head_valid_i && (age_q == AgeW'(Stages));
+  assign check_valid_o = head_valid_i && head_seen_q && (age_q == AgeW'(Stages));
   assign fits_o = fits_q;
 
   // Escape level for the coder, from the tail flag of 1 to the next tile
@@ -128,6 +135,9 @@ module scp_bin_cap
   `SCP_ASSERT(retired_before_check,
               head_valid_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= popped_q))
   `SCP_ASSERT(pop_after_check, pop_i |-> check_valid_o)
+  `SCP_ASSERT(arrival_at_empty_head, arrive_valid_i |-> !head_valid_i && !pop_i)
+  `SCP_ASSERT(head_position_settled,
+              retire_valid_i && head_valid_i && past_lag && !escaped_q |-> retire_slot != head_slot)
   `SCP_ASSERT(position_within_cap,
               retire_valid_i |-> (NeedW'(retire_i.bitpos) + NeedW'(ESCAPE_BITS) <= capacity_q))
   `SCP_COVER(cap_reached, check_valid_o && !fits_o)

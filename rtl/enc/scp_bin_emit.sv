@@ -233,22 +233,26 @@ module scp_bin_emit
     packet.byp_count = take_bins;
     packet.byp_bins = 4'(code[CodeW-1-:4] >> (3'(BYPASS_MAX) - take_bins));
     item_last = (left == CodeLenW'(take_bins));
+    packet.block_end = head.end_block && item_last;
   end
 
-  // Hold the newest packet back until it is known whether it ends a block
+  // Hold the newest packet back until it is known whether it ends a block. The end comes
+  // with the block's last item, or alone after a last group that sent none.
   logic held_valid_q;
   bin_pkt_t held_q;
   logic out_valid_q;
   bin_pkt_t out_q;
   logic out_free;
+  logic end_only;
   logic make_packet;
   logic mark_end;
-  logic release_flush;
+  logic release_held;
 
   assign out_free = !out_valid_q || pkt_ready_i;
-  assign make_packet = head_valid && !head.end_block && (!held_valid_q || out_free);
-  assign mark_end = head_valid && head.end_block && (!held_valid_q || out_free);
-  assign release_flush = !make_packet && held_valid_q && held_q.flush && out_free;
+  assign end_only = head.end_block && !head.ctx_valid && !head.term_valid && (head.code_len == '0);
+  assign make_packet = head_valid && !end_only && (!held_valid_q || out_free);
+  assign mark_end = head_valid && end_only && (!held_valid_q || out_free);
+  assign release_held = !make_packet && held_valid_q && (held_q.flush || held_q.block_end) && out_free;
   assign head_pop = mark_end || (make_packet && item_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,7 +291,7 @@ module scp_bin_emit
           out_q <= held_q;
           out_q.block_end <= 1'b1;
         end
-      end else if (release_flush) begin
+      end else if (release_held) begin
         held_valid_q <= 1'b0;
         out_valid_q <= 1'b1;
         out_q <= held_q;

@@ -8,7 +8,6 @@ package scp_bin_pkg;
   typedef enum logic [4:0] {
     StIdle,
     StMeta,
-    StTail,
     StShape,
     StQp,
     StCbf,

@@ -178,6 +178,12 @@ module scp_sdh
       && (last - first > 4'd3);
   assign fix = hide && (parity != level_neg[first]);
 
+  // Send an item that needs no change straight to the final levels while no item is in the
+  // search, which keeps the order. Without sign hiding no item enters the search at all.
+  logic skip;
+
+  assign skip = !fix && !b_valid_q && !c_valid_q && !d_valid_q;
+
   // Price every single-step change and keep those after which the rule holds
   always_comb begin
     for (int n = 0; n < 16; n++) begin
@@ -221,7 +227,7 @@ module scp_sdh
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else if (advance) begin
-      b_valid_q <= a_valid_q;
+      b_valid_q <= a_valid_q && !skip;
     end
   end
 
@@ -331,15 +337,20 @@ module scp_sdh
     if (!rst_ni) begin
       e_valid_q <= 1'b0;
     end else if (advance) begin
-      e_valid_q <= d_valid_q;
+      e_valid_q <= skip ? a_valid_q : d_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      e_body_q        <= d_body_q;
-      e_body_q.levels <= applied;
-      e_group_q       <= d_group_q;
+      if (skip) begin
+        e_body_q  <= a_body_q;
+        e_group_q <= a_group_q;
+      end else begin
+        e_body_q        <= d_body_q;
+        e_body_q.levels <= applied;
+        e_group_q       <= d_group_q;
+      end
     end
   end
 
@@ -488,5 +499,7 @@ module scp_sdh
   `SCP_COVER(parity_fixed, advance && d_valid_q && d_change_q)
   `SCP_COVER(lowered, advance && d_valid_q && d_change_q && d_index_q[0])
   `SCP_COVER(credit_stall, f_group && credit_q == '0)
+  `SCP_COVER(search_skipped, advance && a_valid_q && skip && (cfg_i.quant == QUANT_SDH))
+  `SCP_COVER(behind_search, advance && a_valid_q && !fix && !skip)
 
 endmodule

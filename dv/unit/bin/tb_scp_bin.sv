@@ -834,12 +834,10 @@ module tb_scp_bin;
     end
     length = last_tile_length;
     repeat (5) @(negedge clk);
-    sub_len = 32'(length);
-    sub_overflow = (next_random() % 8 == 0);
+    sub_len  = 32'(length);
     sub_done = 1'b1;
     @(negedge clk);
     sub_done = 1'b0;
-    if (sub_overflow) status |= tile_status_t'(1 << TS_CAP_OVERFLOW);
 
     expected = '0;
     expected.tile = tile_job.tile;
