@@ -291,6 +291,69 @@ module tb;
     end
   end
 
+  // Trace every block of a tile through the encoder lane, under +block_trace
+  localparam int unsigned BlockEvents = 5;
+  localparam string BlockEventName[BlockEvents] = '{
+      "landed",
+      "taken",
+      "metadata",
+      "started",
+      "retired"
+  };
+  bit block_trace;
+  initial block_trace = $test$plusargs("block_trace");
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_block_trace
+    longint unsigned stamp[BlockEvents][$];
+    logic [31:0] landed_seen;
+
+    always @(posedge bus.clk) begin
+      if (block_trace && bus.rst_n) begin
+        if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.start_q) begin
+          foreach (stamp[e]) stamp[e].delete();
+          landed_seen = 0;
+        end
+        if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.landed > landed_seen) begin
+          landed_seen++;
+          stamp[0].push_back(bus.cycles);
+        end
+        if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.block_take) stamp[1].push_back(bus.cycles);
+        if (dut.gen_enc_lane[i].u_enc_lane.meta_valid && dut.gen_enc_lane[i].u_enc_lane.meta_ready &&
+            !dut.gen_enc_lane[i].u_enc_lane.meta.no_block) begin
+          stamp[2].push_back(bus.cycles);
+        end
+        if (dut.gen_enc_lane[i].u_enc_lane.u_bin.block_start) stamp[3].push_back(bus.cycles);
+        if (dut.gen_enc_lane[i].u_enc_lane.retire_valid) stamp[4].push_back(bus.cycles);
+        if (dut.gen_enc_lane[i].u_enc_lane.u_tcq.tile_last) print_trace();
+      end
+    end
+
+    // Print the mean cycles from each event of a block to the next, and the loop from the
+    // retirement of block k - 4 to the start of block k in the quantizer
+    function automatic void print_trace();
+      int blocks = stamp[BlockEvents-1].size();
+      real step[BlockEvents];
+      real loop;
+      for (int e = 0; e < BlockEvents; e++) begin
+        if (stamp[e].size() < blocks) blocks = stamp[e].size();
+      end
+      step = '{default: 0.0};
+      loop = 0.0;
+      for (int k = 8; k < blocks; k++) begin
+        for (int e = 1; e < BlockEvents; e++) step[e] += real'(stamp[e][k]) - real'(stamp[e-1][k]);
+        step[0] += real'(stamp[1][k]) - real'(stamp[1][k-1]);
+        loop += real'(stamp[1][k]) - real'(stamp[BlockEvents-1][k-4]);
+      end
+      $display("[tb] lane %0d block trace of %0d blocks, mean cycles from the event before:", i,
+               blocks);
+      for (int e = 1; e < BlockEvents; e++) begin
+        $display("[tb]   lane %0d %-9s %7.2f", i, BlockEventName[e], step[e] / real'(blocks - 8));
+      end
+      $display("[tb]   lane %0d from retirement of k-4 to take of k %.2f, between takes %.2f", i,
+               loop / real'(blocks - 8), step[0] / real'(blocks - 8));
+    endfunction
+  end
+
   // Count decoder tiles stopped with reads of their substream still outstanding
   initial bus.aborts_present = 1'b1;
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_aborts
