@@ -119,11 +119,23 @@ First review
      - high
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
-     - The lag is four blocks, with pools for four small blocks.
+     - The lag is four blocks, with pools for four small blocks. The lag alone
+       does not cover 4x4 blocks. Measured at the example's bits a sample,
+       each block passes once around the loop from the retirement of block
+       ``k - 4`` through the quantizer, ``scp_sdh``, ``scp_bin`` and
+       ``scp_bace`` to its own retirement, and four blocks in flight meet
+       1.384 coefficients a cycle only if that pass takes at most 46 cycles.
+       The coder is not the limit, at 0.21 to 0.34 context-coded bins a
+       coefficient. ``scp_bin`` sends the tail flag in the cycle it takes a
+       block and marks the block end on its last item, the cap check compares
+       a block as it enters an empty queue, and ``scp_sdh`` items that need no
+       change skip its search stages. The pass then takes 43 to 46 cycles with
+       the uniform and sign-hiding quantizers and 48 to 61 with TCQ.
      - ``throughput_small`` (the failing case: one tile of 1,024 4x4 blocks a
        lane at QP 24 and the example's bits a sample, with each lane's rate
        taken from its first coefficient to its last and held to the 8K60 rate
-       of 1.384 coefficients a cycle, which it misses, see Known issues),
+       of 1.384 coefficients a cycle, which TCQ misses on every lane and the
+       uniform quantizer on one lane of the large build, see Known issues),
        ``throughput`` and ``throughput_tcq``
        (quantizer coefficients a cycle on every lane, whose counted cycles
        leave out the retirement waits), unit test ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` leaves only after block ``k - 4`` retired)

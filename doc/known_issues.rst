@@ -19,13 +19,25 @@ Missed targets
   waits for a block's data to land and in blocks not yet taken, which the
   counted cycles charge to the quantizer. Every frame matches the model, and
   seed 1 of the regression and the small build's seeds 101 to 105 meet 1.8.
-- ``throughput_small`` fails. Tiles of 4x4 blocks alone at the example's bits
-  a sample reach 1.03 to 1.55 coefficients a cycle on the small build (seed 1,
-  commit ``a2e398c``) and 0.96 to 1.63 on the large build (seed 1, commit
-  ``826f716``, RTL of commit ``41bcecd``), against the 1.384 at which eight lanes
-  take 8K 4:2:2 at 60 frames a second. The lag of four blocks does not cover
-  this case, because per-block retirement waits and the coder's 1.1 bins a
-  cycle on such blocks hold the quantizer. Every frame matches the model.
+- ``throughput_small`` fails with the TCQ quantizer. Tiles of 4x4 blocks
+  alone at the example's bits a sample reach 1.052 to 1.335 coefficients a
+  cycle with TCQ on the large build and 1.141 on the small build, against the
+  1.384 at which eight lanes take 8K 4:2:2 at 60 frames a second. The uniform
+  quantizer reaches 1.383 to 1.812 on the large build, so its lane 7 misses by
+  11 cycles of 11,849, and sign hiding reaches 1.386 to 1.757. On the small
+  build both meet, with 1.474 to 1.768 (``make test``, seed 1, commit
+  ``050c251``). The coder does not set these figures. The blocks take 0.21
+  to 0.34 context-coded bins a coefficient, so ``scp_bace`` alone allows 2.50
+  coefficients a cycle or more (Results, Small blocks). The lag of four blocks
+  sets them. Block ``k`` starts in the quantizer only after block ``k - 4``
+  retires, so four blocks share one pass around the loop through the
+  quantizer, ``scp_sdh``, ``scp_bin`` and ``scp_bace``, and 1.384 needs that
+  pass to take at most 46 cycles. It takes 43 to 46 cycles with the uniform
+  quantizer and sign hiding, and 48 to 61 with TCQ, whose trellis adds 13
+  cycles from a block's start to its metadata. Lane 7's uniform tile starts
+  a block every 11.16 cycles from its ninth block on, within the rate, and
+  loses the margin before that and after its last block starts. Every frame
+  matches the model.
 - In the same test the TCQ frame sends 38 of its 2,048 blocks through the
   tail escape on the small build and 642 of 8,192 on the large build. The cap
   check keeps 8 bits a raw header in reserve, two thirds of the 12 bits that a

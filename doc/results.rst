@@ -81,6 +81,27 @@ second, so the coder does not set the figure. Counting every packet that
 4,933 to 7,746 coder cycles for their 16,384 coefficients, 2.12 to 3.32
 coefficients a coder cycle.
 
+The rates of the same runs at commit ``050c251`` are below, each a lane's
+stored coefficients over the cycles from its first coefficient to its last.
+The target is 1.384, and the test fails on any lane below it.
+
+============= ============== ==============
+Quantizer     Large build    Small build
+============= ============== ==============
+uniform       1.383 to 1.812 1.474 to 1.530
+sign hiding   1.386 to 1.757 1.497 to 1.768
+TCQ           1.052 to 1.335 1.141
+============= ============== ==============
+
+Run with ``+block_trace``, the test prints for each lane the mean cycles of a
+block from one point of the lane to the next. On lane 0 of the large build, a
+block starts in the quantizer 3.6 cycles after block ``k - 4`` retires, and its
+metadata reaches ``scp_bin`` 22.3 cycles later (35.7 with TCQ). ``scp_bin``
+takes it 5.1 cycles after that (4.1 with TCQ), and it retires 14.6 cycles
+after its start in ``scp_bin`` (13.5 with TCQ). The four blocks in flight
+therefore start every 11.37 cycles with the uniform quantizer and every 14.10
+with TCQ, against the 11.56 that 1.384 allows.
+
 The trellis unit testbench (``tcq_trellis`` of ``make unit``) measures
 ``scp_tcq`` back to back with an always-ready consumer on 120 dense QP-4
 10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.982
