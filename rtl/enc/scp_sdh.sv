@@ -130,6 +130,7 @@ module scp_sdh
   logic               last_group;
   logic               hide;
   logic               fix;
+  logic               skip;
   cand_t [31:0]       cand;
 
   always_comb begin
@@ -177,12 +178,6 @@ module scp_sdh
   assign hide = (cfg_i.quant == QUANT_SDH) && (a_body_q.kind == TQ_ITEM_GROUP) && (|nonzero)
       && (last - first > 4'd3);
   assign fix = hide && (parity != level_neg[first]);
-
-  // Send an item that needs no change straight to the final levels while no item is in the
-  // search, which keeps the order. Without sign hiding no item enters the search at all.
-  logic skip;
-
-  assign skip = !fix && !b_valid_q && !c_valid_q && !d_valid_q;
 
   // Price every single-step change and keep those after which the rule holds
   always_comb begin
@@ -308,6 +303,10 @@ module scp_sdh
       d_index_q  <= choice.index;
     end
   end
+
+  // Send an item that needs no change straight to the final levels while no item is in the
+  // search, which keeps the order. Without sign hiding no item enters the search at all.
+  assign skip = !fix && !b_valid_q && !c_valid_q && !d_valid_q;
 
   // Apply it with the sign of the coefficient
   logic [GROUP_WORD_W-1:0] applied;
