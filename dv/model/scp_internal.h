@@ -42,6 +42,21 @@
 #define SCP_TS_QP_FLOOR 4
 #define SCP_TABLE_VERSION(id) (((id) >> 8) & 15u)
 
+/* Context-coded bins by syntax element, for the throughput figures */
+enum scp_syntax_kind {
+  SCP_KIND_HEADER,
+  SCP_KIND_CBF,
+  SCP_KIND_LAST,
+  SCP_KIND_CGF,
+  SCP_KIND_SIG,
+  SCP_KIND_GT1,
+  SCP_KIND_PAR,
+  SCP_KIND_GT3,
+  SCP_KIND_TS,
+  SCP_KINDS
+};
+int scp_syntax_kind(int ctx);
+
 /* Tile status bits */
 #define TS_READ_ERR 0x01
 #define TS_BAD_HEADER 0x02
@@ -132,6 +147,8 @@ typedef struct {
   uint64_t bins;
   uint64_t ctx_bins;
   uint64_t bypass_bins;
+  uint64_t term_bins;
+  uint64_t kind_bins[SCP_KINDS];
   uint32_t longest_carry_run;
   int range_fault;
   int steer;
@@ -316,6 +333,9 @@ typedef struct {
   uint64_t ctx_bins;
   uint64_t bypass_bins;
   uint32_t ts_blocks;
+  uint64_t term_bins;
+  uint64_t kind_bins[SCP_KINDS];
+  uint32_t coded_coefs;
   scp_block *blocks_data;
 } scp_tile;
 

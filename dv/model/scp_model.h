@@ -224,9 +224,14 @@ enum scp_tile_result {
   SCP_T_FINAL_QP = 4,
   SCP_T_ESCAPED = 5,
   SCP_T_BINS = 6,          /* every bin, terminate bins included */
-  SCP_T_CTX_BINS = 7,
+  SCP_T_CTX_BINS = 7,      /* context-coded bins */
   SCP_T_BYPASS_BINS = 8,
-  SCP_T_TS_BLOCKS = 9
+  SCP_T_TS_BLOCKS = 9,
+  SCP_T_COEFS = 10,        /* stored coefficients of the blocks read (encode) */
+  SCP_T_CODED_COEFS = 11,  /* the same, less blocks of the tail escape */
+  SCP_T_TERM_BINS = 12,    /* terminate bins */
+  SCP_T_KIND_BINS = 13     /* context-coded bins of 13 + kind: header flags, cbf, last prefix,
+                              coded-group flag, sig, gt1, par, gt3, transform skip */
 };
 long long scp_model_tile_result(int tile, int what);
 

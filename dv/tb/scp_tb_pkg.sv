@@ -166,6 +166,10 @@ package scp_tb_pkg;
   localparam int T_CTX_BINS = 7;
   localparam int T_BYPASS_BINS = 8;
   localparam int T_TS_BLOCKS = 9;
+  localparam int T_COEFS = 10;
+  localparam int T_CODED_COEFS = 11;
+  localparam int T_TERM_BINS = 12;
+  localparam int T_KIND_BINS = 13;
 
   // Model block information slots
   localparam int B_LW = 0;

@@ -130,6 +130,7 @@ module scp_sdh
   logic               last_group;
   logic               hide;
   logic               fix;
+  logic               skip;
   cand_t [31:0]       cand;
 
   always_comb begin
@@ -222,7 +223,7 @@ module scp_sdh
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else if (advance) begin
-      b_valid_q <= a_valid_q;
+      b_valid_q <= a_valid_q && !skip;
     end
   end
 
@@ -304,6 +305,10 @@ module scp_sdh
     end
   end
 
+  // Send an item that needs no change straight to the final levels while no item is in the
+  // search, which keeps the order. Without sign hiding no item enters the search at all.
+  assign skip = !fix && !b_valid_q && !c_valid_q && !d_valid_q;
+
   // Apply it with the sign of the coefficient
   logic [GROUP_WORD_W-1:0] applied;
 
@@ -332,15 +337,20 @@ module scp_sdh
     if (!rst_ni) begin
       e_valid_q <= 1'b0;
     end else if (advance) begin
-      e_valid_q <= d_valid_q;
+      e_valid_q <= skip ? a_valid_q : d_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      e_body_q        <= d_body_q;
-      e_body_q.levels <= applied;
-      e_group_q       <= d_group_q;
+      if (skip) begin
+        e_body_q  <= a_body_q;
+        e_group_q <= a_group_q;
+      end else begin
+        e_body_q        <= d_body_q;
+        e_body_q.levels <= applied;
+        e_group_q       <= d_group_q;
+      end
     end
   end
 
@@ -496,5 +506,7 @@ module scp_sdh
   `SCP_COVER(
       ts_group_passed,
       advance && a_valid_q && a_body_q.meta.hdr.ts && (cfg_i.quant == QUANT_SDH) && (|nonzero) && (last - first > 4'd3) && (parity != level_neg[first]))
+  `SCP_COVER(search_skipped, advance && a_valid_q && skip && (cfg_i.quant == QUANT_SDH))
+  `SCP_COVER(behind_search, advance && a_valid_q && !fix && !skip)
 
 endmodule
