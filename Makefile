@@ -39,6 +39,16 @@ REGRESSION := dv/tests/cases/regression.txt
 RUN_TIMES := dv/tests/cases/run_times.txt
 KNOWN_FAILING := dv/tests/known_failing.txt
 
+# make test runs the CI list unless LIST=regression, and make regression every run
+CI_CASES := dv/tests/cases/ci.txt
+DEFERRED_CASES := dv/tests/cases/deferred.txt
+LIST ?= ci
+ifeq ($(LIST),ci)
+LIST_SELECT := --select $(CI_CASES) --deferred $(DEFERRED_CASES) --mutants dv/mutants/table.csv
+else ifneq ($(LIST),regression)
+$(error LIST is ci or regression, not $(LIST))
+endif
+
 # SYNCASYNCNET is waived because assertions use the reset in disable iff
 LINT_WAIVERS := -Wno-SYNCASYNCNET
 
@@ -80,7 +90,7 @@ UNIT_CASES := dv/tests/cases/unit.txt
 UNIT_BUILD_JOBS ?= 2
 UNIT_RUN = env UNIT_BUILD_JOBS=$(UNIT_BUILD_JOBS) bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test sim elab model-test rd soak coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
+.PHONY: all lint test regression sim elab model-test rd soak coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
 	example ctx-tables ctx-measure clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
@@ -144,7 +154,8 @@ lane-models:
 # The unit testbenches, which build their own simulators, start while the top-level
 # testbenches build, and each build's tests start as soon as it is done. The large suite runs
 # on the macro build, the design that synthesis reads, so that one large testbench is built.
-# Each suite keeps its own start state.
+# Each suite keeps its own start state. The CI list is checked against the suites' lists
+# before any run starts.
 test: $(MODEL_LIB)
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs \
 		--known $(KNOWN_FAILING) --times $(RUN_TIMES) --record $(BUILD_DIR)/run_times.txt \
@@ -155,13 +166,27 @@ test: $(MODEL_LIB)
 		--suite large-macro $(MACRO_CASES) "$(call SIM_RUN,large-macro,2)" \
 		--suite small $(REGRESSION) "$(call SIM_RUN,small,0)" \
 		--suite small-random $(RANDOM_START_CASES) "$(call SIM_RUN,small,2)" \
-		$(ALT_SIM_SUITES)
+		$(ALT_SIM_SUITES) $(LIST_SELECT)
 
-# Line, branch and cover-point coverage of the regression. CI runs make test with
-# COVERAGE=1 and then coverage-report on the same data, so the regression runs once.
+# Every run of every list with coverage, then its report, before a release and when a
+# feature closes
+regression:
+	rm -f $(BUILD_DIR)/logs/*.dat
+	status=0; \
+	$(MAKE) test LIST=regression COVERAGE=1 || status=1; \
+	$(MAKE) coverage-report LIST=regression || status=1; \
+	exit $$status
+
+# Line, branch and cover-point coverage of the runs of LIST. CI runs make test with
+# COVERAGE=1 and then coverage-report on the same data, so each run takes place once.
 COVERAGE_TARGET := 90
+ifeq ($(LIST),ci)
+COVERAGE_SUITES := --suite large $(CI_CASES) --suite large-macro $(CI_CASES) \
+	--suite small $(CI_CASES) --suite small-random $(CI_CASES)
+else
 COVERAGE_SUITES := --suite large $(REGRESSION) --suite large-macro $(MACRO_CASES) \
 	--suite small $(REGRESSION) --suite small-random $(RANDOM_START_CASES)
+endif
 coverage:
 	rm -f $(BUILD_DIR)/coverage/logs/*.dat
 	status=0; \

@@ -2,6 +2,7 @@
 # Regression runner
 
 import argparse
+import csv
 import heapq
 import os
 import queue
@@ -72,7 +73,7 @@ def write_times(path, measured, known):
     table = dict(known)
     table.update(measured)
     with open(path, "w") as handle:
-        handle.write("# CPU seconds of each run of make test with COVERAGE=1, written by\n"
+        handle.write("# CPU seconds of each run of make regression, written by\n"
                      "# scripts/run_tests.py --record. Longer runs start first, and a run not\n"
                      "# listed here counts as long as the longest listed run of its suite.\n")
         for key, seconds in sorted(table.items(), key=lambda item: (-item[1], item[0])):
@@ -94,6 +95,55 @@ def record_log(args):
     write_times(args.record, measured, read_times(args.times))
     print(f"run_tests: {len(measured)} run times from {args.record_log} written to {args.record}")
     return 0
+
+
+def select_runs(jobs, args):
+    """Keep the runs of the CI list. Every run of the suites must be in the CI list or in the
+    deferred list, and never in both, so that a new test is placed on purpose. Return the kept
+    jobs, or None after printing what is wrong."""
+    def listed(path):
+        runs = []
+        for test, seed, suites in read_cases(path):
+            if not suites:
+                print(f"run_tests: {path} lists {test} seed {seed} without its suites")
+                return None
+            runs += [f"{suite}/{test}/{seed}" for suite in sorted(suites)]
+        return runs
+
+    chosen = listed(args.select)
+    deferred = listed(args.deferred) if args.deferred else []
+    if chosen is None or deferred is None:
+        return None
+    every = {f"{job[0]}/{job[1]}/{job[2]}": job for job in jobs}
+    problems = []
+    for path, runs in ((args.select, chosen), (args.deferred, deferred)):
+        problems += [f"{path} names {run}, which no suite list holds" for run in runs if run not in every]
+        problems += [f"{path} names {run} twice" for run in sorted(set(run for run in runs if runs.count(run) > 1))]
+    problems += [f"{run} is in both {args.select} and {args.deferred}" for run in sorted(set(chosen) & set(deferred))]
+    if args.deferred:
+        placed = set(chosen) | set(deferred)
+        problems += [f"{run} is in neither {args.select} nor {args.deferred}" for run in every if run not in placed]
+
+    # Every test keeps a run in CI, and so does every mutant row's test
+    selected = set(chosen)
+    kept = [job for run, job in every.items() if run in selected]
+    names = {job[1] for job in kept}
+    problems += [f"test {name} has no run in {args.select}"
+                 for name in sorted({job[1] for job in jobs} - names)]
+    if args.mutants:
+        with open(args.mutants, newline="") as handle:
+            for row in csv.DictReader(handle):
+                test, _, seed = row["test"].partition("/")
+                run = (f"unit/{test[len('unit:'):]}" if test.startswith("unit:") else f"small/{test}") + f"/{seed or 1}"
+                if run not in selected:
+                    problems.append(f"mutant row {row['id']} is killed by {run}, which is not in {args.select}")
+    for problem in problems:
+        print(f"run_tests: {problem}")
+    if problems:
+        return None
+    print(f"CI list {args.select}: {len(kept)} of {len(jobs)} runs, "
+          f"{len(jobs) - len(kept)} left to make regression", flush=True)
+    return kept
 
 
 def run_measured(command, log, timeout, shell=False):
@@ -184,6 +234,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", help="run only this test")
+    parser.add_argument("--select", help="case list, every line naming its suites, of the runs to keep")
+    parser.add_argument("--deferred", help="case list of the runs that --select leaves out")
+    parser.add_argument("--mutants", help="mutant table whose every test must be kept by --select")
     parser.add_argument("--times", help="table of CPU seconds per run, which sets the start order")
     parser.add_argument("--record", help="write this run's CPU seconds, merged with --times, here")
     parser.add_argument("--single", help="build and run one test, given as test/seed")
@@ -203,8 +256,13 @@ def main():
         for test, seed, suites in read_cases(cases):
             if suites and name not in suites:
                 continue
-            if args.only is None or args.only == test:
-                jobs.append((name, test, seed, template))
+            jobs.append((name, test, seed, template))
+    if args.select:
+        jobs = select_runs(jobs, args)
+        if jobs is None:
+            return 2
+    if args.only is not None:
+        jobs = [job for job in jobs if job[1] == args.only]
     builds = dict(args.build)
     print(f"running {len(jobs)} tests on {args.jobs} jobs", flush=True)
 
