@@ -28,8 +28,8 @@ shipped builds (eight lanes on a 256-bit bus and two lanes on a 128-bit bus),
 some from a random start state, a subset on the large build with the RAM
 macros' models (``dv/tests/cases/macro.txt``), and a subset on the second
 simulator. The units with the hardest arithmetic also have testbenches of
-their own in ``dv/unit``. ``make test`` runs all of them, as the README
-describes.
+their own in ``dv/unit``. ``make regression`` runs all of them and
+``make test`` the CI list (Continuous integration), as the README describes.
 
 Features and tests
 ------------------
@@ -198,17 +198,17 @@ writes its own data file next to its log, and
 ``rtl/``. The unit testbenches and the second simulator add nothing to them.
 Run the whole measurement with::
 
-   make coverage
+   make regression
 
-It runs the regression with instrumented testbenches in
-``$BUILD_DIR/coverage`` and then ``make coverage-report``, which reads the
-data of the run. ``make test COVERAGE=1`` followed by ``make coverage-report``
-gives the same figures from one regression, which is how CI runs it. The
-report fails when a run of the regression left no data file (unless the test
-is listed as known failing), when a data file cannot be parsed, when the
-design's or a unit's line or branch figure is below 90%, or when a cover point
-is not hit,
-unless ``dv/coverage/known_misses.txt`` lists that miss with its reason. It
+It runs every run of the regression with instrumented testbenches and then
+``make coverage-report LIST=regression``, which reads the data of the run.
+``make coverage`` does the same for the CI list in ``$BUILD_DIR/coverage``,
+and ``make test COVERAGE=1`` followed by ``make coverage-report`` gives the CI
+list's figures from one run, which is how CI runs it. The report fails when a
+run of its list left no data file (unless the test is listed as known
+failing), when a data file cannot be parsed, when the design's or a unit's
+line or branch figure is below 90%, or when a cover point is not hit, unless
+``dv/coverage/known_misses.txt`` lists that miss with its reason. It
 lists the uncovered points with their source lines in
 ``$BUILD_DIR/coverage_misses.txt`` and writes the merged data in lcov form to
 ``$BUILD_DIR/coverage.info``.
@@ -240,17 +240,81 @@ The figures of the last measurement are in the results document
 Continuous integration
 ----------------------
 
-``.ci/run`` runs the regression with ``COVERAGE=1`` and, beside it at a lower
+``.ci/run`` runs ``make test`` with ``COVERAGE=1`` and, beside it at a lower
 priority (``nice``), lint, elaboration, the proofs and the mutant rows, which
-take the cores that the regression leaves idle. The coverage report then reads
-the regression's data. With N cores the regression runs N/2 tests at a time
-and compiles each testbench with N/2 jobs, and ``make mutants`` runs N/2 rows
-at a time, two at least in both cases. A mutant row compiles with two jobs on
-more than four cores and with one otherwise. Each step's log is printed when
-the step ends, with its time and the CPU time of every process that it
-started, and the run ends with its total time. The script installs the
+take the cores that the tests leave idle. The coverage report then reads the
+data of the tests just run. With N cores ``make test`` runs N/2 tests at a
+time and compiles each testbench with N/2 jobs, and ``make mutants`` runs N/2
+rows at a time, two at least in both cases. A mutant row compiles with two
+jobs on more than four cores and with one otherwise. Each step's log is
+printed when the step ends, with its time and the CPU time of every process
+that it started, and the run ends with its total time. The script installs the
 compilers and ccache when they are missing, and stops when Verilator, slang or
 SymbiYosys is missing.
+
+CI list
+~~~~~~~
+
+``make test`` runs the CI list, ``dv/tests/cases/ci.txt``, which is drawn from
+the regression lists and names the suite of every run. ``make regression``
+runs every run of the regression lists with coverage and then the coverage
+report of all of them. You run it before a release and when a feature closes,
+and its result is a row of the README's results. The runs that CI leaves to it
+are listed in ``dv/tests/cases/deferred.txt``. Before any test starts,
+``make test`` stops when one of these holds:
+
+- a run of the regression lists is in neither list, or in both;
+- a test has no run in the CI list;
+- the test of a row of ``dv/mutants/table.csv`` is not in the CI list, as a
+  run of the small build (which the mutant testbench is) or as the unit
+  testbench that the row names.
+
+A change that adds a test must therefore place each of its runs in one of the
+two lists.
+
+The CI list was chosen from the CPU time and the coverage data of every run of
+the regression at commit ``40f907f``, whose ``make test COVERAGE=1`` ran every
+run. Runs were added in this order, each group only where the groups before it
+did not already meet its rule:
+
+#. every unit testbench;
+#. ``throughput``, ``throughput_tcq`` and ``throughput_small``, which measure
+   the requirements' targets, on both builds;
+#. the test of every mutant row, on the small build;
+#. the cheapest run of every other test;
+#. for the cover points that the regression reaches and these runs miss, the
+   runs that reach the most of them for each second of CPU time, until none is
+   missed;
+#. the same for the cover points that the regression reaches on the small
+   build, which alone carries line and branch counters;
+#. runs of the large build that reach its cover points not yet reached, while
+   each run costs at most 5 s of CPU time a point;
+#. both runs on the second simulator.
+
+No run had to be added for line and branch coverage, because every unit was
+above the target once these groups were in. Runs that add nothing were then
+taken out. A cover point that no run of the CI list reaches fails the coverage
+step until it is listed, with its reason, in ``dv/coverage/known_misses.txt``,
+so a cover point that a new test alone reaches must also come with a run in
+the CI list. The table compares the two lists.
+
+======================================== ======================== ========================
+Figure                                   Regression               CI list
+======================================== ======================== ========================
+Runs                                     138                      84
+CPU time of the runs (s)                 5,750                    2,836
+Lines                                    98.44%                   98.44%
+Branches                                 97.91%                   97.57%
+Lowest unit, lines                       94.66%, ``scp_bin``      94.66%, ``scp_bin``
+Lowest unit, branches                    95.24%, ``scp_bacd``     94.94%, ``scp_bacd``
+Cover points hit                         381 of 389               381 of 389
+======================================== ======================== ========================
+
+The figures are of ``make regression`` at commit ``5949020``, and those of the
+CI list come from the same data through ``make coverage-report``.
+
+Time and CPU time
+~~~~~~~~~~~~~~~~~
 
 Line and branch counters are compiled into the small testbench alone
 (``small_COVERAGE`` in the ``Makefile``), because they more than double a
@@ -266,8 +330,7 @@ A free test job takes the ready test with the most CPU time in
 as their testbench is built. A test that the table does not list counts as
 long as the longest listed test of its suite. ``make test`` writes the CPU
 time of each run, merged with the table, to ``$BUILD_DIR/run_times.txt``. To
-refresh the order, copy that file over the table after a run with
-``COVERAGE=1``.
+refresh the order, copy that file over the table after ``make regression``.
 
 The top-level testbenches are compiled in eight groups of generated files
 (``--output-groups 8``), so that the design's headers are parsed once a group,
@@ -276,38 +339,47 @@ start-up (the ``__Slow`` files) is compiled without optimization
 (``SLOW_OPT``), and the rest with ``-O1`` (``FAST_OPT``). The unit testbenches
 are compiled without optimization. The mutant rows use a small testbench of
 their own without coverage, compiled one generated file at a time so that a
-fault recompiles only what it changes (Mutants).
+fault recompiles only what it changes (Mutants). The mutant step runs no test
+for a row proved equivalent or waived, and runs eleven rows on the unit
+testbench that kills them.
 
-Three changes cut the CPU time of a run. The large suite runs on the macro
-testbench, so the plain large testbench is not built. The top-level
-testbenches compile in eight groups of generated files, so that the headers
-are parsed once a group. The mutant step runs no test for a row proved
-equivalent or waived, and runs eleven rows on the unit testbench that kills
-them (Mutants). A cover point that no top-level suite reaches fails the
-coverage step until it is listed, with its reason, in
-``dv/coverage/known_misses.txt``.
+Most of the mutant step's CPU time goes to builds, not to tests. With two rows
+at a time, one compile job each and no ccache (``make mutants MUTANT_JOBS=2
+MUTANT_BUILD_JOBS=1``) at commit ``40f907f``, the base testbench took 258 s of
+CPU time and the rows 1,766 s. Of the rows' time, the unit testbenches that
+build and run for eleven rows took 38%, Verilator's new run over the whole
+small design for each of the 23 top-level rows 33%, compiles 21% (17% for the
+three rows whose fault changes a header, so that every file recompiles) and
+the tests themselves 8%. A mutant's test stops at its first error and at three
+times the cycles of its clean run, so a shorter test cannot save much, and no
+cheaper build was found that keeps each row's test and verdict.
 
-The table gives the run of commit ``a2e398c`` from a clean clone with an
-empty home folder on eight cores, which it shared with other runs for its
-first 12 minutes. It took 2,397 s and 12,048 s of CPU time in all.
+The table gives the run of commit ``5949020`` from a clean clone with an empty
+home folder, restricted to two cores with ``taskset -c 0,1 .ci/run`` while
+other work ran on the machine's other cores, and timed as a whole with
+``time``. Of its CPU time, the test step took 3,857 s (776 s in the two
+testbench builds and 3,076 s in the runs) and the mutant step 1,755 s, with
+ccache serving a fifth of all compiles. The eight-core run has not been made
+yet.
+
+============================ ======== ======== ============
+Run                          Commit   Time (s) CPU time (s)
+============================ ======== ======== ============
+Two cores                    5949020  3,161    5,883
+Eight cores                           not run  not run
+============================ ======== ======== ============
 
 ========== ================================================ ======== ============
 Step       Result                                           Time (s) CPU time (s)
 ========== ================================================ ======== ============
-lint       passed, Verilator and slang, both builds         380      105
-elab       passed, both builds                              15       4
-formal     passed, scheduler and packer proofs              534      206
-test       136 passed, 0 failed, 2 known failing            2,385    9,290
-mutants    43 rows, 34 killed, 7 proved, 2 waived           1,154    2,432
-coverage   passed                                           11       11
+lint       passed, Verilator and slang, both builds         808      98
+elab       passed, both builds                              40       3
+formal     passed, scheduler and packer proofs              1,117    163
+test       82 passed, 0 failed, 2 known failing             2,761    3,857
+mutants    43 rows, 34 killed, 7 proved, 2 waived           3,158    1,755
+coverage   passed, 381 of 389 cover points                  3        3
+whole run  passed                                           3,161    5,883
 ========== ================================================ ======== ============
-
-To measure a run on two cores, restrict it with ``taskset -c 0,1 .ci/run``.
-The one such run, of commit ``41bcecd``, shared the machine with layouts on
-the other cores and was stopped before its end, with lint, elaboration and
-the proofs passed and the regression and the mutant step still running. The
-known issues (Missed targets) give how far it got and the CPU time that a
-two-core run needs.
 
 Rate-distortion sets
 --------------------
