@@ -199,7 +199,8 @@ For each group ``g`` from 0 to ``G - 1``:
 1. Coded-group flag, context ``TS_CGF + 3 (component != 0) + cg(left) +
    cg(above)``, with ``cg`` the flag of the group to the left and of the group
    above (0 outside the array). For ``g = G - 1`` when every earlier flag of the
-   block is 0, the flag is 1 and not coded. A group with flag 0 is all zero.
+   block is 0, the flag is 1 and not coded. A group with flag 0 is all zero,
+   and nothing more of it is coded.
 2. Pass 1. Positions ``n`` from 0 to 15, while ``rem >= 4`` at the start of the
    position:
 

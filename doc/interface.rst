@@ -259,9 +259,10 @@ at offset ``16 T + sum over i < t of decoded bytes of tile i``, where ``T`` is t
 tile count and the decoded bytes come from the stream index. Its directory
 entries give the blocks, bytes and coefficients actually written. Each block
 header it writes carries the row start of the decoded block, and flags bit 1
-set exactly when the block was coded with ``ts_flag = 1``. A block with no
-nonzero level, escaped blocks of the tail escape included, is written with bit
-1 clear, because its residual is zero either way.
+set exactly when the block was coded with ``ts_flag = 1`` and has a nonzero
+level. A block with no nonzero level, escaped blocks of the tail escape and a
+transform-skip block whose coded levels are all zero included, is written with
+bit 1 clear, because its residual is zero either way.
 
 Scaling matrices
 ----------------

@@ -558,11 +558,14 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
 
 static void write_block(uint8_t *out, const scp_block *blk) {
   int i;
+  int nonzero = 0;
+  /* A transform-skip block without a nonzero level is written with the flag clear */
+  for (i = 0; i < blk->stored; i++) nonzero |= blk->out[i] != 0;
   memset(out, 0, 8);
   out[0] = (uint8_t)blk->lw;
   out[1] = (uint8_t)blk->lh;
   out[2] = (uint8_t)blk->comp;
-  out[3] = (uint8_t)(blk->row_start | blk->ts << 1);
+  out[3] = (uint8_t)(blk->row_start | (blk->ts && nonzero) << 1);
   scp_put_le(out + 4, (uint64_t)blk->stored, 2);
   for (i = 0; i < blk->stored; i++) scp_put_le(out + 8 + 2 * i, (uint16_t)blk->out[i], 2);
 }
