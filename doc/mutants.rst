@@ -15,6 +15,11 @@ pass, and the table is committed before they are run. A row leaves the table
 only when its line is gone or its fault does not build, and later draws only
 add rows.
 
+Rows 45 to 52 cover transform skip. They were drawn with ``--since``, which
+keeps only the lines added since release 1.0, two rows from each of
+``scp_bin``, ``scp_bacd``, ``scp_tcq`` and ``scp_deq``, each pair one in
+control logic and one in the rest, with seed 2612.
+
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is a
 small testbench of its own, built first in ``$BUILD_DIR/mutants/base``
@@ -121,8 +126,8 @@ change to a listed unit or to one of its parameters needs
 Waived and retargeted rows
 --------------------------
 
-Two rows survive with neither a test nor a proof, and are waived in
-``dv/mutants/waived.txt``, each with its reason.
+One row survives with neither a test nor a proof, and is waived in
+``dv/mutants/waived.txt`` with its reason.
 
 ===== ================ ================================================================
 Row   Unit             Reason
@@ -131,11 +136,13 @@ Row   Unit             Reason
                        count is 1 to 16, never 0 or 31, and both conditions pick the
                        sign pass. A proof of ``scp_bin`` would need that invariant
                        across the group record of ``scp_bin_prep``.
-34    ``scp_bin_cap``  The cut drops bit 23 of the block bound, which is below 2^17 for
-                       every legal block (at most 58,312 for a block of 1,024 16-bit
-                       levels), so the sum never changes. At the unit's ports the bound
-                       is free, so no unit proof holds.
 ===== ================ ================================================================
+
+Two rows left the table because their lines are gone. Row 34
+(``scp_bin_cap``, a cut of the newest block bound in the cap check's sum) went
+when the cap check was rewritten to check a block as it enters an empty queue,
+and row 30 (``scp_deq``, the TCQ choice of a block inverted) went when that
+choice began to leave out transform-skip blocks.
 
 Row 44 (``scp_ctx``, read enable raised for every way) survives
 ``enc_frames``, in which no stall of the coder falls on such a read, and is run

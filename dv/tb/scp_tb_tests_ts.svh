@@ -591,6 +591,19 @@
     params[P_TS_CONTENT] = rng.below(5);
   endfunction
 
+  // Draw overlay frames until the model codes a block of one with ts_flag 1, because at a high
+  // QP the few flagged blocks of a small frame can all quantize to zero
+  task ts_coded_frame(ref params_t params, input int quant, input int chroma, input int percent,
+                      output desc_t desc, output int marked);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      ts_params(params, quant, chroma);
+      ts_frame(params, percent, desc, marked);
+      if (ts_model_blocks(desc) != 0) break;
+      $display("[tb] overlay frame at QP %0d codes no block with ts_flag 1, drawn again",
+               params[P_QP]);
+    end
+  endtask
+
   // Directed content on fixed shapes: the model's frame with transform skip on, whose blocks the
   // test then fills
   function void ts_fixed_params(ref params_t params, input int lw, input int lh, input int tiles,
@@ -688,8 +701,7 @@
     ts_start();
     for (int quant = 0; quant < 3; quant++) begin
       for (int chroma = 0; chroma < 4; chroma++) begin
-        ts_params(params, quant, chroma);
-        ts_frame(params, (chroma == 3) ? 50 : 0, desc, marked);
+        ts_coded_frame(params, quant, chroma, (chroma == 3) ? 50 : 0, desc, marked);
         $display("[tb] overlay frame: %s, chroma %0d, depth %0d, QP %0d, %0d tiles, %0d blocks flagged",
                  ts_quant_name(quant), chroma, params[P_BIT_DEPTH], params[P_QP], desc_tiles(desc),
                  marked);
@@ -722,8 +734,7 @@
     ts_start();
     for (int quant = 0; quant < 3; quant++) begin
       for (int chroma = 0; chroma < 4; chroma++) begin
-        ts_params(params, quant, chroma);
-        ts_frame(params, 0, desc, marked);
+        ts_coded_frame(params, quant, chroma, 0, desc, marked);
         $display("[tb] overlay round trip: %s, chroma %0d, depth %0d, QP %0d, %0d blocks flagged",
                  ts_quant_name(quant), chroma, params[P_BIT_DEPTH], params[P_QP], marked);
         ts_expect_coded(desc);
