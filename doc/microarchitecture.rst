@@ -339,7 +339,7 @@ Of a transform-skip block's metadata (see Transform-skip blocks above),
 only, ``wbound``. It ignores ``last_x``, ``last_y``, ``last_group``,
 ``last_n`` and ``cg_flags``. The block has ``G = N / 16`` groups, all of which
 must be in the pool in the usual order, so group ``g`` is read at
-``base + G - 1 - g`` (``ts_pool_offset`` in ``scp_bin_pkg``). The ``G`` words are released once group ``G - 1`` has been
+``base + G - 1 - g``. The ``G`` words are released once group ``G - 1`` has been
 read. Each group's coded-group flag is taken from its levels.
 
 ``scp_bin_prep`` walks the groups in ascending scan order. The left neighbour

@@ -54,11 +54,4 @@ package scp_bin_pkg;
     logic [1:0]           rice_m;
   } bin_ts_item_t;
 
-  // Pool word of group g of a transform-skip block, counted from the block base.
-  // The quantizer writes every group from the last down to 0, as for other blocks.
-  function automatic logic [GROUP_IDX_W-1:0] ts_pool_offset(input logic [GROUP_IDX_W-1:0] group,
-                                                            input logic [GROUP_IDX_W-1:0] last);
-    return last - group;
-  endfunction
-
 endpackage

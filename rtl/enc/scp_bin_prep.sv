@@ -145,6 +145,7 @@ module scp_bin_prep
   logic [2:0] fwd_y;
   logic [GROUP_IDX_W-1:0] groups_last;
   logic [GROUP_IDX_W-1:0] walk_end;
+  logic [GROUP_IDX_W-1:0] top_q;
   logic s1_valid_q;
   logic s1_advance;
   logic walk_advance;
@@ -152,7 +153,7 @@ module scp_bin_prep
   assign groups_w_last = (3'd1 << groups_w_log2_i) - 3'd1;
   assign groups_h_last = (3'd1 << groups_h_log2_i) - 3'd1;
   assign groups_last = GROUP_IDX_W'((7'd1 << (3'(groups_w_log2_i) + 3'(groups_h_log2_i))) - 7'd1);
-  assign walk_end = ts_i ? groups_last : '0;
+  assign walk_end = ts_i ? top_q : '0;
   assign walk_diag = 4'(walk_x_q) + 4'(walk_y_q);
   assign prev_diag = walk_diag - 4'd1;
   assign next_diag = walk_diag + 4'd1;
@@ -181,18 +182,18 @@ module scp_bin_prep
 
   assign walk_advance = walk_q && (!s1_valid_q || s1_advance);
   assign pool_re = walk_advance;
-  assign pool_raddr = base_i + POOL_ADDR_W'(ts_i ? ts_pool_offset(
-      walk_group_q, groups_last
-  ) : last_group_i - walk_group_q);
+  assign pool_raddr = base_i + POOL_ADDR_W'(top_q - walk_group_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q <= 1'b0;
       walk_group_q <= '0;
+      top_q <= '0;
       walk_x_q <= '0;
       walk_y_q <= '0;
     end else if (start_i) begin
       walk_q <= 1'b1;
+      top_q <= ts_i ? groups_last : last_group_i;
       walk_group_q <= ts_i ? '0 : last_group_i;
       walk_x_q <= ts_i ? '0 : 3'(last_x_i >> 2);
       walk_y_q <= ts_i ? '0 : 3'(last_y_i >> 2);
@@ -330,7 +331,7 @@ module scp_bin_prep
   end
 
   assign pool_release_valid_o = release_q;
-  assign pool_release_words_o = (POOL_ADDR_W + 1)'(ts_i ? groups_last : last_group_i) + 1'b1;
+  assign pool_release_words_o = (POOL_ADDR_W + 1)'(top_q) + 1'b1;
 
   // Stage 2: neighbourhood of 6x6 cells around the group
   logic s2_valid_q;

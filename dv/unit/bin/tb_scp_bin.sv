@@ -977,8 +977,9 @@ module tb_scp_bin;
     m.status = (next_random() % 16 == 0) ? tile_status_t'(1 << TS_READ_ERR) : '0;
     words_sent = 0;
     if (m.cbf && blk.ts) begin
-      // Every group in ascending order. The last-position fields and the
-      // group flags carry noise, which the transform-skip path must ignore.
+      // Every group from the last down to 0, at the usual addresses. The
+      // last-position fields and the group flags carry noise, which the
+      // transform-skip path must ignore.
       m.last_group = GROUP_IDX_W'(next_random());
       m.last_n = 4'(next_random());
       m.last_x = POS_W'(next_random());
@@ -986,10 +987,9 @@ module tb_scp_bin;
       m.cg_flags = {next_random(), next_random()};
       m.base = POOL_ADDR_W'(base);
       while (pool_free < groups) @(posedge clk);
-      for (int g = 0; g < groups; g++) begin
+      for (int g = groups - 1; g >= 0; g--) begin
         pool_wr_t w;
-        w.addr = POOL_ADDR_W
-            '(base + int'(scp_bin_pkg::ts_pool_offset(GROUP_IDX_W'(g), GROUP_IDX_W'(groups - 1))));
+        w.addr = POOL_ADDR_W'(base + groups - 1 - g);
         for (int r = 0; r < 16; r++) begin
           w.levels[16*r+:16] = 16'(blk.level[4*group_y[g]+r/4][4*group_x[g]+r%4]);
         end
