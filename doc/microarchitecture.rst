@@ -155,8 +155,9 @@ Module                 Contents
                        the items of the block header states and the raw
                        header byte, with ``scp_bin_cap`` (cap check) and
                        ``scp_bin_header`` (QP change and last-position fields)
-``scp_bin_prep``       level pool, template sums, Rice parameters, the
-                       transform-skip template and group records
+``scp_bin_prep``       level pool, template sums, Rice parameters and group
+                       records, with ``scp_bin_ts_tmpl`` (transform-skip
+                       template)
 ``scp_bin_pass``       operands of the residual passes
 ``scp_bin_ts``         coded-group flags and passes of transform-skip blocks
 ``scp_bin_emit``       binarization into packets
@@ -343,8 +344,8 @@ must be in the pool in the usual order, so group ``g`` is read at
 read. Each group's coded-group flag is taken from its levels.
 
 ``scp_bin_prep`` walks the groups in ascending scan order. The left neighbour
-of a group can lie several groups back in that order, so the first stage keeps
-16 edge registers: for each group row, the nonzero flags and signs of the
+of a group can lie several groups back in that order, so ``scp_bin_ts_tmpl``
+keeps 16 edge registers beside the first stage: for each group row, the nonzero flags and signs of the
 right column of the newest group in that row, and for each group column those
 of the bottom row of the newest group in that column. With the order above,
 these are always the groups to the left and above. The second stage forms
