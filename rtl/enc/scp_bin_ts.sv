@@ -86,6 +86,7 @@ module scp_bin_ts
 
   assign chroma3 = chroma_i ? CTX_IDX_W'(CTX_TS_CHROMA3) : '0;
   assign chroma1 = CTX_IDX_W'(chroma_i);
+
   // Compare every level before the position is chosen, to keep the compares
   // off the path from the pass state to the record pop
   always_comb begin
