@@ -1193,11 +1193,43 @@ class scp_tb_env;
     clear_perf();
     $display("[tb] %0d tiles of %0d dense blocks, AXI latency %0d cycles", num_lanes,
              THROUGHPUT_BLOCKS, vif.min_latency);
+    vif.read_armed = 1'b1;
     run_frame(encoded, 1'b0);
+    vif.read_armed = 1'b0;
+    report_reads();
     decode_of(encoded, decoded);
     run_frame(decoded, 1'b1);
     report_rates();
   endtask
+
+  // Print the encode frame's read channel load and each lane's cycles with nothing landed
+  function void report_reads();
+    longint unsigned stored;
+    longint unsigned span;
+    real per_coefficient;
+    stored = 0;
+    for (int i = 0; i < num_lanes; i++) stored += vif.q_stored[i];
+    span = vif.rd_last - vif.rd_first + 1;
+    per_coefficient = ratio(vif.rd_beats * beat_bytes, stored);
+    $display("[tb] read channel: %0d beats in %0d cycles of the encode frame, busy %.3f",
+             vif.rd_beats, span, ratio(vif.rd_beats, span));
+    $display("[tb] read channel while every lane counts: %0d beats in %0d cycles, busy %.3f, %.1f slots busy",
+             vif.rd_span_beats, vif.rd_span_cycles, ratio(vif.rd_span_beats, vif.rd_span_cycles),
+             ratio(vif.rd_span_slots, vif.rd_span_cycles));
+    $display("[tb] read channel while a lane waits for data: %0d beats in %0d cycles, busy %.3f",
+             vif.rd_wait_beats, vif.rd_wait_cycles, ratio(vif.rd_wait_beats, vif.rd_wait_cycles));
+    $display("[tb] read bytes: %0d over %0d stored coefficients, %.3f a coefficient",
+             vif.rd_beats * beat_bytes, stored, per_coefficient);
+    $display("[tb] %0d lanes at %.1f coefficients a cycle need %.2f bytes a cycle, the bus carries %0d",
+             num_lanes, TARGET_QUANT, per_coefficient * TARGET_QUANT * num_lanes, beat_bytes);
+    $display("[tb] lane  counted  landing empty  reads out  no slot  no burst  waiting issue");
+    for (int i = 0; i < num_lanes; i++) begin
+      $display("[tb] %4d %8d %14d %10d %8d %9d %14d", i, vif.q_counted[i], vif.land_empty[i],
+               vif.land_empty_out[i], vif.land_empty_no_slot[i], vif.land_empty_no_burst[i],
+               vif.land_empty[i] - vif.land_empty_out[i] - vif.land_empty_no_slot[i] -
+               vif.land_empty_no_burst[i]);
+    end
+  endfunction
 
   // Print both countings per lane and fail on any figure below its target
   function void report_rates();
@@ -1260,7 +1292,19 @@ class scp_tb_env;
       vif.d_counted[i] = 0;
       vif.q_first[i]   = 0;
       vif.q_last[i]    = 0;
+      vif.land_empty[i] = 0;
+      vif.land_empty_out[i] = 0;
+      vif.land_empty_no_slot[i] = 0;
+      vif.land_empty_no_burst[i] = 0;
     end
+    vif.rd_beats = 0;
+    vif.rd_first = 0;
+    vif.rd_last = 0;
+    vif.rd_span_cycles = 0;
+    vif.rd_span_beats = 0;
+    vif.rd_span_slots = 0;
+    vif.rd_wait_cycles = 0;
+    vif.rd_wait_beats = 0;
   endfunction
 
   `include "scp_tb_tests_rate.svh"

@@ -263,6 +263,48 @@ module tb;
     end
   end
 
+  // Watch the read channel and the encoder lanes' landing buffers
+  localparam int unsigned LandIdxW = $clog2(2048 / BeatBytes);
+  logic [NUM_LANES-1:0] read_q_window;
+  logic [NUM_LANES-1:0] read_q_room;
+  logic [NUM_LANES-1:0] read_q_wait_met;
+  logic [NUM_LANES-1:0] read_land_data;
+  logic [NUM_LANES-1:0] read_land_reserved;
+  logic [NUM_LANES-1:0] read_burst_pending;
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_read_watch
+    assign read_q_window[i] = dut.gen_enc_lane[i].u_enc_lane.u_tcq.perf_window_q ||
+        dut.gen_enc_lane[i].u_enc_lane.u_tcq.rd_req_valid_o;
+    assign read_q_room[i] = !(dut.gen_enc_lane[i].u_enc_lane.u_tcq.item_valid_o &&
+                              !dut.gen_enc_lane[i].u_enc_lane.u_tcq.item_ready_i);
+    assign read_q_wait_met[i] = !dut.gen_enc_lane[i].u_enc_lane.u_tcq.retire_wait;
+    assign read_land_data[i] = dut.u_dma.gen_rd_client[1+i].u_landing.beat_valid_q ||
+        dut.u_dma.gen_rd_client[1+i].u_landing.filled_q[
+        dut.u_dma.gen_rd_client[1+i].u_landing.drain_q[LandIdxW-1:0]];
+    assign read_land_reserved[i] = dut.u_dma.gen_rd_client[1+i].u_landing.used != '0;
+    assign read_burst_pending[i] = dut.u_dma.u_rd_issue.phase_q[1+i] == 2'd3;
+  end
+
+  scp_tb_read_monitor #(
+      .NUM_LANES(NUM_LANES)
+  ) u_read_monitor (
+      .bus            (bus),
+      .clk_i          (bus.clk),
+      .rst_ni         (bus.rst_n),
+      .axi_arvalid_i  (axi_arvalid),
+      .axi_arready_i  (axi_arready),
+      .axi_rvalid_i   (axi_rvalid),
+      .axi_rready_i   (axi_rready),
+      .slots_busy_i   (dut.u_dma.u_rd_slots.busy_q),
+      .q_window_i     (read_q_window),
+      .q_room_i       (read_q_room),
+      .q_wait_met_i   (read_q_wait_met),
+      .land_data_i    (read_land_data),
+      .land_reserved_i(read_land_reserved),
+      .burst_pending_i(read_burst_pending),
+      .slot_free_i    (dut.u_dma.slot_free_valid)
+  );
+
   // Count decoder tiles stopped with reads of their substream still outstanding
   initial bus.aborts_present = 1'b1;
   for (genvar i = 0; i < NUM_LANES; i++) begin : gen_aborts
