@@ -14,11 +14,23 @@ Missed targets
 - The quantizer misses 1.8 coefficients a counted cycle on one lane of the
   large build in four of ten soak runs of the throughput tests: 1.764 to 1.797
   with ``throughput`` seed 203 and ``throughput_tcq`` seeds 201, 203 and 204
-  (``make soak``, commit ``cb417ef``, RTL of commit ``41bcecd``). Over
-  eligible cycles the same lanes give 1.868 or more, so the loss lies in
-  waits for a block's data to land and in blocks not yet taken, which the
-  counted cycles charge to the quantizer. Every frame matches the model, and
-  seed 1 of the regression and the small build's seeds 101 to 105 meet 1.8.
+  (``make soak``, commit ``0dd7b08``, RTL of commit ``9487f57``). Over
+  eligible cycles the same lanes give 1.868 or more. The bus does not set the
+  figure. The read data channel is busy in 8.0 to 9.2% of the encode frame's
+  cycles, and the frame reads 2.025 to 2.026 bytes a stored coefficient, so
+  eight lanes at 1.8 would need 29.2 of the 32 bytes a cycle that it carries.
+  The loss lies in the read path, which is not fixed. The failing lane's
+  landing buffer is empty for 626 to 720 cycles while its quantizer could
+  take data, with its own reads outstanding in 508 to 677 of them, and the
+  channel is busy in only 69 to 87% of the cycles in which some lane waits
+  so. In 128 to 208 of those cycles of lanes 6 and 7, the lane has no read
+  outstanding and every read slot is taken.
+  A slot is held until the last beat of its burst returns, and the
+  testbench's memory interleaves that burst's beats with those of every other
+  burst that is due, so the 16 slots can be taken while the channel idles.
+  The figures of each run are in the results (Throughput). Every frame
+  matches the model, and seed 1 of the regression and the small build's seeds
+  101 to 105 meet 1.8.
 - ``throughput_small`` fails. Tiles of 4x4 blocks alone at the example's bits
   a sample reach 1.03 to 1.55 coefficients a cycle on the small build (seed 1,
   commit ``a2e398c``) and 0.96 to 1.63 on the large build (seed 1, commit

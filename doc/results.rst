@@ -38,6 +38,35 @@ decoder give 2.780 to 2.809 and 2.591 to 2.618 bins a cycle on the large
 build. To sort the counted cycles without a coefficient by cause, run the test
 with ``+stall_detail``.
 
+After the encode frame the throughput tests also print the read side's
+figures. The read data channel's busy fraction is its beats over the cycles
+from the frame's first read address to its last read beat, and it is printed
+again over the cycles in which some lane's landing buffer is empty while its
+quantizer could take data (its output has room and its retirement wait is
+met). The frame's read bytes a coefficient are all its read bytes, headers and
+directory included, over its stored coefficients. Each lane's empty landing
+cycles are split by whether the lane has reads outstanding or finds every read
+slot taken. The four soak runs that miss (``make soak``, commit ``0dd7b08``,
+RTL of commit ``9487f57``, large build) give the figures below. Busy and
+Waiting are the two busy fractions, Need at 1.8 is the bytes a cycle that eight
+lanes at 1.8 coefficients a cycle would read, and the last four columns give
+the lane that misses, its coefficients a counted cycle and its empty landing
+cycles, all of them and those with its reads outstanding.
+
+======================= ===== ======= =========== ========= ==== ======= ===== =========
+Run                     Busy  Waiting Bytes a     Need at   Lane Counted Empty Reads out
+                                      coefficient 1.8
+======================= ===== ======= =========== ========= ==== ======= ===== =========
+``throughput`` 203      0.091 0.777   2.026       29.18     5    1.764   694   677
+``throughput_tcq`` 201  0.080 0.689   2.025       29.16     7    1.780   720   563
+``throughput_tcq`` 203  0.092 0.812   2.026       29.18     5    1.780   626   609
+``throughput_tcq`` 204  0.086 0.866   2.025       29.16     7    1.797   718   508
+======================= ===== ======= =========== ========= ==== ======= ===== =========
+
+The bus carries 32 bytes a cycle. In the same runs lanes 6 and 7 find every
+read slot taken, with no read of their own outstanding, in 128 to 208 of their
+empty landing cycles.
+
 The trellis unit testbench (``tcq_trellis`` of ``make unit``) measures
 ``scp_tcq`` back to back with an always-ready consumer on 120 dense QP-4
 10-bit blocks of the test frames' shape mix. With seed 1 it gives 1.982
