@@ -30,6 +30,13 @@ for lib in "${libs[@]}"; do
   lib_options+=(--lib "$lib")
 done
 
+# The RAM macros are read from their models for their ports and kept as black boxes
+macro_sources=("$root"/rtl/common/macros/*.sv)
+boxes=()
+for model in rtl/common/macros/fake*.sv; do
+  boxes+=(--blackbox "$(basename "$model" .sv)")
+done
+
 rm -rf "$out"
 mkdir -p "$out/in"
 echo "equiv: row $row on $top $*"
@@ -39,10 +46,10 @@ python3 scripts/mutants.py apply --row "$row" --out "$out/mutant"
 
 # Write both references
 echo "equiv: references"
-"$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" -o "$out/in/design_ref.v" \
-  --findings "$out/in/design_ref.findings" "${sources[@]}" > "$out/ref_design.log" 2>&1
-(cd "$out/mutant" && "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" \
-  -o "$out/in/mutant_ref.v" --findings "$out/in/mutant_ref.findings" "${sources[@]}") \
+"$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/design_ref.v" \
+  --findings "$out/in/design_ref.findings" "${sources[@]}" "${macro_sources[@]}" > "$out/ref_design.log" 2>&1
+(cd "$out/mutant" && "$gatesyn" ref --top "$top" -I rtl/common "${parameters[@]}" "${boxes[@]}" \
+  -o "$out/in/mutant_ref.v" --findings "$out/in/mutant_ref.findings" "${sources[@]}" "${macro_sources[@]}") \
   > "$out/ref_mutant.log" 2>&1
 
 # A faulty copy that elaborates to the design's reference, byte for byte, is the same logic,
@@ -55,14 +62,15 @@ fi
 # Synthesize the design, its registers named as in the source so that the checker can pair them
 echo "equiv: netlist"
 "$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --registers keep --provable --threads 2 \
-  --stages "$out/in/stages" -I rtl/common "${parameters[@]}" -o "$out/in/design.v" "${sources[@]}" \
+  --stages "$out/in/stages" -I rtl/common "${parameters[@]}" "${boxes[@]}" -o "$out/in/design.v" \
+  "${sources[@]}" "${macro_sources[@]}" \
   > "$out/synth.log" 2>&1
 
 # Synthesize the faulty copy too, only for its stages, which lead the checker from the faulty
 # reference to the same netlist
 (cd "$out/mutant" && "$gatesyn" --top "$top" "${lib_options[@]}" --same-polarity --registers keep \
   --provable --threads 2 --stages "$out/in/mutant_stages" -I rtl/common "${parameters[@]}" \
-  -o "$out/in/mutant.v" "${sources[@]}") > "$out/synth_mutant.log" 2>&1
+  "${boxes[@]}" -o "$out/in/mutant.v" "${sources[@]}" "${macro_sources[@]}") > "$out/synth_mutant.log" 2>&1
 
 # Compare from the end of a one-cycle reset where the unit has one, as the design is used
 reset_lines=()
