@@ -112,6 +112,8 @@ Row   Unit                      Fault                                    Proved 
 38    ``scp_tcq_trellis_front`` ``>=`` for ``>`` in the clamp of the     equivalent
                                 lowest candidate level
 39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
+52    ``scp_deq``               ``<=`` for ``<`` in the transform-skip   equivalent, with the RAM macros
+                                QP floor                                 as black boxes
 ===== ========================= ======================================== ================================
 
 In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of an
@@ -119,7 +121,7 @@ array, which the language drops, or tests a bit past the end, which reads as x
 and so takes the ``else`` branch. In row 36 the loaded field never reaches a
 port, because the block-end output takes its end choice from the comparison
 of the end metrics, and in row 38 a half level equal to the cap gives the cap
-under either compare. The proofs hold for the units as they are now, so a
+under either compare. In row 52 a QP of 4 is raised to 4 under either compare. The proofs hold for the units as they are now, so a
 change to a listed unit or to one of its parameters needs
 ``make mutants-equiv`` to be run again.
 
