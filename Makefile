@@ -127,11 +127,12 @@ $(BUILD_DIR)/%.options: FORCE
 	@echo '$(SIM_OPTIONS) $($*_COVERAGE)' | cmp -s - $@ || echo '$(SIM_OPTIONS) $($*_COVERAGE)' > $@
 
 # The regression and the mutant runs may ask for the small testbench at once, so a lock lets
-# one of them build it while the other waits and then finds it up to date
+# one of them build it while the other waits and then finds it up to date. An old simulator is
+# removed first, because the generated makefile does not relink it when only the model changed.
 $(BUILD_DIR)/%/Vtb: $(RTL_SOURCES) $(RTL_LIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB) $(BUILD_DIR)/%.options
 	@echo "== build $* testbench"
 	@mkdir -p $(BUILD_DIR)/$*
-	flock $(BUILD_DIR)/$*.lock sh -c 'if [ -e $@ ] && [ -z "$$(find $^ -newer $@)" ]; then exit 0; fi; \
+	flock $(BUILD_DIR)/$*.lock sh -c 'if [ -e $@ ] && [ -z "$$(find $^ -newer $@)" ]; then exit 0; fi; rm -f $@; \
 		verilator $(SIM_FLAGS) $($*_COVERAGE) $($*_PARAMS) $(RTL_INCLUDES) $(TB_INCLUDES) -Mdir $(BUILD_DIR)/$* \
 		-o Vtb -f $(RTL_LIST) $(TB_SOURCES) $(MODEL_LIB) > $(BUILD_DIR)/$*/build.log 2>&1' \
 		|| (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)

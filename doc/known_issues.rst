@@ -3,10 +3,37 @@ Known issues
 
 Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
-the results document gives the figures in full. The regression of the CI run
-of commit ``a2e398c`` (RTL of commit ``9487f57``) passed all of its 136 runs.
-The runs listed in ``dv/tests/known_failing.txt`` are ``throughput_small``
-and four soak seeds of the throughput tests (Missed targets).
+the results document gives the figures in full. The runs listed in
+``dv/tests/known_failing.txt`` are ``throughput_small`` and four soak seeds
+of the throughput tests (Missed targets).
+
+Transform skip
+--------------
+
+- Transform skip is built in both builds and its tests pass, but it is not
+  signed off. Whole-build synthesis (``make synth-small``,
+  ``make synth-large-parts``), the layouts and routed-netlist proofs of the
+  parts whose RTL changed (``make pnr``, ``make pnr-equiv``) and
+  ``make gls`` on a new small-build netlist have not been run. Alone, the
+  changed units meet 2.78 ns by the layout estimate (``make synth-unit``),
+  with 2 ps to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
+- In a TCQ frame a transform-skip block that follows a trellis block waits
+  behind it in the trellis's four-entry output queue. Tiles that alternate
+  the two kinds run at 1.64 coefficients a cycle of tile time against 1.80
+  for trellis blocks alone (unit testbench ``tcq_trellis``), while the counted
+  rate stays at 1.995, because the wait falls on cycles with a full output. A
+  deeper queue needs a RAM.
+- No cover point watches the transform-skip paths, because the cover
+  monitors were written before them. The tests check their own stimulus
+  instead, for example ``ts_budget_mid`` fails when no block runs out of its
+  budget inside a group.
+- No test reaches the tail escape of a tile that holds transform-skip blocks,
+  because the transform-skip tests give every tile a budget of 8 bytes a
+  sample, so that no tile escapes.
+- A legal stream can code ``ts_flag = 1`` on a block whose coded levels are
+  all zero (every ``sig`` of its groups 0), which the encoder never writes.
+  The decoder writes such a block with flags bit 1 clear, as the interface
+  specification says, and no test feeds it one.
 
 Missed targets
 --------------
@@ -62,15 +89,10 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI on eight cores misses its half-hour aim. The run of commit ``a2e398c``
-  took 2,397 s against 1,800 s, with the regression as its critical path
-  (2,385 s), and 12,048 s of CPU time against 9,000 s. It shared the machine
-  with other runs for its first 12 minutes, and the regression grew by six
-  runs, among them ``enc_map_wrap`` (350 s of CPU time on the large build).
-- CI on two cores has not been measured to the end. By CPU time it needs at
-  least 6,024 s against the aim of 5,400 s, which leaves little room under the
-  7,200 s limit of a CI run on a loaded two-core machine. The one two-core run,
-  of commit ``41bcecd``, was stopped after 3,960 s with 42 of 130 tests run.
+- CI takes 3,161 s on two cores and 5,883 s of CPU time (commit ``5949020``),
+  within the 7,200 s that a landing allows, and CI_EIGHT_CORE on eight cores.
+  The two-core run misses the half-hour aim, which its CPU time does not
+  allow on two cores.
 
 Sign-off
 --------
@@ -156,17 +178,16 @@ coverage data.
 Mutants
 -------
 
-- Rows 9, 10, 18, 23, 36, 38 and 39 survive their tests and are proved
-  equivalent by ``make mutants-equiv`` on the RTL of commit ``9487f57``. CI
-  runs no test for a proved or waived row and only checks that its line still
-  holds the table's old text, so a later change elsewhere in a unit that holds
-  a proved row needs ``make mutants-equiv`` again, which CI does not run.
+- Rows 9, 10, 18, 23, 36, 38, 39 and 52 survive their tests and are proved
+  equivalent by ``make mutants-equiv``, rows 18 and 52 on the RTL of commit
+  ``fa41937`` and the others on that of commit ``9487f57``, whose units have
+  changed since only through the shared package. CI runs no test for a
+  proved or waived row and only checks that its line still holds the table's
+  old text, so a later change in a unit that holds a proved row needs
+  ``make mutants-equiv`` again, which CI does not run.
 - Row 20 (``scp_bin``) survives and is waived. A group reaches pass 2 only
   with a level above 3, so its sign count is never 0 or 31, and a proof would
   need that invariant across the group record of ``scp_bin_prep``.
-- Row 34 (``scp_bin_cap``) survives and is waived. The fault drops bit 23 of
-  the block bound, which is clear for every legal block (at most 58,312), but
-  at the unit's ports the bound is free, so no unit proof holds.
 
 Weaknesses found by review
 --------------------------

@@ -292,14 +292,21 @@ top, large build, lane models   0 ps or more 53 ps (345,731 cells)     9487f57
 ``scp_tcq_trellis_trace`` alone 0 ps or more 6 ps (3,594 cells)        8523074
 ``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (31,925 cells)       8523074
 ``scp_tcq_trellis`` alone       0 ps or more 40 ps (152,931 cells)     a142b78
-``scp_bacd`` alone              0 ps or more 16 ps                     a315349
-``scp_deq`` alone               0 ps or more 159 ps                    c8fb231
+``scp_tcq`` alone               0 ps or more 44 ps (211,694 cells)     fa41937
+``scp_sdh`` alone               0 ps or more 2 ps (14,180 cells)       fa41937
+``scp_bin`` alone               0 ps or more 11 ps (22,350 cells)      fa41937
+``scp_bacd`` alone              0 ps or more 25 ps (24,728 cells)      fa41937
+``scp_deq`` alone               0 ps or more 123 ps (14,197 cells)     fa41937
 ``scp_ctx`` alone               0 ps or more 30 ps                     c77edb4
 ``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
 =============================== ============ ========================= =======
 
-The two builds were synthesized from the RTL of commit ``9487f57``. The figures of units
-alone name the commit that recorded them. The trellis's parts alone were
+The two builds were synthesized from the RTL of commit ``9487f57``, before
+transform skip and the shorter block loop of the small-block change, and have
+not been synthesized since. The figures of units alone name the commit that
+recorded them, and those of commit ``fa41937`` hold both changes. In
+``scp_sdh`` the worst path runs from ``meta_ready_i`` to ``item_ready_o``, a
+port-to-port path that the two changes did not touch. The trellis's parts alone were
 synthesized with the step register at the add-compare-select's inputs and the
 registered survivor writes and block reports, whose RTL the release holds.
 

@@ -357,8 +357,13 @@ int scp_model_block_levels(int tile, int block, int levels[1024]) {
 
 int scp_model_block_ts(int tile, int block) {
   const scp_block *blk = find_block(tile, block);
+  int i;
+  int nonzero = 0;
   if (!blk) return -1;
-  return blk->escaped ? 0 : blk->ts;
+  if (blk->escaped || !blk->ts) return 0;
+  /* Written with the flag only when a level is nonzero */
+  for (i = 0; i < blk->stored; i++) nonzero |= blk->level[i] != 0;
+  return nonzero;
 }
 
 int scp_model_block_bins(int tile, int block, int counts[4]) {

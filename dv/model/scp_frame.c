@@ -560,7 +560,7 @@ static void write_block(uint8_t *out, const scp_block *blk) {
   int i;
   int nonzero = 0;
   /* A transform-skip block without a nonzero level is written with the flag clear */
-  for (i = 0; i < blk->stored; i++) nonzero |= blk->out[i] != 0;
+  for (i = 0; i < blk->stored; i++) nonzero |= blk->level[i] != 0;
   memset(out, 0, 8);
   out[0] = (uint8_t)blk->lw;
   out[1] = (uint8_t)blk->lh;

@@ -256,8 +256,9 @@ int scp_model_block_input(int tile, int block, int coefs[1024]);
  */
 int scp_model_block_shadow(int tile, int block, int shadow[208]);
 /*
- * Transform-skip flag of a block as coded (0 for cbf 0 and escaped blocks),
- * or -1 when the block does not exist.
+ * Transform-skip flag of a block as the decoder writes it: coded with
+ * ts_flag 1 and a nonzero level (0 for cbf 0 and escaped blocks), or -1 when
+ * the block does not exist.
  */
 int scp_model_block_ts(int tile, int block);
 /*

@@ -68,8 +68,8 @@ bind scp_bin_cap scp_tb_cover_cap #(
     .fits_i    (fits_o),
     .escaped_i (escaped_q),
     .popped_i  (popped_q),
-    .need_i    (need_q),
-    .capacity_i(capacity_q)
+    .room_i    (room_q),
+    .bound_i   (arrive_valid_i ? arrive_wbound_i : head_wbound_i)
 );
 
 bind scp_dec_lane scp_tb_cover_dec u_cover_dec (

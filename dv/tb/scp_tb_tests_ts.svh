@@ -14,6 +14,7 @@
     int lh;
     int comp;
     bit row_start;
+    bit force_coded;
     int levels[$];
   } ts_block_t;
   typedef ts_block_t ts_tile_t[$];
@@ -190,7 +191,7 @@
     ts_craft_bits(block.lh - 2, 3);
     ts_craft_bits(block.comp, 2);
     ts_craft_ctx(CTX_QP_DELTA, 1'b0);
-    coded = 1'b0;
+    coded = block.force_coded;
     foreach (block.levels[i]) if (block.levels[i] != 0) coded = 1'b1;
     ts_craft_ctx(CTX_CBF + chroma, coded);
     if (!coded) return 1'b0;
@@ -216,6 +217,9 @@
       if (g != n_all / 16 - 1 || any_coded) begin
         u = ((gx > 0) ? int'(cg[(gx-1)*64+gy]) : 0) + ((gy > 0) ? int'(cg[gx*64+gy-1]) : 0);
         ts_craft_ctx(CTX_TS_CGF + 3 * chroma + u, coded);
+      end else begin
+        // The inferred last group is coded even when its levels are all zero
+        coded = 1'b1;
       end
       cg[gx*64+gy] = coded;
       any_coded |= coded;
@@ -376,6 +380,7 @@
     block.lh = lh;
     block.comp = (chroma == 0) ? 0 : (k % 4 < 2) ? 0 : k % 4 - 1;
     block.row_start = (k == 0);
+    block.force_coded = 1'b0;
     ts_make_levels(block.levels, lw, lh, kind);
     tile.push_back(block);
   endfunction
@@ -972,6 +977,12 @@
         for (int t = 0; t < 2; t++) begin
           tile.delete();
           for (int k = 0; k < 3; k++) ts_add_block(tile, lw, lh, params[P_CHROMA], kinds[rng.below(5)]);
+
+          // Code block 1 of tile 1 with ts_flag 1 and every level 0, which no encoder writes
+          if (t == 1) begin
+            foreach (tile[1].levels[i]) tile[1].levels[i] = 0;
+            tile[1].force_coded = 1'b1;
+          end
           tiles.push_back(tile);
           written.push_back(3);
         end
