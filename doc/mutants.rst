@@ -146,6 +146,11 @@ when the cap check was rewritten to check a block as it enters an empty queue,
 and row 30 (``scp_deq``, the TCQ choice of a block inverted) went when that
 choice began to leave out transform-skip blocks.
 
+Row 51 (``scp_deq_out``, a block taken as nonzero from its start) survives
+``ts_dec_frames``, whose streams are all written by an encoder, and is run
+against ``ts_dec_crafted``, which decodes a transform-skip block coded with
+every level zero and checks that its flag is written clear.
+
 Row 44 (``scp_ctx``, read enable raised for every way) survives
 ``enc_frames``, in which no stall of the coder falls on such a read, and is run
 against the context memory's unit testbench (``unit:ctx/1``). That testbench
