@@ -23,10 +23,11 @@ Transform skip
   for trellis blocks alone (unit testbench ``tcq_trellis``), while the counted
   rate stays at 1.995, because the wait falls on cycles with a full output. A
   deeper queue needs a RAM.
-- No cover point watches the transform-skip paths, because the cover
-  monitors were written before them. The tests check their own stimulus
-  instead, for example ``ts_budget_mid`` fails when no block runs out of its
-  budget inside a group.
+- The testbench's cover monitors have no transform-skip bins, and the
+  transform-skip paths are watched only by the 36 cover points of the RTL's
+  own assertions, which ``make regression`` hits. The tests check their own
+  stimulus instead, for example ``ts_budget_mid`` fails when no block runs
+  out of its budget inside a group.
 - No test reaches the tail escape of a tile that holds transform-skip blocks,
   because the transform-skip tests give every tile a budget of 8 bytes a
   sample, so that no tile escapes.
@@ -89,10 +90,11 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI takes 3,161 s on two cores and 5,883 s of CPU time (commit ``5949020``),
-  within the 7,200 s that a landing allows, and CI_EIGHT_CORE on eight cores.
-  The two-core run misses the half-hour aim, which its CPU time does not
-  allow on two cores.
+- CI on two cores misses the half-hour aim. It took 3,161 s with 5,883 s of
+  CPU time at commit ``5949020``, within the 5,400 s target and the 7,200 s
+  that a landing allows, and the CPU time alone needs more than 2,800 s on two
+  cores. On eight cores it took 833 s with 5,633 s of CPU time at commit
+  ``d2961f4``, which holds the transform-skip tests.
 
 Sign-off
 --------
@@ -145,8 +147,8 @@ results document gives them in full. Every one of the 30 layouts of
 Coverage
 --------
 
-381 of the 389 cover points were hit in the regression of the CI run of
-commit ``a2e398c``. The eight others are listed with their reasons in
+402 of the 410 cover points were hit by ``make regression`` at
+commit ``d2961f4``. The others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 
@@ -167,8 +169,9 @@ coverage data.
   report slices take no flush and a lane's read request always finds its DMA
   client idle.
 - The register slice's stall (``held_word``) is reached only at the decoder's
-  report slices, by ``report_together`` seeds 2 and 5, in frames whose tiles
-  stop with a decode error before they write. Two encoder reports never met in
+  report slices, by ``report_together`` seed 9, in frames whose tiles stop
+  with a decode error before they write. Seeds 2 and 5, which reached it
+  before transform skip, no longer do. Two encoder reports never met in
   one cycle, because each follows its own slot's length write on the one write
   address channel, and a read request slice never holds a request.
 - An allocation of a read slot in the cycle its client is flushed

@@ -17,15 +17,15 @@ input starvation counted against the unit. The ``throughput`` test of
 latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
 quantizer. Each range covers the lanes of a build. The logs are
 ``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
-The figures are from the regression of the CI run of commit ``a2e398c``, and
+The figures are from ``make regression`` at commit ``d2961f4``, and
 ``make soak`` runs the seeds that miss (Known issues).
 
 ============================================= ======== ============== ==============
 Figure                                        Target   Large build    Small build
 ============================================= ======== ============== ==============
 quantizer, coefficients a counted cycle       1.8      1.829 to 1.934 1.868 to 1.898
-TCQ quantizer, coefficients a counted cycle   1.8      1.825 to 1.906 1.868 to 1.897
-encoder coder, bins a counted cycle           1.5      2.804 to 2.825 2.810 to 2.820
+TCQ quantizer, coefficients a counted cycle   1.8      1.825 to 1.906 1.868 to 1.898
+encoder coder, bins a counted cycle           1.5      2.805 to 2.827 2.811 to 2.822
 decoder, bins a counted cycle                 1.2      2.611 to 2.637 2.626 to 2.637
 quantizer, coefficients an eligible cycle              1.904 to 1.962 1.904 to 1.923
 TCQ quantizer, coefficients an eligible cycle          1.904 to 1.947 1.904 to 1.919
@@ -34,9 +34,32 @@ TCQ quantizer, coefficients an eligible cycle          1.904 to 1.947 1.904 to 1
 The rates over eligible cycles leave input starvation out and are printed as a
 diagnostic. The coder and decoder figures with starvation counted are within a
 few thousandths of their eligible-cycle figures. In the TCQ runs the coder and
-decoder give 2.780 to 2.809 and 2.591 to 2.618 bins a cycle on the large
+decoder give 2.782 to 2.811 and 2.591 to 2.618 bins a cycle on the large
 build. To sort the counted cycles without a coefficient by cause, run the test
 with ``+stall_detail``.
+
+Transform skip
+~~~~~~~~~~~~~~
+
+``ts_throughput`` encodes and decodes the dense transform-skip frame of the
+coding specification (Synthetic test frames), one 64-block tile a lane, with
+an AXI latency of 150 cycles, and prints each unit's rate over its counted
+cycles. The requirements give no target for it. The figures are of seed 1 in
+``make regression`` at commit ``d2961f4``.
+
+======================================= ============== ==============
+Figure                                  Large build    Small build
+======================================= ============== ==============
+quantizer, coefficients a counted cycle 1.820 to 1.892 1.877 to 1.893
+coder, bins a counted cycle             2.577 to 2.825 2.662 to 2.727
+decoder, bins a counted cycle           2.259 to 2.517 2.410 to 2.424
+======================================= ============== ==============
+
+Every context-coded bin of a transform-skip block takes one decoder cycle.
+``ts_dec_bin_rate`` adds 4,096 context-coded bins to a frame, and the
+decoder's counted cycles grow by exactly 4,096 on the small build. Of the
+frame's bins, 13% are context-coded on the large build (308,148 of
+2,330,326), so most of each coder cycle goes to its four bypass bins.
 
 Small blocks
 ~~~~~~~~~~~~
@@ -528,38 +551,42 @@ commit.
 Coverage
 --------
 
-The test plan (Coverage) says what is counted. The figures are from the
-regression of the CI run of commit ``a2e398c`` (``make test COVERAGE=1`` and
-then ``make coverage-report``), 136 runs and two known failing runs, which
-write no coverage data. Lines and branches come from the small build's runs
-alone, and the cover points from the small and macro builds.
+The test plan (Coverage) says what is counted. The figures are from
+``make regression`` at commit ``d2961f4``, 172 runs and two known failing
+runs, which write no coverage data. Lines and branches come from the small
+build's runs alone, and the cover points from the small and macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.44% (1,388 of 1,410)
-branches             90%      97.91% (1,776 of 1,814)
-cover points hit     all      381 of 389
+lines                90%      98.08%
+branches             90%      97.41%
+cover points hit     all      402 of 410
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
-(94.66%) and ``scp_bacd`` in branches (95.24%). Lines and branches that are
+(94.94%) and ``scp_bacd`` in branches (94.55%). Lines and branches that are
 elaborated only in the large or macro build are not counted. The eight cover
 points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues.
-``scp_tcq_trellis.trace_back_to_back``, which only the trellis unit testbench
-reached before, is now hit by ``enc_map_wrap`` on both builds.
+``dv/coverage/known_misses.txt`` and in the known issues. The cover points of
+the transform-skip paths are the 36 of the RTL's own assertion macros
+(``ts_floor``, ``ts_pass``, ``ts_zero_cleared`` and others), and every one is
+hit.
 
 Mutants
 -------
 
-The 43 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
+The 49 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
 Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 43 and 44) run against the unit
-testbench that kills them. Rows 9, 10, 18, 23, 36, 38 and 39 survive and are
-proved equivalent to the design, and rows 20 and 34 are waived, so CI runs no
-test for these nine and checks only that their lines hold the table's old
-text. ``make mutants-equiv`` proved all seven rows on the RTL of commit
-``9487f57`` in 599 s, one job at a time beside the layouts.
+testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39 and 52 survive and
+are proved equivalent to the design, and row 20 is waived, so CI runs no test
+for these nine and checks only that their lines hold the table's old text.
+``make mutants-equiv`` proved rows 18 and 52 on the RTL of commit
+``fa41937`` and the other six on that of commit ``9487f57``. The eight rows
+of transform skip (45 to 52) were run once against their tests before CI
+(``scripts/mutants.py run --rows``, RTL of commit ``fa41937``): 45 to 51 are
+killed, and 52 survives and is proved. In the CI run of commit ``d2961f4``, 40 rows
+are killed and nine run no test.
 
 Example frame
 -------------

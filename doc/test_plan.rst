@@ -408,7 +408,12 @@ did not already meet its rule:
    each run costs at most 5 s of CPU time a point;
 #. both runs on the second simulator.
 
-No run had to be added for line and branch coverage, because every unit was
+The transform-skip tests joined the list later, each once on the small
+build and ``ts_throughput`` on both builds, with their large-build runs and
+second seeds deferred, and the dequantizer's unit testbench joined the unit
+group. ``report_together`` seed 9 replaced seed 5 in the list, because seed 5 no
+longer brings two decoder reports into one cycle on the present design and
+seed 9 does. No run had to be added for line and branch coverage, because every unit was
 above the target once these groups were in. Runs that add nothing were then
 taken out. A cover point that no run of the CI list reaches fails the coverage
 step until it is listed, with its reason, in ``dv/coverage/known_misses.txt``,
@@ -471,32 +476,38 @@ the tests themselves 8%. A mutant's test stops at its first error and at three
 times the cycles of its clean run, so a shorter test cannot save much, and no
 cheaper build was found that keeps each row's test and verdict.
 
-The table gives the run of commit ``5949020`` from a clean clone with an empty
-home folder, restricted to two cores with ``taskset -c 0,1 .ci/run`` while
-other work ran on the machine's other cores, and timed as a whole with
-``time``. Of its CPU time, the test step took 3,857 s (776 s in the two
-testbench builds and 3,076 s in the runs) and the mutant step 1,755 s, with
-ccache serving a fifth of all compiles. The eight-core run has not been made
-yet.
+The tables give two runs from a clean clone with an empty home folder, each
+timed as a whole with ``time``. The run of commit ``5949020`` was restricted to
+two cores with ``taskset -c 0,1 .ci/run`` while other work ran on the
+machine's other cores. Of its CPU time, the test step took 3,857 s (776 s in
+the two testbench builds and 3,076 s in the runs) and the mutant step 1,755 s,
+with ccache serving a fifth of all compiles. The run of commit ``d2961f4``,
+which adds the transform-skip tests and mutant rows, had all eight cores to
+itself.
 
 ============================ ======== ======== ============
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
 Two cores                    5949020  3,161    5,883
-Eight cores                           not run  not run
+Eight cores                  d2961f4  833      5,633
 ============================ ======== ======== ============
 
-========== ================================================ ======== ============
-Step       Result                                           Time (s) CPU time (s)
-========== ================================================ ======== ============
-lint       passed, Verilator and slang, both builds         808      98
-elab       passed, both builds                              40       3
-formal     passed, scheduler and packer proofs              1,117    163
-test       82 passed, 0 failed, 2 known failing             2,761    3,857
-mutants    43 rows, 34 killed, 7 proved, 2 waived           3,158    1,755
-coverage   passed, 381 of 389 cover points                  3        3
-whole run  passed                                           3,161    5,883
-========== ================================================ ======== ============
+========== ================================================ ============ ============
+Step       Result                                           Two cores    Eight cores
+========== ================================================ ============ ============
+lint       passed, Verilator and slang, both builds         808 / 98     189 / 64
+elab       passed, both builds                              40 / 3       3 / 2
+formal     passed, scheduler and packer proofs              1,117 / 163  225 / 90
+test       82 and then 100 passed, 0 failed, 2 known        2,761 /      829 / 3,791
+           failing                                          3,857
+mutants    43 and then 49 rows, all killed, proved or       3,158 /      596 / 1,682
+           waived                                           1,755
+coverage   passed, 381 of 389 and then 402 of 410 points    3 / 3        4 / 4
+whole run  passed                                           3,161 /      833 / 5,633
+                                                            5,883
+========== ================================================ ============ ============
+
+Each step's cell gives its time and its CPU time in seconds.
 
 Rate-distortion sets
 --------------------
