@@ -11,12 +11,13 @@ Transform skip
 --------------
 
 - Transform skip is built in both builds and its tests pass, but it is not
-  signed off. Whole-build synthesis (``make synth-small``,
-  ``make synth-large-parts``), the layouts and routed-netlist proofs of the
-  parts whose RTL changed (``make pnr``, ``make pnr-equiv``) and
-  ``make gls`` on a new small-build netlist have not been run. Alone, the
-  changed units meet 2.78 ns by the layout estimate (``make synth-unit``),
-  with 2 ps to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
+  signed off. The large build's synthesis (``make synth-large-parts``) and
+  the layouts and routed-netlist proofs of the parts whose RTL changed
+  (``make pnr``, ``make pnr-equiv``) have not been run. The small build meets
+  2.78 ns with 48 ps to spare (``make synth-small``, commit ``8a7da70``) and
+  its netlist passes ``make gls`` and ``make gls-reset``. Alone, the changed
+  units meet 2.78 ns by the layout estimate (``make synth-unit``), with 2 ps
+  to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
 - In a TCQ frame a transform-skip block that follows a trellis block waits
   behind it in the trellis's four-entry output queue. Tiles that alternate
   the two kinds run at 1.64 coefficients a cycle of tile time against 1.80

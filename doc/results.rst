@@ -300,7 +300,7 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 37 ps (1,016,297 cells)   9487f57
+small build                     0 ps or more 48 ps (1,079,128 cells)   8a7da70
 (``make synth-small``)
 large build, worst part         0 ps or more 23 ps, the top            9487f57
 top, large build                0 ps or more 23 ps (345,627 cells)     9487f57
@@ -324,9 +324,11 @@ top, large build, lane models   0 ps or more 53 ps (345,731 cells)     9487f57
 ``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
 =============================== ============ ========================= =======
 
-The two builds were synthesized from the RTL of commit ``9487f57``, before
-transform skip and the shorter block loop of the small-block change, and have
-not been synthesized since. The figures of units alone name the commit that
+The small build was synthesized from the RTL of commit ``8a7da70``, which
+holds transform skip and the shorter block loop of the small-block change, in
+408 s of CPU time and 7.2 GB. The large build's parts were synthesized from
+the RTL of commit ``9487f57``, before both changes, and have not been
+synthesized since. The figures of units alone name the commit that
 recorded them, and those of commit ``fa41937`` hold both changes. In
 ``scp_sdh`` the worst path runs from ``meta_ready_i`` to ``item_ready_o``, a
 port-to-port path that the two changes did not touch. The trellis's parts alone were
@@ -532,17 +534,16 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` at commit
-``9487f57`` (1,016,297 cells, 37 ps to spare by the layout estimate, 903 s of
-CPU time and 5.0 GB). The test plan (Netlist checks) describes the runs, which
-used the testbench of the same commit on a machine shared with the layouts,
-so their times are long.
+``8a7da70`` (1,079,128 cells, 48 ps to spare by the layout estimate). The test
+plan (Netlist checks) describes the runs, which used the testbench of the same
+commit.
 
 ============================================ ======= ============== ======= ========
 Target                                       Result  Cycles         Time    Memory
 ============================================ ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)              passed  19,697         416 s   2.5 GB
-``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,313        1,884 s 2.4 GB
-``make gls-reset``                           passed  524 checked    73 s    1.4 GB
+``make gls`` (``smoke`` seed 1)              passed  19,608         30 s    2.7 GB
+``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,236        291 s   2.9 GB
+``make gls-reset``                           passed  524 checked    3 s     1.6 GB
 ============================================ ======= ============== ======= ========
 
 Both tests took as many cycles on the netlist as on the RTL of the same
