@@ -15,7 +15,9 @@ Transform skip
   the layouts and routed-netlist proofs of the parts whose RTL changed
   (``make pnr``, ``make pnr-equiv``) have not been run. The small build meets
   2.78 ns with 48 ps to spare (``make synth-small``, commit ``8a7da70``) and
-  its netlist passes ``make gls`` and ``make gls-reset``. Alone, the changed
+  its netlist passes ``make gls`` and ``make gls-reset``, but no
+  transform-skip test has run to its end on the netlist (``ts_dec_frames``
+  matched the model in 8 of 12 frames before its 600 s budget ran out). Alone, the changed
   units meet 2.78 ns by the layout estimate (``make synth-unit``), with 2 ps
   to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
 - In a TCQ frame a transform-skip block that follows a trellis block waits

@@ -546,7 +546,10 @@ Target                                       Result  Cycles         Time    Memo
 ``make gls-reset``                           passed  524 checked    3 s     1.6 GB
 ============================================ ======= ============== ======= ========
 
-Both tests took as many cycles on the netlist as on the RTL of the same
+``ts_dec_frames`` seed 1 was also started on the netlist with a budget of
+600 s (``make gls GLS_TEST=ts_dec_frames GLS_BUDGET=600``). It was stopped at
+the budget after 8 of its 12 decode frames had matched the model, so it is
+not a pass. Both tests in the table took as many cycles on the netlist as on the RTL of the same
 commit.
 
 Coverage
