@@ -560,19 +560,38 @@ Retirement lag and rate shadow
 ------------------------------
 
 Three encoder decisions for block ``k`` use the state at the retirement of block
-``k - 4``: the trellis rates, the rate controller's QP and the cap check. For
-``k < 4`` that state is the tile's start (bit position 0, initial contexts). The
-result therefore depends only on the input, never on lane timing.
+``j = k - d(k)``: the trellis rates, the rate controller's QP and the cap check.
+For ``j < 0`` that state is the tile's start (bit position 0, initial contexts).
+The lag ``d(k)`` depends only on the stored coefficient counts ``N`` of the
+tile's blocks:
+
+- ``d*(k)`` is the smallest ``d`` from 4 to 8 for which blocks ``k - d + 1`` to
+  ``k`` hold at least 128 stored coefficients, ``N(k - d + 1) + ... + N(k) >=
+  128``, where a block position below 0 counts 128; it is 8 when no ``d`` gives
+  128;
+- ``d(k) = max(d*(k), d(k - 1) - 1)``, with ``d(-1) = 4``.
+
+The result therefore depends only on the input, never on lane timing. ``j``
+never moves back and moves on by at most two blocks from one block to the
+next. A tile whose blocks all hold 32 or more coefficients has ``d(k) = 4``
+throughout. Runs of 4x4 blocks reach ``d = 8``, so that the blocks in flight
+between a retirement and the blocks that use it hold 128 coefficients. The rule
+belongs to the encoder alone: the stream syntax and the decoder do not depend
+on it, and a stream coded under another lag decodes the same. Streams coded
+under the earlier fixed lag of four blocks differ from the ones coded now only
+in tiles with four consecutive blocks of fewer than 128 coefficients in all,
+and both decode.
 
 Cap check and tail escape
 -------------------------
 
-Let ``C = 8 (cap - 4)`` be the tile's bit capacity and ``P(k-4)`` the bit position
-at the retirement of block ``k - 4``. Before coding block ``k`` the encoder checks
+Let ``C = 8 (cap - 4)`` be the tile's bit capacity and ``P(j)`` the bit position
+at the retirement of block ``j = k - d(k)``, 0 for ``j < 0``. Before coding block
+``k`` the encoder checks
 
 ::
 
-  P(k-4) + W(k-3) + W(k-2) + W(k-1) + W(k) + 32 + 8 (K - 1 - k) <= C
+  P(j) + W(j+1) + ... + W(k) + 32 + 8 (K - 1 - k) <= C
 
 with terms of blocks below 0 left out. When it fails, block ``k`` starts the tail
 escape. The setup budget check guarantees that block 0 can always escape.
@@ -581,24 +600,24 @@ Rate control
 ------------
 
 The QP of a block is the previous block's QP, changed only at blocks with
-``row_start`` set, and then by one step at most. At such a block ``k >= 4``, with
-``D`` the stored coefficients of blocks 0 to ``k - 4``, ``Ctile`` those of the
-tile, ``R`` the reserve and ``T = C - 32 - R``:
+``row_start`` set, and then by one step at most. At such a block ``k`` with
+``j = k - d(k) >= 0``, with ``D`` the stored coefficients of blocks 0 to ``j``,
+``Ctile`` those of the tile, ``R`` the reserve and ``T = C - 32 - R``:
 
-- when ``P(k-4) * Ctile > T * D``, the QP rises by one;
-- when ``P(k-4) * Ctile * 8 < T * D * 7``, the QP falls by one;
-- when ``P(k-4) > T``, or when ``P(k-4) * Ctile * 8 > T * (D * 9 + Ctile)`` and
-  the QP rose at none of blocks ``k - 3`` to ``k - 1`` (the high-water mark),
-  the QP rises by one at every block from block 4 on, not only at row starts.
+- when ``P(j) * Ctile > T * D``, the QP rises by one;
+- when ``P(j) * Ctile * 8 < T * D * 7``, the QP falls by one;
+- when ``P(j) > T``, or when ``P(j) * Ctile * 8 > T * (D * 9 + Ctile)`` and
+  the QP rose at none of blocks ``j + 1`` to ``k - 1`` (the high-water mark),
+  the QP rises by one at every block with ``j >= 0``, not only at row starts.
 
-The reserve ``R`` is four times the largest ``W`` of blocks ``k - 7`` to ``k - 4``,
-leaving out blocks below 0. These are the four bounds that the cap check of
-block ``k - 4`` added to ``P(k-8)``, so the target follows the blocks in flight
-and not the largest block of the whole tile. Every input of the decision is
-known when block ``k - 4`` retires. ``R`` is below ``2^26``, and ``T`` can be
-negative. The reserve is no guarantee. A tile that runs at its target when
-larger blocks enter the window can still fail the cap check, and the cap check
-alone keeps a tile inside its slot.
+The reserve ``R`` is four times the largest ``W`` of blocks ``j - 3`` to ``j``,
+leaving out blocks below 0. With the lag of four blocks these are the bounds
+that the cap check of block ``j`` added to ``P(j - 4)``, so the target follows
+the blocks in flight and not the largest block of the whole tile. Every input of
+the decision is known when block ``j`` retires. ``R`` is below ``2^26``, and
+``T`` can be negative. The reserve is no guarantee. A tile that runs at its
+target when larger blocks enter the window can still fail the cap check, and the
+cap check alone keeps a tile inside its slot.
 
 A block's QP moves one step at most, and a rise takes precedence over a fall.
 ``Ctile`` is the directory's coefficient count of the tile. A rise of any
@@ -611,8 +630,8 @@ the target, and at the target itself once the tile has used it up. A tile that
 follows its trajectory never meets the mark. The eighth of the target keeps the
 first blocks of a tile, which cost more than the average because their contexts
 start from the table, from meeting it. Below the target the mark raises the QP
-at most once in four blocks, because a rise shows in ``P`` only when its block
-retires four blocks later. A tile past its target rises at every block. The
+at most once in ``d(k)`` blocks, because a rise shows in ``P`` only when its
+block retires, ``d`` blocks later. A tile past its target rises at every block. The
 products are exact integers.
 
 The QP stays within 0 to 63.
@@ -688,7 +707,7 @@ and the model's header. With ``p = (512 pq + 256) / 32768`` and
 ``cost0[pq] = floor(0.5 - 24 log2(1 - pt))``.
 
 The table is flatter and lower than the code length itself (``32 log2``). The
-shadow is up to four blocks old and the contexts keep adapting inside the
+shadow is four to eight blocks old and the contexts keep adapting inside the
 block, so the code length overstates the rarer bin value and the share of
 context-coded bins against bypass bins. Against the plain code length, this
 table lowered the average cost excess over the floating-point reference from
@@ -860,7 +879,8 @@ Rate shadow
 
 Contexts 0 to 59, 128 to 223 and 256 to 307 have a shadow entry. For block
 ``k``, ``pq(ctx) = ((p0 + p1) >> 1) >> 9`` of the context's estimates after the
-last bin of block ``k - 4``, and of its initial table entry for ``k < 4``. Blocks
+last bin of block ``j = k - d(k)`` (Retirement lag and rate shadow), and of its
+initial table entry for ``j < 0``. Blocks
 are numbered from 0 in the tile, and every block counts, whether or not it has
 a residual. The trellis never reads the live contexts.
 

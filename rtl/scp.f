@@ -34,6 +34,7 @@ rtl/enc/scp_bin_report.sv
 rtl/enc/scp_bin_ts.sv
 rtl/enc/scp_bin_ts_tmpl.sv
 rtl/enc/scp_ctx.sv
+rtl/enc/scp_lag.sv
 rtl/enc/scp_rc.sv
 rtl/enc/scp_sdh.sv
 rtl/enc/scp_tcq_cost_pkg.sv

@@ -123,7 +123,27 @@ static uint8_t raw_header(const scp_block *blk) {
   return (uint8_t)((5 * (blk->lw - 2) + (blk->lh - 2)) | (blk->comp << 5) | (blk->row_start << 7));
 }
 
-/* QP of block k from the QP of block k - 1 and the state at the retirement of block k - 4 */
+/*
+ * Retirement lag: the smallest d from 4 to 8 whose blocks k - d + 1 to k hold 128 stored
+ * coefficients or more, a position below 0 counting 128, or 8; and never below d(k - 1) - 1
+ */
+int scp_retire_lag(const scp_block *blocks, int k, int prev_lag) {
+  int64_t sum = 0;
+  int fit = SCP_LAG_MAX;
+  int d;
+
+  for (d = 1; d <= SCP_LAG_MAX; d++) {
+    int i = k - d + 1;
+    sum += i >= 0 ? blocks[i].stored : SCP_LAG_COEFS;
+    if (d >= SCP_LAG_MIN && sum >= SCP_LAG_COEFS) {
+      fit = d;
+      break;
+    }
+  }
+  return fit > prev_lag - 1 ? fit : prev_lag - 1;
+}
+
+/* QP of block k from the QP of block k - 1 and the state at the retirement of block j = k - d(k) */
 int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
                   int64_t coef_count) {
   int up = 0;
@@ -146,7 +166,7 @@ int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t targe
     }
   }
 
-  /* Rise past the target, and above the high-water mark unless one of the last three blocks rose */
+  /* Rise past the target, and above the high-water mark unless one of blocks j + 1 to k - 1 rose */
   if (bits > target || (!recent && spent * 8 > mark)) up = 1;
   if (up && qp < 63) return qp + 1;
   if (!up && down && qp > 0) return qp - 1;
@@ -187,7 +207,8 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   int good = 0;
   int qp = frame->init_qp;
   scp_rng qp_rng;
-  scp_context (*shadow)[SCP_TABLE_ENTRIES] = calloc(4, sizeof(*shadow));
+  scp_context (*shadow)[SCP_TABLE_ENTRIES] = calloc(SCP_LAG_MAX, sizeof(*shadow));
+  int lag = SCP_LAG_MIN;
   int k;
 
   if (!shadow) abort();
@@ -243,34 +264,45 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
   syn.ts_on = frame->ts_on;
-  for (k = 0; k < 4; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
+  for (k = 0; k < SCP_LAG_MAX; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
   enc.stats = scp_ctx_stats;
   enc.trace_base = syn.ctx;
   tile->first_qp = frame->init_qp;
   tile->final_qp = frame->init_qp;
 
   for (k = 0; k < good; k++) {
-    int64_t before = k >= 4 ? (int64_t)tile->blocks_data[k - 4].bitpos : 0;
+    int64_t before;
     int64_t need;
+    int back;
     int j;
     blk = &tile->blocks_data[k];
 
-    /* Step the QP from the bits at block k - 4 */
-    if (scp_opt_rate_control && k >= 4) {
+    /*
+     * Block k uses the state at the retirement of block back = k - d(k), or the tile's start
+     * when back is below 0. The slot of back in the shadow ring still holds the start for
+     * back < 0, because d(k) <= 8 blocks have been coded since.
+     */
+    lag = scp_retire_lag(tile->blocks_data, k, lag);
+    blk->lag = lag;
+    back = k - lag;
+    before = back >= 0 ? (int64_t)tile->blocks_data[back].bitpos : 0;
+
+    /* Step the QP from the bits at block back */
+    if (scp_opt_rate_control && back >= 0) {
       int64_t done = 0;
       int64_t reserve = 0;
       int recent = 0;
-      for (j = 0; j <= k - 4; j++) done += tile->blocks_data[j].stored;
+      for (j = 0; j <= back; j++) done += tile->blocks_data[j].stored;
 
-      /* Hold back four times the largest bound that the cap check of block k - 4 summed */
-      for (j = k - 7; j <= k - 4; j++) {
+      /* Hold back four times the largest bound of blocks back - 3 to back */
+      for (j = back - 3; j <= back; j++) {
         if (j >= 0 && 4 * (int64_t)tile->blocks_data[j].wbound > reserve) {
           reserve = 4 * (int64_t)tile->blocks_data[j].wbound;
         }
       }
 
       /* A rise is a QP above the block before, whatever its cause, so a decision held at 63 is none */
-      for (j = k - 3; j < k; j++) {
+      for (j = back + 1; j < k; j++) {
         if (tile->blocks_data[j].qp > tile->blocks_data[j - 1].qp) recent = 1;
       }
       qp = scp_rate_step(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - reserve, done,
@@ -280,11 +312,11 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     if (frame->qp_seed) qp = (int)(scp_rng_next(&qp_rng) % 64);
     blk->qp = qp;
 
-    /* Record the shadow of block k - 4 that the trellis reads */
+    /* Record the shadow at the retirement of block back that the trellis reads */
     if (qparams->quant == QUANT_TCQ) {
       uint8_t pq[SCP_TABLE_ENTRIES];
       int i;
-      scp_shadow_pq(shadow[k & 3], pq);
+      scp_shadow_pq(shadow[back & (SCP_LAG_MAX - 1)], pq);
       for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
         if (scp_shadow_entry(i) >= 0) blk->shadow[scp_shadow_entry(i)] = pq[i];
       }
@@ -292,16 +324,16 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
 
     /* Quantize, transform-skip blocks uniformly in every mode */
     if (qparams->quant == QUANT_TCQ && !blk->ts) {
-      scp_trellis_block(qparams, blk, shadow[k & 3], scp_opt_exact_trellis, NULL);
+      scp_trellis_block(qparams, blk, shadow[back & (SCP_LAG_MAX - 1)], scp_opt_exact_trellis, NULL);
     } else {
       scp_quantize(qparams, blk);
     }
     if (!blk->cbf) blk->ts = 0;
     blk->wbound = scp_wbound(blk);
 
-    /* Check the cap */
+    /* Check the cap over the bounds of blocks back + 1 to k */
     need = before + ESCAPE_BITS + RAW_HEADER_BITS * (int64_t)(count - 1 - k);
-    for (j = k - 3; j <= k; j++) {
+    for (j = back + 1; j <= k; j++) {
       if (j >= 0) need += tile->blocks_data[j].wbound;
     }
     if (scp_opt_cap_check && need > capacity) {
@@ -321,7 +353,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     count_block_start(blk, &enc);
     scp_encode_block(&syn, &enc, blk);
     count_block_end(blk, &enc);
-    memcpy(shadow[k & 3], syn.ctx, sizeof(syn.ctx));
+    memcpy(shadow[k & (SCP_LAG_MAX - 1)], syn.ctx, sizeof(syn.ctx));
     tile->final_qp = blk->qp;
     tile->ts_blocks += (uint32_t)blk->ts;
   }

@@ -200,6 +200,12 @@ int scp_dec_term(scp_decoder *dec);
 /* Byte position after the stop bit, for raw headers */
 uint64_t scp_dec_byte_after_stop(const scp_decoder *dec);
 
+/* Retirement lag, in blocks, and the stored coefficients it spans (coding specification,
+   Retirement lag and rate shadow) */
+#define SCP_LAG_MIN 4
+#define SCP_LAG_MAX 8
+#define SCP_LAG_COEFS 128
+
 /* Blocks */
 typedef struct {
   int lw;
@@ -214,6 +220,7 @@ typedef struct {
   int cbf;
   int ts;
   int last_scan;
+  int lag;
   uint32_t wbound;
   uint64_t bitpos;
   int ctx_bins;
@@ -240,6 +247,9 @@ void scp_quantize(const scp_qparams *qp, scp_block *blk);
 /* Levels before sign hiding, with their rounding residuals */
 void scp_quantize_residuals(const scp_qparams *qp, scp_block *blk, int *residual);
 uint32_t scp_wbound(const scp_block *blk);
+
+/* Retirement lag d(k) of block k of a tile, from the stored counts of blocks 0 to k and d(k - 1) */
+int scp_retire_lag(const scp_block *blocks, int k, int prev_lag);
 void scp_dequantize(const scp_qparams *qp, scp_block *blk);
 int scp_hiding_holds(const int32_t *group_levels);
 
@@ -254,7 +264,7 @@ typedef struct {
 } scp_trellis_stats;
 
 /*
- * Levels of a TCQ block from the rate shadow (the contexts after block k - 4).
+ * Levels of a TCQ block from the rate shadow (the contexts after block k - d(k)).
  * exact selects the floating-point reference, which reads the full estimates;
  * the integer trellis reads only their quantized probabilities. stats may be
  * NULL.

@@ -38,7 +38,14 @@ package scp_pkg;
   // The quantizer's group map holds twice the pool, see scp_tcq_ingest
   localparam int unsigned MAP_ADDR_W = POOL_ADDR_W + 1;
   localparam int unsigned POOL_BLOCKS = 4;
-  localparam int unsigned RETIRE_LAG = 4;
+  // Retirement lag of block k: its decisions use the state at the retirement of block k - d(k),
+  // with d(k) from LAG_MIN to LAG_MAX by the window of LAG_COEFS stored coefficients (scp_lag)
+  localparam int unsigned LAG_MIN = 4;
+  localparam int unsigned LAG_MAX = 8;
+  localparam int unsigned LAG_W = 4;
+  localparam int unsigned LAG_SLOT_W = 3;
+  localparam int unsigned LAG_COEFS = 128;
+  localparam int unsigned RETIRE_LAG = LAG_MIN;
   localparam int unsigned WBOUND_W = 24;
 
   // Stream and memory formats (byte offsets and sizes)
