@@ -510,9 +510,34 @@ For the cap check every block carries a bound ``W`` on its coded bits:
 
 ``G = L + 1`` is the number of groups coded, ``P = S_last + 1``, ``rem0`` the block's
 budget and ``bitlen(a)`` the number of bits of ``a``. A block with ``cbf = 0`` has
-``W = 264``. A transform-skip block takes ``G = N / 16``, ``P = N`` and the sum over
-all of its positions, so its bound is ``7 (32 + N / 16 + rem0) + 40`` plus the sum
-of ``byp(|q|)`` over its ``N`` positions.
+``W = 264``.
+
+A transform-skip block has no last position, and its bound counts bins only
+where they can be coded:
+
+::
+
+  W = 7 (32 + N / 16 + min(rem0, sum over coded positions of ctx(|q|))) + 40
+      + sum over coded positions of byp(|q|)
+  ctx(0) = 1;  ctx(1) = 3;  ctx(a) = 5 + min(3, (a - 2) >> 1) for a >= 2
+
+The coded positions are the 16 positions of every group that holds a nonzero
+level. Every coded-group flag counts, coded or inferred, and ``ts_flag`` is one
+of the 32 header bins. ``ctx(a)`` is the number of context-coded bins that a
+level ``a`` takes in passes 1 and 2 (``sig``, then ``sign``, ``gt1`` and
+``par``, then ``gt3`` to ``gt9``). Every one of them counts against the
+budget, so a block codes at most ``rem0`` of them. ``byp(a)`` covers the bypass
+bins of a position in either pass: the pass-3 remainder, or ``|q|`` and its sign
+once the budget has run out, in the middle of a group too. A group with flag 0
+codes nothing but its flag. A context-coded bin takes at most 7 bits because
+``rLPS`` is at least 4.
+
+A 32x32 transform-skip block with one level of 1 is bounded by 942 bits. The
+earlier bound, over all ``N`` positions with ``min(rem0, 4 N) = rem0``, gave it
+19,408. The bound belongs to the encoder: the stream syntax and the decoder do
+not depend on it, and streams decode as before. A stream coded under the
+earlier bound differs from one coded now only where the cap check or the rate
+control's reserve came out differently.
 
 Dequantizer
 -----------

@@ -15,6 +15,7 @@ int scp_opt_rate_control = 1;
 int scp_opt_cap_check = 1;
 int scp_opt_max_print = 8;
 int scp_opt_verbose = 0;
+int scp_opt_ts_bound_all = 0;
 int scp_opt_exact_trellis = 0;
 int scp_opt_trellis_lambda = 256;
 scp_frame scp_last;
@@ -71,6 +72,9 @@ void scp_model_set_option(int option, int value) {
       break;
     case SCP_OPT_VERBOSE:
       scp_opt_verbose = value;
+      break;
+    case SCP_OPT_TS_BOUND_ALL:
+      scp_opt_ts_bound_all = value;
       break;
     default:
       break;

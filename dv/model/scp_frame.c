@@ -329,7 +329,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       scp_quantize(qparams, blk);
     }
     if (!blk->cbf) blk->ts = 0;
-    blk->wbound = scp_wbound(blk);
+    blk->wbound = scp_opt_ts_bound_all ? scp_wbound_all_groups(blk) : scp_wbound(blk);
 
     /* Check the cap over the bounds of blocks back + 1 to k */
     need = before + ESCAPE_BITS + RAW_HEADER_BITS * (int64_t)(count - 1 - k);

@@ -247,6 +247,8 @@ void scp_quantize(const scp_qparams *qp, scp_block *blk);
 /* Levels before sign hiding, with their rounding residuals */
 void scp_quantize_residuals(const scp_qparams *qp, scp_block *blk, int *residual);
 uint32_t scp_wbound(const scp_block *blk);
+/* The transform-skip bound over all groups and positions, for checks against the bound */
+uint32_t scp_wbound_all_groups(const scp_block *blk);
 
 /* Retirement lag d(k) of block k of a tile, from the stored counts of blocks 0 to k and d(k - 1) */
 int scp_retire_lag(const scp_block *blocks, int k, int prev_lag);
@@ -424,6 +426,8 @@ extern int scp_opt_rate_control;
 extern int scp_opt_cap_check;
 extern int scp_opt_max_print;
 extern int scp_opt_verbose;
+/* Transform-skip bounds over all groups and positions, to show what the earlier bound refused */
+extern int scp_opt_ts_bound_all;
 /* Encode TCQ blocks with the floating-point reference, for the rate-distortion measurement */
 extern int scp_opt_exact_trellis;
 /* Both trellises' lambda in 1/256 of the specification's, for design attempts in the rate-distortion measurement */

@@ -142,7 +142,8 @@ enum scp_case {
   SCP_CASE_DEQ_CLIP = 10, /* bit depth 16, QP 63, weight 255, dequantizer clip */
   SCP_CASE_TS_64 = 11,    /* transform skip on, a flagged block with a 64 dimension in tile 0 */
   SCP_CASE_TS_OFF = 12,   /* transform skip off, a flagged block in tile 0 */
-  SCP_CASE_TS_FULL = 13   /* bit depth 15, overlay edges between 32767 and -32768 in every block */
+  SCP_CASE_TS_FULL = 13,  /* bit depth 15, overlay edges between 32767 and -32768 in every block */
+  SCP_CASE_TITLE_CARD = 14 /* sparse transform-skip title card, budget of one bit a sample */
 };
 
 enum scp_corrupt {
@@ -374,7 +375,8 @@ enum scp_option {
   SCP_OPT_RATE_CONTROL = 0, /* 1 (default) applies the rate controller */
   SCP_OPT_CAP_CHECK = 1,    /* 1 (default) applies the cap check and escape */
   SCP_OPT_MAX_PRINT = 2,    /* differences printed a check, default 8 */
-  SCP_OPT_VERBOSE = 3       /* 1 prints every tile result of a check */
+  SCP_OPT_VERBOSE = 3,      /* 1 prints every tile result of a check */
+  SCP_OPT_TS_BOUND_ALL = 4  /* 1 bounds transform-skip blocks over all groups, as coded before */
 };
 void scp_model_set_option(int option, int value);
 

@@ -204,31 +204,72 @@ void scp_quantize(const scp_qparams *qp, scp_block *blk) {
 
 /* Block bit bound */
 
+static uint32_t bypass_bound(int32_t level) {
+  uint32_t magnitude = (uint32_t)(level < 0 ? -level : level);
+  return magnitude ? (uint32_t)(12 + 2 * bit_length(magnitude)) : 6;
+}
+
+/* Context-coded bins of a transform-skip position: sig, sign, gt1, par, then gt3 to gt9 */
+static int ts_context_bins(int32_t level) {
+  int magnitude = level < 0 ? -level : level;
+  if (magnitude < 2) return 1 + 2 * magnitude;
+  return 5 + ((magnitude - 2) >> 1 < 3 ? (magnitude - 2) >> 1 : 3);
+}
+
+/* Bound of a transform-skip block: every group flag, and bins only in coded groups */
+static uint32_t ts_wbound(const scp_block *blk) {
+  int rem0 = (7 * blk->stored) >> 2;
+  int groups = blk->stored >> 4;
+  int context_bins = 0;
+  uint32_t bypass = 0;
+  int g;
+  int n;
+
+  for (g = 0; g < groups; g++) {
+    int32_t level[16];
+    int coded = 0;
+    for (n = 0; n < 16; n++) {
+      scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
+      level[n] = blk->level[(p.y << blk->lws) + p.x];
+      coded |= level[n] != 0;
+    }
+    if (!coded) continue;
+    for (n = 0; n < 16; n++) {
+      context_bins += ts_context_bins(level[n]);
+      bypass += bypass_bound(level[n]);
+    }
+  }
+  if (context_bins > rem0) context_bins = rem0;
+  return (uint32_t)(7 * (32 + groups + context_bins) + 40) + bypass;
+}
+
 uint32_t scp_wbound(const scp_block *blk) {
   int rem0 = (7 * blk->stored) >> 2;
   int positions;
-  int groups;
   int context_bins;
   uint32_t bound;
   int s;
 
   if (!blk->cbf) return 264;
+  if (blk->ts) return ts_wbound(blk);
   positions = blk->last_scan + 1;
-  groups = (blk->last_scan >> 4) + 1;
-
-  /* A transform-skip block codes every group and position, whatever its last position */
-  if (blk->ts) {
-    positions = blk->stored;
-    groups = blk->stored >> 4;
-  }
   context_bins = 4 * positions < rem0 ? 4 * positions : rem0;
-  bound = (uint32_t)(7 * (32 + groups + context_bins) + 40);
+  bound = (uint32_t)(7 * (32 + (blk->last_scan >> 4) + 1 + context_bins) + 40);
   for (s = 0; s < positions; s++) {
     scp_pos p = scp_scan_pos(blk->lws, blk->lhs, s);
-    int32_t level = blk->level[(p.y << blk->lws) + p.x];
-    uint32_t magnitude = (uint32_t)(level < 0 ? -level : level);
-    bound += magnitude ? (uint32_t)(12 + 2 * bit_length(magnitude)) : 6;
+    bound += bypass_bound(blk->level[(p.y << blk->lws) + p.x]);
   }
+  return bound;
+}
+
+/* Bound of a transform-skip block over every group and position, as coded before the bound
+   over coded groups */
+uint32_t scp_wbound_all_groups(const scp_block *blk) {
+  int s;
+  uint32_t bound;
+  if (!blk->cbf || !blk->ts) return scp_wbound(blk);
+  bound = (uint32_t)(7 * (32 + (blk->stored >> 4) + ((7 * blk->stored) >> 2)) + 40);
+  for (s = 0; s < blk->stored; s++) bound += bypass_bound(blk->level[s]);
   return bound;
 }
 

@@ -1593,6 +1593,18 @@ static void test_ts_hand_worked(void) {
   EXPECT(scp_model_ts_wbound(2, 2, in) == 7 * 61 + 40 + 14 + 16 + 20 + 13 * 6, "ts bound %d",
          scp_model_ts_wbound(2, 2, in));
   EXPECT(scp_model_ts_wbound(6, 2, in) == -1, "ts bound of a 64 dimension");
+
+  /* 8x8 with one level of 1: four group flags, and 3 + 15 bins and byp of one coded group */
+  memset(in, 0, sizeof(in));
+  in[63] = -1;
+  EXPECT(scp_model_ts_wbound(3, 3, in) == 7 * (32 + 4 + 18) + 40 + 14 + 15 * 6, "sparse ts bound %d",
+         scp_model_ts_wbound(3, 3, in));
+
+  /* 32x32 with one level: the bound over all groups was 19,408 bits */
+  memset(in, 0, sizeof(in));
+  in[500] = 1;
+  EXPECT(scp_model_ts_wbound(5, 5, in) == 7 * (32 + 64 + 18) + 40 + 14 + 15 * 6, "32x32 ts bound %d",
+         scp_model_ts_wbound(5, 5, in));
 }
 
 /* The lane session on a TCQ overlay tile, transform-skip blocks by their input flag */
@@ -1778,8 +1790,137 @@ static void test_ts_blocks(void) {
   EXPECT(bypass_blocks > 0 && limit_levels > 0, "bypass pass or level limits not reached");
 }
 
+/* Levels of a synthetic overlay block: empty, a few samples, text strokes or full-scale samples */
+static void overlay_levels(scp_block *blk, int style, int32_t peak) {
+  int ws = 1 << blk->lws;
+  int hs = 1 << blk->lhs;
+  int i;
+
+  memset(blk->level, 0, sizeof(blk->level));
+  if (style == 1) {
+    int count = 1 + (int)draw(3);
+    for (i = 0; i < count; i++) blk->level[draw((uint32_t)blk->stored)] = draw(2) ? peak : -peak;
+  } else if (style == 2) {
+    int strokes = 1 + (int)draw(4);
+    for (i = 0; i < strokes; i++) {
+      int vertical = (int)draw(2);
+      int at = (int)draw((uint32_t)(vertical ? ws : hs));
+      int thick = 1 + (int)draw(3);
+      int from = (int)draw((uint32_t)(vertical ? hs : ws));
+      int to = from + 1 + (int)draw((uint32_t)(vertical ? hs : ws));
+      int32_t value = draw(2) ? peak : -peak;
+      int a;
+      int b;
+      for (a = at; a < at + thick && a < (vertical ? ws : hs); a++) {
+        for (b = from; b < to && b < (vertical ? hs : ws); b++) {
+          int x = vertical ? a : b;
+          int y = vertical ? b : a;
+          blk->level[y * ws + x] = value;
+          /* Soften one side of the stroke as an anti-aliased edge */
+          if (a == at && a > 0 && draw(2)) blk->level[y * ws + x - (vertical ? 1 : ws)] = value / 2;
+        }
+      }
+    }
+  } else if (style == 3) {
+    for (i = 0; i < blk->stored; i++) {
+      uint32_t r = draw(8);
+      int32_t magnitude = r == 0 ? 32767 : r == 1 ? 0 : (int32_t)draw(32768);
+      blk->level[i] = draw(2) ? -magnitude : magnitude;
+      if (r == 0 && draw(2)) blk->level[i] = -32768;
+    }
+  }
+}
+
+/* Bits of every transform-skip block of synthetic overlay tiles against its bound W, with
+   hostile tables whose every bin that disagrees with the table costs close to 7 bits */
+static void test_ts_bound(void) {
+  static const int shapes[][2] = {{5, 5}, {5, 5}, {4, 4}, {3, 3}, {2, 2}, {5, 3}, {2, 5}, {4, 2}};
+  long blocks = 0;
+  long saturated = 0;
+  long violations = 0;
+  double worst = 0.0;
+  double bits_all = 0.0;
+  double bound_all = 0.0;
+  double earlier_all = 0.0;
+  int tile;
+
+  printf("transform-skip bound against coded bits, synthetic overlay tiles and 15-bit blocks\n");
+  for (tile = 0; tile < 1200; tile++) {
+    int count = 8 + (int)draw(24);
+    scp_block *blk = calloc(1, sizeof(scp_block));
+    scp_syntax *syn = calloc(1, sizeof(scp_syntax));
+    uint32_t table[SCP_TABLE_ENTRIES];
+    int32_t peak;
+    scp_encoder enc;
+    int k;
+    int i;
+
+    /* Default, random and hostile tables */
+    for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
+      uint32_t hostile = (draw(2) ? 0x7FFFu : 0u) | 15u << 16 | 15u << 20;
+      table[i] = tile % 3 == 0 ? scp_tables[0][i]
+                 : tile % 3 == 1 ? (1 + draw(32766)) | draw(16) << 16 | draw(16) << 20
+                                 : hostile;
+    }
+    scp_ctx_init(syn->ctx, table);
+    syn->chroma = (int)draw(4);
+    syn->ts_on = 1;
+    syn->prev_qp = 4;
+    peak = tile % 4 == 0 ? 32767 : tile % 4 == 1 ? 1 + (int32_t)draw(255) : 1 + (int32_t)draw(32767);
+
+    memset(&enc, 0, sizeof(enc));
+    scp_bitbuf_init(&enc.out);
+    scp_enc_start(&enc);
+    for (k = 0; k < count; k++) {
+      const int *shape = shapes[draw(8)];
+      uint32_t r = draw(16);
+      int style = r < 8 ? 0 : r < 11 ? 1 : r < 15 ? 2 : 3;
+      uint64_t start = enc.bitpos;
+      uint64_t bits;
+
+      memset(blk, 0, sizeof(*blk));
+      scp_block_shape(blk, shape[0], shape[1]);
+      blk->comp = syn->chroma ? (int)draw(3) : 0;
+      blk->row_start = k == 0;
+      blk->qp = 4 + (int)draw(2);
+      overlay_levels(blk, style, peak);
+      blk->last_scan = scp_last_scan(blk);
+      blk->cbf = blk->last_scan >= 0;
+      blk->ts = blk->cbf;
+      blk->wbound = scp_wbound(blk);
+      scp_encode_block(syn, &enc, blk);
+      bits = enc.bitpos - start;
+      if (!blk->ts) continue;
+
+      blocks++;
+      saturated += blk->ctx_bins + 4 > (7 * blk->stored) >> 2;
+      violations += bits > blk->wbound;
+      EXPECT(bits <= blk->wbound, "tile %d block %d (%dx%d, style %d) used %llu bits, bound %u", tile, k,
+             1 << blk->lw, 1 << blk->lh, style, (unsigned long long)bits, blk->wbound);
+      EXPECT(blk->wbound <= scp_wbound_all_groups(blk), "bound %u above the bound over all groups %u",
+             blk->wbound, scp_wbound_all_groups(blk));
+      if ((double)bits / blk->wbound > worst) worst = (double)bits / blk->wbound;
+      bits_all += (double)bits;
+      bound_all += blk->wbound;
+      earlier_all += scp_wbound_all_groups(blk);
+    }
+    scp_enc_term(&enc, 1);
+    scp_enc_flush(&enc);
+    EXPECT(!enc.range_fault, "encoder range fault, tile %d", tile);
+    scp_bitbuf_free(&enc.out);
+    free(blk);
+    free(syn);
+  }
+  printf("  %ld transform-skip blocks (%ld at the budget), %ld above the bound, largest bits/W %.3f\n",
+         blocks, saturated, violations, worst);
+  printf("  coded bits %.0f, bound over coded groups %.0f, bound over all groups %.0f\n", bits_all, bound_all,
+         earlier_all);
+  EXPECT(blocks > 10000 && saturated > 100, "too few blocks or none at the budget");
+}
+
 /* Encode, decode and compare an overlay frame, block by block */
 static long ts_shapes[4][4];
+static double ts_worst_ratio;
 
 static int ts_round_trip(const int p[SCP_PARAM_SLOTS], long *ts_blocks, long *bins) {
   int desc[16];
@@ -1874,6 +2015,7 @@ static int ts_round_trip(const int p[SCP_PARAM_SLOTS], long *ts_blocks, long *bi
       EXPECT(!x->ts || x->cbf, "ts block with cbf 0");
       EXPECT(bits <= x->wbound, "tile %d block %d used %llu bits, bound %u", t, k,
              (unsigned long long)bits, x->wbound);
+      if (x->ts && (double)bits / x->wbound > ts_worst_ratio) ts_worst_ratio = (double)bits / x->wbound;
       EXPECT(x->bins == y->bins && x->coded_ctx_bins == y->coded_ctx_bins &&
                  x->coded_bypass_bins == y->coded_bypass_bins &&
                  x->bins == x->coded_ctx_bins + x->coded_bypass_bins + 1,
@@ -1952,7 +2094,8 @@ static void test_ts_frames(void) {
   for (x = 0; x < 4; x++) {
     for (y = 0; y < 4; y++) missing += !ts_shapes[x][y];
   }
-  printf("  %ld transform-skip blocks, %d of 16 shapes missing, %ld bins\n", ts_blocks, missing, bins);
+  printf("  %ld transform-skip blocks, %d of 16 shapes missing, %ld bins, largest bits/W %.3f\n", ts_blocks,
+         missing, bins, ts_worst_ratio);
   EXPECT(missing == 0, "%d transform-skip shapes never coded", missing);
   EXPECT(ts_shapes[3][0] && ts_shapes[0][3], "32x4 or 4x32 missing");
 
@@ -1995,6 +2138,33 @@ static void test_ts_frames(void) {
     EXPECT(ts_blocks - before == 4 * 12, "%ld full-scale ts blocks", ts_blocks - before);
     scp_model_set_option(SCP_OPT_RATE_CONTROL, 1);
   }
+  printf("  largest bits/W of a transform-skip block so far %.3f\n", ts_worst_ratio);
+
+  printf("title cards, against the bound over all groups\n");
+  for (round = 0; round < 24; round++) {
+    int desc[16];
+    long long escaped;
+    long long earlier;
+    base_params(p, 43000 + round);
+    p[SCP_P_CASE] = SCP_CASE_TITLE_CARD;
+    p[SCP_P_QUANT] = round % 3;
+    p[SCP_P_CHROMA] = round % 4;
+    p[SCP_P_TILE_COLS] = 2;
+    p[SCP_P_TILE_ROWS] = 1;
+    p[SCP_P_BLOCKS] = 64;
+    p[SCP_P_ROW_EVERY] = 8;
+    EXPECT(ts_round_trip(p, &ts_blocks, &bins), "title card round trip, seed %d", p[SCP_P_SEED]);
+    scp_model_make_encode(p, desc);
+    scp_model_expect(desc, 0);
+    escaped = scp_model_result(SCP_R_ESCAPED);
+    scp_model_set_option(SCP_OPT_TS_BOUND_ALL, 1);
+    scp_model_expect(desc, 0);
+    earlier = scp_model_result(SCP_R_ESCAPED);
+    scp_model_set_option(SCP_OPT_TS_BOUND_ALL, 0);
+    EXPECT(escaped == 0 && earlier > 0, "title card seed %d: %lld blocks escaped, %lld with the earlier bound",
+           p[SCP_P_SEED], escaped, earlier);
+  }
+  printf("  largest bits/W of a transform-skip block so far %.3f\n", ts_worst_ratio);
 
   printf("dense transform-skip frames\n");
   for (round = 0; round < 4; round++) {
@@ -2225,6 +2395,7 @@ int main(int argc, char **argv) {
   test_ts_hand_worked();
   test_ts_blocks();
   test_ts_lane();
+  test_ts_bound();
   test_ts_frames();
   test_ts_setup();
   test_ts_corruption();

@@ -21,6 +21,7 @@ typedef struct {
   uint64_t scaling_base;
   uint64_t record_base;
   uint64_t coef_bytes;
+  uint64_t largest_coefs;
   int tiles;
 } frame_plan;
 
@@ -88,6 +89,13 @@ static void plan_case(frame_plan *plan) {
       p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
       p[SCP_P_TS_SHARE] = 100;
       p[SCP_P_TS_CONTENT] = SCP_TS_CONTENT_EDGE;
+      break;
+    case SCP_CASE_TITLE_CARD:
+      /* Lossless 10-bit overlay, so that a level equals its sample */
+      p[SCP_P_TS] = 1;
+      p[SCP_P_BIT_DEPTH] = 10;
+      p[SCP_P_QP] = 4;
+      p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
       break;
     case SCP_CASE_TS_64:
     case SCP_CASE_TS_OFF:
@@ -360,6 +368,68 @@ static void draw_overlay_coefs(const int *p, scp_rng *rng, scp_block *blk) {
   }
 }
 
+/*
+ * Title card: 32x32 blocks of flat background, most with a zero residual, some with a stray
+ * sample or two and some crossed by a rule one sample wide, and a line of text in every
+ * eight blocks, a run of three or four 16x16 and 8x8 blocks. A glyph row is a band of stems
+ * one or two samples wide, with a softened edge and bars at its top or bottom.
+ */
+static void draw_title_shape(scp_rng *rng, int k, int *text_left, int *lw, int *lh, int *text) {
+  if (k % 8 == 2) *text_left = 3 + (int)(scp_rng_next(rng) % 2);
+  *text = *text_left > 0;
+  if (*text) {
+    (*text_left)--;
+    *lw = *lh = scp_rng_next(rng) % 100 < 55 ? 4 : 3;
+  } else {
+    *lw = *lh = 5;
+  }
+}
+
+static void draw_title_samples(scp_rng *rng, int text, scp_block *blk) {
+  int ws = 1 << blk->lws;
+  int hs = 1 << blk->lhs;
+  int32_t ink = 64 + (int32_t)(scp_rng_next(rng) % 300);
+  uint32_t kind = scp_rng_next(rng) % 100;
+  int i;
+
+  memset(blk->coef, 0, sizeof(blk->coef));
+  if (!text && kind < 15) {
+    int stray = 1 + (int)(scp_rng_next(rng) % 2);
+    for (i = 0; i < stray; i++) {
+      int32_t level = 1 + (int32_t)(scp_rng_next(rng) % 8);
+      blk->coef[scp_rng_next(rng) % (uint32_t)blk->stored] = (int16_t)(scp_rng_next(rng) & 1 ? -level : level);
+    }
+  } else if (!text && kind < 30) {
+    int vertical = (int)(scp_rng_next(rng) & 1);
+    int at = (int)(scp_rng_next(rng) % 32);
+    int from = (int)(scp_rng_next(rng) % 24);
+    int to = from + 8 + (int)(scp_rng_next(rng) % (uint32_t)(25 - from));
+    for (i = from; i < to && i < 32; i++) blk->coef[vertical ? i * ws + at : at * ws + i] = (int16_t)ink;
+  } else if (text) {
+    int top = (int)(scp_rng_next(rng) % (uint32_t)(hs / 2));
+    int bottom = top + hs / 4 + (int)(scp_rng_next(rng) % (uint32_t)(hs / 4 + 1));
+    int x = (int)(scp_rng_next(rng) % 3);
+    if (bottom > hs) bottom = hs;
+
+    /* Stems, then a bar at the top or bottom of the glyph row */
+    while (x < ws) {
+      int width = 1 + (int)(scp_rng_next(rng) % 2);
+      int y;
+      for (y = top; y < bottom; y++) {
+        int dx;
+        for (dx = 0; dx < width && x + dx < ws; dx++) blk->coef[y * ws + x + dx] = (int16_t)ink;
+        if (x + width < ws) blk->coef[y * ws + x + width] = (int16_t)(ink / 2);
+      }
+      if (scp_rng_next(rng) & 1) {
+        int row = scp_rng_next(rng) & 1 ? top : bottom - 1;
+        int end = x + 3 + (int)(scp_rng_next(rng) % 4);
+        for (i = x; i < end && i < ws; i++) blk->coef[row * ws + i] = (int16_t)ink;
+      }
+      x += width + 3 + (int)(scp_rng_next(rng) % 5);
+    }
+  }
+}
+
 static uint32_t worst_bits(const scp_block *blk) {
   int rem0 = (7 * blk->stored) >> 2;
   int groups = blk->stored >> 4;
@@ -418,6 +488,7 @@ static uint64_t write_frame(frame_plan *plan) {
     int k;
     int run_left;
     int run_large;
+    int text_left = 0;
 
     if (steer) {
       scp_bitbuf_free(&steer->enc.out);
@@ -440,11 +511,15 @@ static uint64_t write_frame(frame_plan *plan) {
       int lw;
       int lh;
       int ts = 0;
+      int text = 0;
       int flagged = (p[SCP_P_CASE] == SCP_CASE_TS_64 || p[SCP_P_CASE] == SCP_CASE_TS_OFF) && t == 0 &&
                     k == p[SCP_P_BLOCKS] / 2;
 
       memset(blk, 0, sizeof(*blk));
-      if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
+      if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
+        draw_title_shape(&rng, k, &text_left, &lw, &lh, &text);
+        ts = 1;
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
         draw_run_shape(&rng, &run_left, &run_large, &lw, &lh);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
         draw_overlay_shape(p, &rng, &lw, &lh, &ts);
@@ -464,7 +539,9 @@ static uint64_t write_frame(frame_plan *plan) {
       scp_block_shape(blk, lw, lh);
       blk->comp = p[SCP_P_CHROMA] == 0 ? 0 : (int[]){0, 0, 1, 2}[k & 3];
       blk->row_start = k == 0 || (p[SCP_P_ROW_EVERY] > 0 && k % p[SCP_P_ROW_EVERY] == 0);
-      if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
+      if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
+        draw_title_samples(&rng, text, blk);
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
         draw_ts_dense_samples(p, &rng, blk);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
         if (ts) {
@@ -505,6 +582,7 @@ static uint64_t write_frame(frame_plan *plan) {
     scp_put_le(entry + 12, coefs, 4);
     scp_mem_put(plan->coef_base + 16 * (uint64_t)t, entry, 16);
     if ((bits + 7) / 8 + 8 > generous) generous = (bits + 7) / 8 + 8;
+    if (coefs > plan->largest_coefs) plan->largest_coefs = coefs;
   }
   plan->coef_bytes = data;
   if (steer) scp_bitbuf_free(&steer->enc.out);
@@ -577,6 +655,9 @@ static int build_input(const int params[SCP_PARAM_SLOTS], frame_plan *plan, uint
   generous = write_frame(plan);
   if (plan->p[SCP_P_BUDGET]) {
     *budget = (uint32_t)plan->p[SCP_P_BUDGET];
+  } else if (plan->p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
+    /* One bit a sample of the largest tile */
+    *budget = budget_for_cap((plan->largest_coefs / 8 + 31) & ~31ull, plan->tiles);
   } else if (plan->p[SCP_P_CASE] == SCP_CASE_ESCAPE) {
     uint64_t largest = largest_tile(plan, generous);
     uint64_t floor = (uint64_t)plan->p[SCP_P_BLOCKS] + 8;
