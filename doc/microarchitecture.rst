@@ -295,18 +295,23 @@ Field                Transform-skip block
 ``last_x``,          ``Ws - 1`` and ``Hs - 1``, the end of the scan, which is
 ``last_y``           not coded
 ``cg_flags[g]``      set exactly when group ``g`` holds a nonzero level
-``wbound``           ``7 (32 + G + rem0) + 40`` plus ``byp(|q|)`` over all ``N``
-                     positions, with ``rem0 = (7 N) >> 2``
+``wbound``           the transform-skip bound of the coding specification, over
+                     the coded groups
 ==================== ===========================================================
 
 A transform-skip block with ``cbf`` 0 carries the other fields of any block
 with ``cbf`` 0. It writes no pool word, its last-position fields are 0 and its
 bound is 264.
 
-The bound comes from the rule that ``scp_sdh`` applies to every block. With
-the last group ``G - 1`` and ``last_n`` 15 the position count is ``N``, and
-``min(rem0, 4 N)`` is ``rem0``, so the general rule gives the transform-skip
-bound with no case of its own.
+``scp_sdh`` bounds every block. For a transform-skip block, stage e takes
+``7 (32 + G) + 40`` with no context bins, and stage f adds each pool word of a
+coded group into two accumulators: ``byp(|q|)`` of its 16 positions into the
+bypass sum, and 7 times the group's ``ctx(|q|)`` into a context sum held at
+``7 rem0 = 49 N / 4``. A word of an uncoded group adds nothing. The metadata
+takes the three sums when the block item leaves stage f. Both accumulators
+are enabled by the pool write and not by ``advance``, and the group's counts
+are formed from the stage f register, so the new logic stays off the path from
+``meta_ready_i`` to ``item_ready_o``.
 
 Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~

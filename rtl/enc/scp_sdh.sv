@@ -382,6 +382,10 @@ module scp_sdh
     positions = {e_body_q.meta.last_group, e_body_q.meta.last_n} + 11'd1;
     budget = 11'((14'(e_body_q.meta.hdr.stored) * 14'd7) >> 2);
     limit = (13'({positions, 2'b00}) < 13'(budget)) ? 13'({positions, 2'b00}) : 13'(budget);
+    // Transform-skip blocks add their context bins group by group after stage f
+    if (e_body_q.meta.hdr.ts) begin
+      limit = '0;
+    end
     coded = 13'd32 + 13'(e_body_q.meta.last_group) + 13'd1 + limit;
     fixed_bits = FixedW'(coded) * FixedW'(7) + FixedW'(40);
   end
@@ -417,6 +421,7 @@ module scp_sdh
   logic        [  POOL_ADDR_W:0] credit_q;
   logic        [POOL_ADDR_W-1:0] wr_ptr_q;
   logic        [   WBOUND_W-1:0] bypass_acc_q;
+  logic        [     FixedW-1:0] ts_bits_acc_q;
   logic                          meta_valid_q;
   block_meta_t                   meta_q;
   logic                          meta_free;
@@ -443,6 +448,40 @@ module scp_sdh
     end
   end
 
+  // Bound the context bins of a transform-skip group, none when it is not coded
+  logic              group_coded;
+  logic [       7:0] group_bins;
+  logic [FixedW-1:0] ts_budget_bits;
+  logic [FixedW-1:0] ts_sum;
+
+  always_comb begin
+    group_coded = |f_body_q.levels;
+    group_bins  = '0;
+    for (int n = 0; n < 16; n++) begin
+      logic [15:0] level;
+      logic [15:0] size;
+      level = f_body_q.levels[n*LEVEL_W+:LEVEL_W];
+      size  = level[15] ? 16'(-level) : level;
+      if (size == '0) begin
+        group_bins += 8'd1;
+      end else if (size == 16'd1) begin
+        group_bins += 8'd3;
+      end else if (size < 16'd4) begin
+        group_bins += 8'd5;
+      end else if (size < 16'd6) begin
+        group_bins += 8'd6;
+      end else if (size < 16'd8) begin
+        group_bins += 8'd7;
+      end else begin
+        group_bins += 8'd8;
+      end
+    end
+  end
+
+  // Limit the block's context bins to its budget, 49 N / 4 bits
+  assign ts_budget_bits = FixedW'((16'(f_body_q.meta.hdr.stored) * 16'd49) >> 2);
+  assign ts_sum = ts_bits_acc_q + FixedW'({group_bins, 3'b000} - 11'(group_bins));
+
   // Send the block's metadata after its last group write
   block_meta_t meta_next;
 
@@ -454,7 +493,7 @@ module scp_sdh
     end else if (!f_body_q.meta.cbf) begin
       meta_next.wbound = WBOUND_W'(264);
     end else begin
-      meta_next.wbound = WBOUND_W'(f_fixed_q) + bypass_acc_q;
+      meta_next.wbound = WBOUND_W'(f_fixed_q) + bypass_acc_q + WBOUND_W'(ts_bits_acc_q);
     end
     if (f_body_q.meta.no_block || !f_body_q.meta.cbf) begin
       meta_next.base = wr_ptr_q;
@@ -463,19 +502,24 @@ module scp_sdh
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_acc_q <= '0;
-      meta_valid_q <= 1'b0;
-      meta_q       <= '0;
+      bypass_acc_q  <= '0;
+      ts_bits_acc_q <= '0;
+      meta_valid_q  <= 1'b0;
+      meta_q        <= '0;
     end else begin
       if (meta_ready_i) begin
         meta_valid_q <= 1'b0;
       end
       if (f_block && meta_free) begin
-        meta_valid_q <= 1'b1;
-        meta_q       <= meta_next;
-        bypass_acc_q <= '0;
-      end else if (pool_wr_valid_o) begin
+        meta_valid_q  <= 1'b1;
+        meta_q        <= meta_next;
+        bypass_acc_q  <= '0;
+        ts_bits_acc_q <= '0;
+      end else if (pool_wr_valid_o && !f_body_q.meta.hdr.ts) begin
         bypass_acc_q <= bypass_acc_q + WBOUND_W'(f_sum_q);
+      end else if (pool_wr_valid_o && group_coded) begin
+        bypass_acc_q  <= bypass_acc_q + WBOUND_W'(f_sum_q);
+        ts_bits_acc_q <= (ts_sum > ts_budget_bits) ? ts_budget_bits : ts_sum;
       end
     end
   end
@@ -503,6 +547,12 @@ module scp_sdh
   `SCP_ASSERT(
       ts_bound_span,
       f_block && f_body_q.meta.cbf && f_body_q.meta.hdr.ts |-> f_body_q.meta.last_n == 4'd15 && 32'(f_body_q.meta.last_group) + 1 == 32'(f_body_q.meta.hdr.stored >> 4))
+  `SCP_ASSERT(ts_bound_coded,
+              f_block && f_body_q.meta.cbf && f_body_q.meta.hdr.ts |-> ts_bits_acc_q != '0)
+  `SCP_ASSERT(ts_bound_budget, ts_bits_acc_q <= FixedW'(12544))
+  `SCP_COVER(ts_bound_at_budget,
+             pool_wr_valid_o && f_body_q.meta.hdr.ts && group_coded && ts_sum > ts_budget_bits)
+  `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !group_coded)
   `SCP_COVER(
       ts_group_passed,
       advance && a_valid_q && a_body_q.meta.hdr.ts && (cfg_i.quant == QUANT_SDH) && (|nonzero) && (last - first > 4'd3) && (parity != level_neg[first]))

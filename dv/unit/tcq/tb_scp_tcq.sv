@@ -229,6 +229,32 @@ module tb_scp_tcq;
     return length;
   endfunction
 
+  // Bound of a transform-skip block: every group flag, and the context_bins of coded groups only
+  function automatic int ts_bound(int q[32][32], int stored, int groups, int group_x[64],
+                                  int group_y[64]);
+    int context_bins = 0;
+    int bound = 0;
+    for (int g = 0; g < groups; g++) begin
+      bit coded = 1'b0;
+      for (int yi = 0; yi < 4; yi++) begin
+        for (int xi = 0; xi < 4; xi++) begin
+          if (q[4*group_y[g]+yi][4*group_x[g]+xi] != 0) coded = 1'b1;
+        end
+      end
+      if (!coded) continue;
+      for (int yi = 0; yi < 4; yi++) begin
+        for (int xi = 0; xi < 4; xi++) begin
+          int value = q[4*group_y[g]+yi][4*group_x[g]+xi];
+          int size = (value < 0) ? -value : value;
+          context_bins += (size == 0) ? 1 : (size == 1) ? 3 : 5 + (((size - 2) >> 1 < 3) ? (size - 2) >> 1 : 3);
+          bound += (size == 0) ? 6 : 12 + 2 * bit_length(size);
+        end
+      end
+    end
+    if (context_bins > (7 * stored) >> 2) context_bins = (7 * stored) >> 2;
+    return bound + 7 * (32 + groups + context_bins) + 40;
+  endfunction
+
   // Expected metadata and group words of one block
   function automatic expect_t reference(block_t blk, int qp, int depth, bit hiding,
                                         bit last_of_tile);
@@ -407,6 +433,9 @@ module tb_scp_tcq;
       int limited = (budget < 4 * positions) ? budget : 4 * positions;
       w_bound += 7 * (32 + last_s / 16 + 1 + limited) + 40;
     end
+
+    // A transform-skip block counts context_bins only in its coded groups
+    if (blk.ts) w_bound = ts_bound(q, stored, last_s / 16 + 1, group_x, group_y);
     result.meta.cbf = 1'b1;
     result.meta.last_group = GROUP_IDX_W'(last_s / 16);
     result.meta.last_n = 4'(last_s % 16);

@@ -287,25 +287,40 @@ module tb_scp_tcq_trellis;
     if (blk.ts) begin
       int bound = scp_model_ts_wbound(blk.lw, blk.lh, levels);
       result.meta.wbound = WBOUND_W'(bound);
-      if (bound != ts_bound(ws * hs, levels)) begin
+      if (bound != ts_bound(blk, ws, levels)) begin
         $error("model bound %0d of a transform-skip block, worked out %0d", bound,
-               ts_bound(ws * hs, levels));
+               ts_bound(blk, ws, levels));
         failures++;
       end
     end
     return result;
   endfunction
 
-  // Bit bound of a transform-skip block: every group and position, and the whole budget
-  function automatic int ts_bound(int stored, int levels[1024]);
-    int bound = 7 * (32 + stored / 16 + ((7 * stored) >> 2)) + 40;
-    for (int i = 0; i < stored; i++) begin
-      int size = (levels[i] < 0) ? -levels[i] : levels[i];
-      int length = 0;
-      while (size >> length != 0) length++;
-      bound += (size == 0) ? 6 : 12 + 2 * length;
+  // Bit bound of a transform-skip block: every group flag, and the context_bins of coded groups only
+  function automatic int ts_bound(block_t blk, int ws, int levels[1024]);
+    int stored = stored_w(blk) * stored_h(blk);
+    int context_bins = 0;
+    int bound = 0;
+    for (int g = 0; g < stored / 16; g++) begin
+      int size[16];
+      bit coded = 1'b0;
+      for (int n = 0; n < 16; n++) begin
+        int x;
+        int y;
+        scan_pos(blk, 16 * g + n, x, y);
+        size[n] = (levels[y*ws+x] < 0) ? -levels[y*ws+x] : levels[y*ws+x];
+        if (size[n] != 0) coded = 1'b1;
+      end
+      if (!coded) continue;
+      foreach (size[n]) begin
+        int length = 0;
+        while (size[n] >> length != 0) length++;
+        context_bins += (size[n] == 0) ? 1 : (size[n] == 1) ? 3 : 5 + (((size[n] - 2) >> 1 < 3) ? (size[n] - 2) >> 1 : 3);
+        bound += (size[n] == 0) ? 6 : 12 + 2 * length;
+      end
     end
-    return bound;
+    if (context_bins > (7 * stored) >> 2) context_bins = (7 * stored) >> 2;
+    return bound + 7 * (32 + stored / 16 + context_bins) + 40;
   endfunction
 
   // Uniform quantizer of a transform-skip sample: w = 16, gamma 0, shift 26 + p, QP floor 4
