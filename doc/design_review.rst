@@ -308,3 +308,40 @@ builds.
        frame without the enable, and flagged blocks with a dimension of 64,
        end tile 0 after the last good block with the bad header status and no
        escaped block, while tile 1 codes all its blocks)
+
+Lossless-mode review
+--------------------
+
+The lossless part of the plan was reviewed in the same way. Finding 18 concerns
+transform skip, which lossless makes universal, and its fix applies to every
+transform-skip block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 7 30 30 17
+
+   * - #
+     - Finding
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 18
+     - The transform-skip bit bound reserves about 78 kbit a tile whatever the
+       content
+     - high
+     - A 1080p title card, lossless, 32x32 blocks and a cap of 64,480 bits.
+       One 32x32 block with a single nonzero sample bounds to 19,408 bits, so
+       after the first text block the four bounds in flight exceed the cap and
+       the tile escapes.
+     - The bound counts every coded-group flag, but context-coded and bypass
+       bins only for the positions of coded groups, the context-coded ones
+       limited by the budget. The block above bounds to 942 bits.
+     - ``ts_title_card`` (the failing case: sparse title-card tiles at about
+       half a bit a sample with a cap of one bit a sample escape in the model
+       under the bound over all groups, and code every block on the design
+       under the new bound), the model self-test (coded bits of every
+       transform-skip block of synthetic overlay tiles, full-scale bit-depth-15
+       blocks and overlay frames within the bound), ``ts_enc_frames``,
+       ``ts_depth15``, ``tcq`` and ``tcq_trellis`` (the bound of every
+       transform-skip block against the reference)

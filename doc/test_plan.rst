@@ -95,6 +95,8 @@ version 2, flagged bad headers and   ``ts_dec_version``
 decode setup checks
 Transform-skip template across       ``ts_left_neighbour``
 groups
+Transform-skip bit bound over coded  ``ts_title_card``
+groups on a sparse title card
 Malformed transform-skip substreams  ``ts_dec_corrupt``
 Table reload and reset with overlay  ``ts_busy_bank``, ``ts_reset_mid``
 frames
@@ -202,6 +204,15 @@ Test                    Stimulus and check
                         inside a block must stop tile 1 of three with the decode
                         error and write exactly the blocks before it. The model's
                         byte flips and truncations of overlay streams follow.
+``ts_title_card``       Two frames of the model's title card (design review,
+                        finding 18): two tiles of 64 blocks, 32x32 blocks of zero
+                        residual, stray samples and rules, and lines of text in
+                        16x16 and 8x8 blocks, at 10 bits and QP 4. The content of
+                        every tile must come to 0.25 to 0.75 bits a sample with the
+                        cap at one bit a sample, the model must escape under the
+                        bound over all groups and not under the bound now, and
+                        every transform-skip block must code within its bound.
+                        The frames are then encoded and decoded on the design.
 ======================= ============================================================
 
 ``ts_throughput`` runs the model's dense transform-skip frame (one tile a lane,

@@ -121,6 +121,7 @@ package scp_tb_pkg;
   localparam int CASE_TS_64 = 11;
   localparam int CASE_TS_OFF = 12;
   localparam int CASE_TS_FULL = 13;
+  localparam int CASE_TITLE_CARD = 14;
 
   localparam int CORRUPT_NONE = 0;
   localparam int CORRUPT_FLIP = 1;
@@ -154,6 +155,7 @@ package scp_tb_pkg;
   localparam int OPT_RATE_CONTROL = 0;
   localparam int OPT_CAP_CHECK = 1;
   localparam int OPT_MAX_PRINT = 2;
+  localparam int OPT_TS_BOUND_ALL = 4;
 
   // Model tile result slots
   localparam int T_STATUS = 0;

@@ -1740,3 +1740,98 @@
                      cycles[1] - cycles[0], added));
     end
   endtask
+
+  // Title card
+
+  // Content bits of every tile against its samples, with neither rate control nor cap check
+  function void ts_title_rate(desc_t desc);
+    real rate;
+    scp_model_set_option(OPT_RATE_CONTROL, 0);
+    scp_model_set_option(OPT_CAP_CHECK, 0);
+    void'(scp_model_expect(desc, 0));
+    for (int t = 0; t < int'(scp_model_result(R_TILES)); t++) begin
+      rate = 8.0 * real'(scp_model_tile_result(t, T_BYTES)) / real'(scp_model_tile_result(t, T_COEFS));
+      $display("[tb] tile %0d: %0d samples, content at %.3f bits a sample", t,
+               scp_model_tile_result(t, T_COEFS), rate);
+      if (rate < 0.25 || rate > 0.75) fail($sformatf("tile %0d content is not about half a bit a sample", t));
+    end
+    scp_model_set_option(OPT_RATE_CONTROL, 1);
+    scp_model_set_option(OPT_CAP_CHECK, 1);
+  endfunction
+
+  // Bits of every coded transform-skip block of the model's last frame against its bound, and
+  // the shapes seen
+  function void ts_title_bounds(desc_t desc, ref int small_blocks, ref int large_blocks);
+    int info[8];
+    longint previous;
+    longint bits;
+    real worst;
+    int over;
+    worst = 0.0;
+    over = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      previous = 0;
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0 && info[B_ESCAPED] == 0; b++) begin
+        bits = longint'(info[B_BITPOS]) - previous;
+        previous = longint'(info[B_BITPOS]);
+        if (scp_model_block_ts(t, b) == 0) continue;
+        if (info[B_LW] == 5 && info[B_LH] == 5) large_blocks++;
+        else small_blocks++;
+        if (real'(bits) / real'(info[B_WBOUND]) > worst) worst = real'(bits) / real'(info[B_WBOUND]);
+        if (bits > longint'(info[B_WBOUND])) begin
+          over++;
+          fail($sformatf("tile %0d block %0d codes %0d bits, above its bound %0d", t, b, bits,
+                         info[B_WBOUND]));
+        end
+      end
+    end
+    $display("[tb] %0d transform-skip blocks of 32x32 and %0d smaller, largest bits/W %.3f, %0d above W",
+             large_blocks, small_blocks, worst, over);
+  endfunction
+
+  // 1080p-like overlay tiles: 32x32 blocks of zero residual, stray samples and rules, and lines
+  // of text in 16x16 and 8x8 blocks, at about half a bit a sample with a cap of one bit a
+  // sample. No tile may escape, while the bound over all groups makes the model escape.
+  task test_ts_title_card();
+    params_t params;
+    desc_t desc;
+    int small_blocks;
+    int large_blocks;
+    longint unsigned escaped;
+    ts_start();
+    for (int frame = 0; frame < 2; frame++) begin
+      base_params(params);
+      params[P_CASE] = CASE_TITLE_CARD;
+      params[P_QUANT] = rng.below(3);
+      params[P_CHROMA] = rng.below(4);
+      params[P_BANK] = rng.below(2);
+      params[P_TILE_COLS] = 2;
+      params[P_TILE_ROWS] = 1;
+      params[P_BLOCKS] = 64;
+      params[P_ROW_EVERY] = 8;
+      make_frame(params, 1'b0, desc);
+      ts_title_rate(desc);
+      $display("[tb] title card %0d: %s, chroma %0d, cap %0d bytes a tile", frame,
+               ts_quant_name(params[P_QUANT]), params[P_CHROMA], scp_model_result(R_CAP));
+
+      // The bound over all groups escapes on this frame
+      scp_model_set_option(OPT_TS_BOUND_ALL, 1);
+      void'(scp_model_expect(desc, 0));
+      escaped = longint'(scp_model_result(R_ESCAPED));
+      scp_model_set_option(OPT_TS_BOUND_ALL, 0);
+      $display("[tb] with the bound over all groups, %0d blocks escape", escaped);
+      if (escaped == 0) fail("the bound over all groups lets every block of the frame through");
+
+      // The bound over coded groups does not
+      void'(scp_model_expect(desc, 0));
+      if (scp_model_result(R_ESCAPED) != 0) begin
+        fail($sformatf("%0d blocks escape with the bound over coded groups", scp_model_result(R_ESCAPED)));
+      end
+      small_blocks = 0;
+      large_blocks = 0;
+      ts_title_bounds(desc, small_blocks, large_blocks);
+      if (small_blocks == 0 || large_blocks == 0) fail("the frame lacks 32x32 or smaller transform-skip blocks");
+
+      ts_round_trip(desc);
+    end
+  endtask
