@@ -18,7 +18,7 @@ Transform skip
   its netlist passes ``make gls`` and ``make gls-reset``, but no
   transform-skip test has run to its end on the netlist (``ts_dec_frames``
   matched the model in 8 of 12 frames before its 600 s budget ran out). Alone, the changed
-  units meet 2.78 ns by the layout estimate (``make synth-unit``), with 2 ps
+  units meet 2.78 ns by the layout estimate (``make synth-unit``), with 70 ps
   to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
 - In a TCQ frame a transform-skip block that follows a trellis block waits
   behind it in the trellis's four-entry output queue. Tiles that alternate
@@ -34,6 +34,13 @@ Transform skip
 - No test reaches the tail escape of a tile that holds transform-skip blocks,
   because the transform-skip tests give every tile a budget of 8 bytes a
   sample, so that no tile escapes.
+- The transform-skip bound over coded groups still counts 7 bits for every
+  context-coded bin, so a text block bounds to 4 to 8 times its coded bits.
+  On the title cards of ``ts_title_card`` no tile escapes, but the rate
+  controller's reserve of four bounds can take most of the target after a line
+  of text, and the QP then rises above 4 in tiles that use less than half their
+  cap (up to QP 11 over the 40 tiles of 20 model frames), so the text is no
+  longer lossless.
 - A legal stream can code ``ts_flag = 1`` on a block whose coded levels are
   all zero (every ``sig`` of its groups 0), which the encoder never writes.
   The decoder writes such a block with flags bit 1 clear, as the interface

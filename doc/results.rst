@@ -316,7 +316,7 @@ top, large build, lane models   0 ps or more 53 ps (345,731 cells)     9487f57
 ``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (31,925 cells)       8523074
 ``scp_tcq_trellis`` alone       0 ps or more 40 ps (152,931 cells)     a142b78
 ``scp_tcq`` alone               0 ps or more 44 ps (211,694 cells)     fa41937
-``scp_sdh`` alone               0 ps or more 2 ps (14,180 cells)       fa41937
+``scp_sdh`` alone               0 ps or more 70 ps (15,166 cells)      d1521a8
 ``scp_bin`` alone               0 ps or more 11 ps (22,350 cells)      fa41937
 ``scp_bacd`` alone              0 ps or more 25 ps (24,728 cells)      fa41937
 ``scp_deq`` alone               0 ps or more 123 ps (14,197 cells)     fa41937
