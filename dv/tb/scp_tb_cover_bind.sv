@@ -58,6 +58,28 @@ bind scp_enc_lane scp_tb_cover_enc u_cover_enc (
     .meta_i      (meta)
 );
 
+bind scp_bin scp_tb_cover_ts u_cover_ts (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .pool_wr_valid_i(pool_wr_valid_i),
+    .pool_wr_i      (pool_wr_i),
+    .meta_valid_i   (meta_valid_i),
+    .meta_ready_i   (meta_ready_o),
+    .meta_i         (meta_i),
+    .block_start_i  (block_start),
+    .block_escaped_i(block_escaped)
+);
+
+bind scp_dma_block_parse scp_tb_cover_parse u_cover_parse (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .chroma_i    (chroma_i),
+    .ts_en_i     (ts_en_i),
+    .bad_header_i(stop_o && kind == RD_ITEM_BADHDR),
+    .header_i    (block_hdr_raw_t'(word_i))
+);
+
 bind scp_bin_cap scp_tb_cover_cap #(
     .NEED_W (NeedW),
     .COUNT_W(CountW)
@@ -81,6 +103,9 @@ bind scp_dec_lane scp_tb_cover_dec u_cover_dec (
     .block_hdr_en_i(deq_hdr_en),
     .block_i(deq_hdr),
     .block_drop_i(deq_drop),
+    .level_en_i(deq_lvl_en),
+    .level_i(deq_lvl),
+    .block_commit_i(deq_commit),
     .header_error_i(u_bacd.error_a),
     .field_error_i(u_bacd.field_error),
     .residual_error_i(u_bacd.walk_error),

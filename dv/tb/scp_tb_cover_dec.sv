@@ -11,6 +11,9 @@ module scp_tb_cover_dec
     input logic       block_hdr_en_i,
     input dec_block_t block_i,
     input logic       block_drop_i,
+    input logic [1:0] level_en_i,
+    input dec_level_t [1:0] level_i,
+    input logic       block_commit_i,
     input logic       header_error_i,
     input logic       field_error_i,
     input logic       residual_error_i,
@@ -42,6 +45,7 @@ module scp_tb_cover_dec
     reconstruction: coverpoint cfg_i.quant {
       bins uniform = {QUANT_UNIFORM, QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
+    transform_skip: coverpoint block_i.hdr.ts {bins transform = {0}; bins transform_skip = {1};}
   endgroup
 
   decode_block_cg decode_blocks = new;
@@ -49,6 +53,41 @@ module scp_tb_cover_dec
   always @(posedge clk_i) begin
     if (rst_ni && block_valid_i && block_ready_i && block_hdr_en_i) decode_blocks.sample();
   end
+
+  // Follow a coded transform-skip block to its commit
+  logic beat;
+  logic ts_open_q;
+  logic ts_nonzero_q;
+  logic ts_open;
+  logic ts_nonzero;
+
+  assign beat = block_valid_i && block_ready_i;
+
+  always_comb begin
+    ts_open = ts_open_q;
+    ts_nonzero = ts_nonzero_q;
+    if (beat && block_hdr_en_i) begin
+      ts_open = block_i.hdr.ts && !block_i.zero;
+      ts_nonzero = 1'b0;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (beat && level_en_i[i] && level_i[i].level != '0) ts_nonzero = 1'b1;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_open_q <= 1'b0;
+      ts_nonzero_q <= 1'b0;
+    end else if (beat) begin
+      ts_open_q <= ts_open && !block_commit_i && !block_drop_i;
+      ts_nonzero_q <= ts_nonzero;
+    end
+  end
+
+  decode_ts_block_all_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      beat && block_commit_i && ts_open && !ts_nonzero);
 
   // Kinds of decode error
   decode_error_in_header :

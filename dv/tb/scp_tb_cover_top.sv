@@ -82,6 +82,7 @@ module scp_tb_cover_top
       bins one = {1}; bins several = {[2 : 63]}; bins all64 = {64};
     }
     bank: coverpoint frame_cfg_i.bank {bins bank0 = {0}; bins bank1 = {1};}
+    transform_skip: coverpoint frame_cfg_i.ts_en {bins off = {0}; bins on = {1};}
     quantizer_chroma: cross quantizer, chroma;
     quantizer_depth: cross quantizer, bit_depth;
   endgroup
@@ -105,6 +106,7 @@ module scp_tb_cover_top
       bins uniform = {QUANT_UNIFORM}; bins sign_hiding = {QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
     scaling: coverpoint lane_cfg_i.scaling_en {bins flat = {0}; bins lists = {1};}
+    transform_skip: coverpoint lane_cfg_i.ts_en {bins version1 = {0}; bins version2 = {1};}
   endgroup
 
   // Frame status at completion
