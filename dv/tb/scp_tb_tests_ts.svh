@@ -1740,3 +1740,143 @@
                      cycles[1] - cycles[0], added));
     end
   endtask
+
+  // Tail escape among transform-skip blocks
+
+  localparam int unsigned TS_ESCAPE_ATTEMPTS = 8;
+  localparam int unsigned TS_ESCAPE_SHARES = 6;
+  localparam int TsEscapeShare[TS_ESCAPE_SHARES] = '{8, 6, 10, 4, 12, 3};
+
+  // Blocks of each tile that the model codes with ts_flag 1, with neither rate control nor the
+  // cap check, and the coded size of each tile in that run
+  function void ts_open_run(desc_t desc, ref bit open_ts[int][int], ref longint unsigned sizes[$]);
+    desc_t open_desc;
+    open_desc = desc;
+    desc_set_budget(open_desc, BUDGET_LIMIT);
+    rate_options(1'b0);
+    void'(scp_model_expect(open_desc, 0));
+    open_ts.delete();
+    sizes.delete();
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      sizes.push_back(longint'(scp_model_tile_result(t, T_BYTES)));
+      for (int b = 0; scp_model_block_ts(t, b) >= 0; b++) open_ts[t][b] = (scp_model_block_ts(t, b) == 1);
+    end
+    rate_options(1'b1);
+  endfunction
+
+  // First tile of the model's last run that escapes after a block coded with ts_flag 1 and
+  // before a flagged block that holds a nonzero level when coded in full, or -1
+  function int ts_escape_tile(desc_t desc, bit open_ts[int][int], output int first, output int coded_before,
+                              output int flagged_after);
+    longint unsigned blocks[$];
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      first = first_escape(t);
+      if (first <= 0) continue;
+      ts_tile_blocks(desc_addr(desc, D_COEF_LO), t, blocks);
+      coded_before = 0;
+      flagged_after = 0;
+      foreach (blocks[b]) begin
+        if (b < first && scp_model_block_ts(t, b) == 1) coded_before++;
+        if (b >= first && ts_flagged(blocks[b]) && open_ts[t].exists(b) && open_ts[t][b]) flagged_after++;
+      end
+      if (coded_before != 0 && flagged_after != 0) return t;
+    end
+    return -1;
+  endfunction
+
+  // Decoded header of every escaped flagged block has flags bit 1 clear
+  function int ts_check_escaped_flags(desc_t encoded, desc_t decoded, int encode_index);
+    longint unsigned in_blocks[$];
+    longint unsigned out_blocks[$];
+    int info[8];
+    int flagged;
+    int faults;
+    void'(scp_model_expect(encoded, encode_index));
+    flagged = 0;
+    faults = 0;
+    for (int t = 0; t < int'(desc_tiles(encoded)); t++) begin
+      ts_tile_blocks(desc_addr(encoded, D_COEF_LO), t, in_blocks);
+      ts_tile_blocks(desc_addr(decoded, D_COEF_LO), t, out_blocks);
+      foreach (in_blocks[b]) begin
+        if (scp_model_block_info(t, b, info) < 0 || info[B_ESCAPED] == 0 || !ts_flagged(in_blocks[b])) continue;
+        flagged++;
+        if (b >= out_blocks.size()) begin
+          fail($sformatf("tile %0d block %0d: escaped block not written", t, b));
+          faults++;
+        end else if (ts_flagged(out_blocks[b])) begin
+          fail($sformatf("tile %0d block %0d: escaped block decoded with flags bit 1 set", t, b));
+          faults++;
+        end
+      end
+    end
+    $display("[tb] %0d flagged blocks escaped, %0d decoded with a wrong header", flagged, faults);
+    if (flagged == 0) fail("no flagged block escaped");
+    return faults;
+  endfunction
+
+  // Overlay tiles whose cap is a share of their coded size, so that they escape between
+  // transform-skip blocks, in each quantizer mode
+  task test_ts_escape();
+    params_t params;
+    desc_t desc;
+    desc_t decoded;
+    bit open_ts[int][int];
+    longint unsigned sizes[$];
+    int unsigned cap;
+    int encode_index;
+    int tile;
+    int first;
+    int coded_before;
+    int flagged_after;
+    bit found;
+    rate_options(1'b1);
+    ts_start();
+    for (int quant = 0; quant < 3; quant++) begin
+      found = 1'b0;
+      for (int attempt = 0; attempt < TS_ESCAPE_ATTEMPTS && !found; attempt++) begin
+        ts_params(params, quant, rng.below(4));
+        params[P_QP] = rng.between(4, 30);
+        params[P_TILE_COLS] = rng.between(1, 3);
+        params[P_TILE_ROWS] = 1;
+        params[P_BLOCKS] = rng.between(24, 40);
+        params[P_TS_SHARE] = rng.between(40, 70);
+        params[P_ROW_EVERY] = rng.between(1, 4);
+        make_frame(params, 1'b0, desc);
+        ts_enable(desc, 1'b1);
+        ts_open_run(desc, open_ts, sizes);
+
+        // Try caps at shares of each tile's coded size, in sixteenths
+        for (int s = 0; s < TS_ESCAPE_SHARES && !found; s++) begin
+          for (int t = 0; t < sizes.size() && !found; t++) begin
+            cap = int'(((longint'(TsEscapeShare[s]) * (sizes[t] + 4)) / 16) & ~64'd31);
+            if (cap < smallest_cap(desc)) cap = smallest_cap(desc);
+            desc_set_budget(desc, budget_for_cap(desc, cap));
+            void'(scp_model_expect(desc, 0));
+            tile = ts_escape_tile(desc, open_ts, first, coded_before, flagged_after);
+            found = (tile >= 0);
+          end
+        end
+      end
+      if (!found) begin
+        fail($sformatf("%s: no frame escapes between transform-skip blocks", ts_quant_name(quant)));
+        continue;
+      end
+      $display("[tb] %s, depth %0d, QP %0d: cap %0d bytes, tile %0d of %0d escapes at block %0d of %0d, %0d coded transform-skip blocks before, %0d flagged after",
+               ts_quant_name(quant), params[P_BIT_DEPTH], params[P_QP], cap, tile, desc_tiles(desc), first,
+               scp_model_tile_result(tile, T_BLOCKS), coded_before, flagged_after);
+      $display("[tb] tile %0d: %0d bytes with its length in a cap of %0d, %0d bytes when coded in full",
+               tile, scp_model_tile_result(tile, T_BYTES) + 4, cap, sizes[tile] + 4);
+
+      // Encode, check the limits and decode on the design
+      encode_index = int'(fw_prod);
+      run_frame(desc, 1'b0);
+      ts_check_header(desc);
+      check_rate_limits(desc, encode_index);
+      decode_of(desc, decoded);
+      $display("[tb] decoding the stream just encoded");
+      run_frame(decoded, 1'b1);
+      errors += check_escaped_zero(desc, encode_index, decoded);
+      errors += ts_check_escaped_flags(desc, decoded, encode_index);
+      errors += ts_check_flags(desc, decoded);
+    end
+  endtask
