@@ -26,18 +26,29 @@ Transform skip
   for trellis blocks alone (unit testbench ``tcq_trellis``), while the counted
   rate stays at 1.995, because the wait falls on cycles with a full output. A
   deeper queue needs a RAM.
-- The testbench's cover monitors have no transform-skip bins, and the
-  transform-skip paths are watched only by the 36 cover points of the RTL's
-  own assertions, which ``make regression`` hits. The tests check their own
-  stimulus instead, for example ``ts_budget_mid`` fails when no block runs
-  out of its budget inside a group.
-- No test reaches the tail escape of a tile that holds transform-skip blocks,
-  because the transform-skip tests give every tile a budget of 8 bytes a
-  sample, so that no tile escapes.
+- The transform-skip cover points of the testbench's monitors
+  (``scp_tb_cover_ts``, ``scp_tb_cover_parse`` and the transform-skip points
+  of ``scp_tb_cover_dec`` and ``scp_tb_cover_top``) have been measured only
+  on the small build's runs of the transform-skip tests in the CI list, not
+  by ``make regression``. Every one of them is hit there. The walk events
+  are rare: the budget running out at the last position of a group was seen
+  7 times and an inferred last group after empty groups twice, all in
+  ``ts_enc_frames``, ``ts_enc_dec`` and ``ts_throughput`` seed 1, so a change
+  of their content can lose them.
+- A tile that holds large transform-skip blocks escapes long before its slot
+  is full, because the bound ``W`` of a 32x32 transform-skip block is at
+  least 19,400 bits (``7 (32 + 64 + 1,792) + 40 + 6 x 1,024``) whatever its
+  levels. In ``ts_escape`` seed 1 the uniform frame's tile 0 escapes at block
+  4 with 286 bytes written in a cap of 2,624, and the TCQ frame's tile with
+  9,882 bytes in a cap of 12,608. ``ts_escape`` takes its caps from the
+  model's coded size of each tile, so it keeps reaching the escape when the
+  bound changes.
 - A legal stream can code ``ts_flag = 1`` on a block whose coded levels are
-  all zero (every ``sig`` of its groups 0), which the encoder never writes.
-  The decoder writes such a block with flags bit 1 clear, as the interface
-  specification says, and no test feeds it one.
+  all zero (every ``sig`` of its groups 0), which the encoder never writes,
+  so only crafted streams reach it. ``ts_dec_crafted`` codes one such block
+  in tile 1 of a two-tile stream for each of the 16 transform-skip shapes.
+  The design must write it with flags bit 1 clear and every coefficient 0,
+  and the model must decode it the same way.
 
 Missed targets
 --------------

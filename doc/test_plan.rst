@@ -89,6 +89,8 @@ Every transform-skip shape, 4x4 to   ``ts_shapes``, ``ts_dec_crafted``
 32x32
 Transform-skip budget out in         ``ts_budget_mid``
 mid-group
+Tail escape among transform-skip     ``ts_escape``
+blocks, in each quantizer mode
 Bit depth 15 at QP 0 to 4 and 63     ``ts_depth15``
 Transform-skip enable, header        ``ts_desc_errors``, ``ts_bad_header``,
 version 2, flagged bad headers and   ``ts_dec_version``
@@ -202,6 +204,13 @@ Test                    Stimulus and check
                         inside a block must stop tile 1 of three with the decode
                         error and write exactly the blocks before it. The model's
                         byte flips and truncations of overlay streams follow.
+``ts_escape``           Overlay tiles whose cap is a share of the model's coded size
+                        of a tile, so that a tile escapes after a block coded with
+                        ``ts_flag = 1`` and before a flagged block with a nonzero
+                        level, in one frame of each quantizer mode. No tile may pass
+                        its cap, the bytes written must stay within the budget, and
+                        on decode every escaped block must be zero with flags bit 1
+                        clear. A mode with no such frame fails.
 ======================= ============================================================
 
 ``ts_throughput`` runs the model's dense transform-skip frame (one tile a lane,
@@ -224,10 +233,18 @@ frame's context-coded bins, so that a decoder that does no work cannot pass. The
 substream and the block headers, which is why the test compares two frames
 rather than one.
 
-Cover points of these tests are conditions that the tests check on their own
-stimulus and fail without: a flagged block of every shape, a budget that runs
-out in mid-group, and crafted frames without bypass-pass positions. The cover
-monitors bound into the design have no transform-skip points.
+The tests also check their own stimulus and fail without it: a flagged block
+of every shape, a budget that runs out in mid-group, crafted frames without
+bypass-pass positions, and an escape between transform-skip blocks. The cover
+monitors bound into the design (Cover points) watch the same paths from
+outside.
+
+``ts_escape`` takes its caps from the model's figures for each frame, not from
+fixed values. It codes the frame once in the model with neither rate control
+nor the cap check, and then tries caps of 8, 6, 10, 4, 12 and 3 sixteenths of
+each tile's coded size until a tile escapes between transform-skip blocks. A
+change of the block bit bound therefore moves the cap that it finds, not the
+case that it runs.
 
 Netlist checks
 --------------
@@ -268,9 +285,10 @@ Monitor                     Cover points
 ``scp_tb_cover_top``        Encode frames: each chroma format, bit depths 8, 10, 12, 16 and
                             the others, each quantizer, initial QP 0 and 63, flat and
                             programmed scaling lists, 1 and 64 tiles, both table banks,
-                            quantizer crossed with chroma format and with bit depth.
-                            Decode frames: chroma format, bit depth, quantizer and scaling
-                            from the stream header. Each frame status bit, each decode
+                            transform skip off and on, quantizer crossed with chroma format
+                            and with bit depth. Decode frames: chroma format, bit depth,
+                            quantizer, scaling and the header version (1 or 2) from the
+                            stream header. Each frame status bit, each decode
                             setup check code, and each tile status bit in encoder and
                             decoder reports. Reset asserted during an encode frame, a decode
                             frame and a table copy, with reads or writes outstanding and
@@ -287,8 +305,23 @@ Monitor                     Cover points
                             block at a row start
 ``scp_tb_cover_cap``        Tail escape at the first block of a tile and in mid-tile, a cap
                             check whose sum equals the capacity, and one bit over it
+``scp_tb_cover_ts``         Coded transform-skip blocks (``ts_flag = 1``): every shape from
+                            4x4 to 32x32, bit depths 8 to 15 one by one, QP 0 to 3 one by one,
+                            each quantizer. ``ts_flag`` 0 and 1 for luma and for chroma
+                            blocks that code it. From the levels of each coded block, walked
+                            as the coding specification gives: the budget running out in pass
+                            1 at the first, a middle and the last position of a group, a
+                            pass-2 position met with the budget out, a bypass-pass level of 12
+                            or more (the Rice escape), an inferred last group after groups
+                            that are all zero, a nonzero left neighbour in a group two or more
+                            groups back in scan, and a nonzero above neighbour in the group
+                            above. Escaped blocks are not sampled.
+``scp_tb_cover_parse``      A block header refused only for flags bit 1, once with a dimension
+                            of 64 and once in a frame without transform skip
 ``scp_tb_cover_dec``        Every decoded block shape, component, QP range, empty blocks,
-                            uniform and TCQ reconstruction, each kind of decode error (block
+                            uniform and TCQ reconstruction, transform and transform-skip
+                            blocks, a transform-skip block whose levels are all zero, each
+                            kind of decode error (block
                             or QP header, Rice or Exp-Golomb field, residual level, decoded
                             bytes against the index), a read error and a write error that
                             stop a tile, and a dropped block
