@@ -3,23 +3,23 @@
 module scp_tb_cover_dec
   import scp_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input frame_cfg_t cfg_i,
-    input logic       block_valid_i,
-    input logic       block_ready_i,
-    input logic       block_hdr_en_i,
-    input dec_block_t block_i,
-    input logic       block_drop_i,
-    input logic [1:0] level_en_i,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input frame_cfg_t       cfg_i,
+    input logic             block_valid_i,
+    input logic             block_ready_i,
+    input logic             block_hdr_en_i,
+    input dec_block_t       block_i,
+    input logic             block_drop_i,
+    input logic       [1:0] level_en_i,
     input dec_level_t [1:0] level_i,
-    input logic       block_commit_i,
-    input logic       header_error_i,
-    input logic       field_error_i,
-    input logic       residual_error_i,
-    input logic       end_mismatch_i,
-    input logic       read_stop_i,
-    input logic       write_error_i
+    input logic             block_commit_i,
+    input logic             header_error_i,
+    input logic             field_error_i,
+    input logic             residual_error_i,
+    input logic             end_mismatch_i,
+    input logic             read_stop_i,
+    input logic             write_error_i
 );
 
   // Decoded blocks

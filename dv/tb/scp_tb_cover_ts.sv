@@ -54,10 +54,18 @@ module scp_tb_cover_ts
     height: coverpoint current.log2h {bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5};}
     shape: cross width, height;
     bit_depth: coverpoint current.bit_depth {
-      bins d8 = {8}; bins d9 = {9}; bins d10 = {10}; bins d11 = {11};
-      bins d12 = {12}; bins d13 = {13}; bins d14 = {14}; bins d15 = {15};
+      bins d8 = {8};
+      bins d9 = {9};
+      bins d10 = {10};
+      bins d11 = {11};
+      bins d12 = {12};
+      bins d13 = {13};
+      bins d14 = {14};
+      bins d15 = {15};
     }
-    qp_below_floor: coverpoint current.qp {bins qp0 = {0}; bins qp1 = {1}; bins qp2 = {2}; bins qp3 = {3};}
+    qp_below_floor: coverpoint current.qp {
+      bins qp0 = {0}; bins qp1 = {1}; bins qp2 = {2}; bins qp3 = {3};
+    }
     quantizer: coverpoint current.quant {
       bins uniform = {QUANT_UNIFORM}; bins sign_hiding = {QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
@@ -169,16 +177,20 @@ module scp_tb_cover_ts
         if (!bypass && rem >= 4) begin
           pass1[n] = 1'b1;
           rem -= (q == 0) ? 1 : (q == 1) ? 3 : 4;
-          if (xs[n] % 4 == 0 && xs[n] > 0 && group_scan[gx-1][gy] <= g - 2 &&
-              magnitude(levels, width, height, xs[n] - 1, ys[n]) != 0) begin
+          if (xs[n] % 4 == 0 && xs[n] > 0 && group_scan[gx-1][gy] <= g - 2 && magnitude(
+                  levels, width, height, xs[n] - 1, ys[n]
+              ) != 0) begin
             events.push_back(WalkLeftFar);
           end
-          if (ys[n] % 4 == 0 && ys[n] > 0 && magnitude(levels, width, height, xs[n], ys[n] - 1) != 0) begin
+          if (ys[n] % 4 == 0 && ys[n] > 0 && magnitude(
+                  levels, width, height, xs[n], ys[n] - 1
+              ) != 0) begin
             events.push_back(WalkAbove);
           end
         end else if (!bypass) begin
           bypass = 1'b1;
-          events.push_back((n == 0) ? WalkPassOneFirst : (n == 15) ? WalkPassOneLast : WalkPassOneMiddle);
+          events.push_back(
+              (n == 0) ? WalkPassOneFirst : (n == 15) ? WalkPassOneLast : WalkPassOneMiddle);
         end
       end
 
@@ -230,7 +242,7 @@ module scp_tb_cover_ts
         end
         if (meta_i.cbf) begin
           for (int g = 0; g <= int'(meta_i.last_group); g++) begin
-            written[(int'(meta_i.base) + g) % POOL_WORDS] = 1'b0;
+            written[(int'(meta_i.base)+g)%POOL_WORDS] = 1'b0;
           end
         end
         queue.push_back(block);
