@@ -1396,6 +1396,7 @@ class scp_tb_env;
       "ts_throughput": test_ts_throughput();
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
       "ts_title_card": test_ts_title_card();
+      "ts_escape": test_ts_escape();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
