@@ -1833,6 +1833,9 @@
       if (small_blocks == 0 || large_blocks == 0) fail("the frame lacks 32x32 or smaller transform-skip blocks");
 
       ts_round_trip(desc);
+    end
+  endtask
+
   // Tail escape among transform-skip blocks
 
   localparam int unsigned TS_ESCAPE_ATTEMPTS = 8;
