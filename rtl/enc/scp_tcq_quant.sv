@@ -391,13 +391,15 @@ module scp_tcq_quant
 
   tq_blk_info_t t1_info_q;
 
+  // Take an uncoded block's stored count from its record, because it never loads the block
+  // registers and the trellis counts every block's coefficients for the retirement lag
   always_ff @(posedge clk_i) begin
     t1_info_q.qp          <= blk_qp_q;
     t1_info_q.start_group <= blk_group_q;
     t1_info_q.log2w       <= blk_log2w_q;
     t1_info_q.log2h       <= blk_log2h_q;
     t1_info_q.comp        <= blk_comp_q;
-    t1_info_q.stored      <= blk_stored_q;
+    t1_info_q.stored      <= take_solo ? rec_hdr_i.stored : blk_stored_q;
   end
 
   // Pick, weigh and scale two coefficients a cycle
