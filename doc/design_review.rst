@@ -139,7 +139,7 @@ First review
        uniform quantizer on one lane of the large build, see Known issues),
        ``throughput`` and ``throughput_tcq``
        (quantizer coefficients a cycle on every lane, whose counted cycles
-       leave out the retirement waits), unit test ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` leaves only after block ``k - 4`` retired)
+       leave out the retirement waits), unit test ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` starts only after block ``k - d(k)`` retired)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium

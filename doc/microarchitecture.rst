@@ -120,9 +120,13 @@ Encoder lane
 ``scp_tcq`` accepts the job, opens the block-mode read, and passes the tile start
 to ``scp_ctx`` (table copy), ``scp_rc`` and ``scp_bin`` (block count, cap, start
 QP). It stores each block's groups in its input pool with the weighted group
-maxima, waits for the retirement of block ``k - 4`` and for the block's QP from
-``scp_rc``, quantizes two coefficients a cycle in coding order, and sends groups
-with their residuals to ``scp_sdh``. A block starts as
+maxima, waits for the retirement of block ``k - d(k)`` and for the block's QP
+from ``scp_rc``, quantizes two coefficients a cycle in coding order, and sends groups
+with their residuals to ``scp_sdh``. The lag ``d(k)`` comes from an own copy
+of ``scp_lag``, which is fed with the header's stored count and steps when the
+block is taken. The wait holds while ``d(k)`` or more of the blocks already
+taken are still to retire, which a 4-bit count of unretired blocks gives
+without comparing block numbers. A block starts as
 soon as the walk over its group maxima has found the last group that can be
 nonzero. The walk runs ahead of the quantizer in the same order, and the final
 coded-group flags are written into the block's metadata when its last group has
@@ -463,7 +467,7 @@ Module                      Job
 =========================== ================================================
 ``scp_tcq_trellis_front``   five stages: the block parameters, ``z``,
                             candidates and reconstruction by equation (4),
-                            and the block count for the shadow merges
+                            and the retirement lag for the shadow merges
 ``scp_tcq_trellis_costs``   the sixth stage: distortions, Rice lengths,
                             context states from the rate shadow,
                             last-position and group rates, and the exit rates
@@ -530,12 +534,19 @@ lookups and the last-position sums start from a flop. A step carries the
 ``pq`` of every context that each position can use (162 bits a position)
 rather than both bit costs of each (432 bits), and the rate stage looks the
 costs up. The candidate levels are formed again from ``z`` and the sign in
-each stage that needs them rather than carried down the stages. The rate shadow is
-merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for
-every block from block 4 on, when the block's first token is two stages ahead
-of the stage that reads the registered shadow. The block has then passed the
-retirement wait, and the last token of the previous block reads the old
-shadow. Metrics are 42 bits.
+each stage that needs them rather than carried down the stages.
+
+Before block ``k`` is rated, the front end merges into the rate shadow every
+block from the first unmerged one to block ``j = k - d(k)``. Its own copy of
+``scp_lag`` steps on the first token of every block, including transform-skip
+blocks and blocks with ``cbf`` 0, and reads the token's stored count. Because
+``j`` moves on by two blocks at most, a merge takes zero, one or two blocks
+(``shadow_merge_o``, ``shadow_block_o`` with the first block's number modulo
+8, and ``shadow_second_o`` for the block after it). The merge is decided at
+stage 2 and leaves a register when the block's first token is at stage 3, two
+stages ahead of the stage that reads the registered shadow. The block has then
+passed the retirement wait, so every merged block has retired, and the last
+token of the previous block reads the old shadow. Metrics are 42 bits.
 
 The rate stage and the add-compare-select are one cycle each, and the rate
 stage reads the survivor registers of the step before the one in the
@@ -784,13 +795,15 @@ trellis rates of a block. It holds a 6-bit quantized probability
 ``pq = ((p0 + p1) >> 1) >> 9`` for each of 208 contexts, and changes only between
 trellis blocks, so the trellis reads it directly.
 
-================== ========= ==================================================
-Port               Direction Use
-================== ========= ==================================================
-``shadow_o``       output    ``shadow_t``, the ``pq`` of every shadow entry
-``shadow_merge_i`` input     one-cycle pulse, the trellis starts block ``k``
-``shadow_block_i`` input     ``k mod 4``, valid with ``shadow_merge_i``
-================== ========= ==================================================
+=================== ========= ==================================================
+Port                Direction Use
+=================== ========= ==================================================
+``shadow_o``        output    ``shadow_t``, the ``pq`` of every shadow entry
+``shadow_merge_i``  input     one-cycle pulse, merge the oldest unmerged block
+``shadow_block_i``  input     that block's number modulo 8, valid with
+                              ``shadow_merge_i``
+``shadow_second_i`` input     merge the block after it as well
+=================== ========= ==================================================
 
 Only the contexts that the trellis rates use have an entry. Every other context
 has none.
@@ -804,26 +817,28 @@ Shadow entry  Context       Syntax
 ============= ============= ======================================
 
 The blocks of a tile are numbered from 0 in packet order, and a block ends with
-the packet marked ``block_end``. Four pending arrays ``P[0]`` to ``P[3]`` hold a
+the packet marked ``block_end``. Eight pending arrays ``P[0]`` to ``P[7]`` hold a
 valid bit and a ``pq`` for every entry. When a context-coded bin of block ``b``
-updates a context that has an entry, ``P[b mod 4]`` of that entry becomes valid
+updates a context that has an entry, ``P[b mod 8]`` of that entry becomes valid
 with the ``pq`` of the updated estimates, so the latest write of a block wins.
 On the clock edge where ``shadow_merge_i`` is high, every valid entry of
 ``P[shadow_block_i]`` is copied into the shadow and every valid bit of that
-array is cleared. ``shadow_o`` shows the merged values from the next cycle.
+array is cleared. With ``shadow_second_i`` the array of the next block is
+merged in the same edge and its valid entries take precedence, which gives
+the same shadow as two merges in block order. ``shadow_o`` shows the merged
+values from the next cycle.
 
 During the tile-start copy every shadow entry is set to the ``pq`` of its table
 entry (the top six bits of the table estimate) and every pending valid bit is
 cleared, so nothing carries from one tile to the next.
 
-The trellis must pulse ``shadow_merge_i`` for block ``k`` only for ``k >= 4``,
-only after the retirement of block ``k - 4`` and before any packet of block ``k``
-reaches ``scp_ctx``, and never during the tile-start copy. For ``k < 4`` the
-shadow is the tile's initial state. Concurrent assertions check these rules, that
-merges come in block order, and that no pending write lands in the array being
-merged.
+The trellis merges block ``b`` only after its retirement and before any packet
+of block ``b + 8`` reaches ``scp_ctx``, which shares its array, and never during
+the tile-start copy. Until the first merge the shadow is the tile's initial
+state. Concurrent assertions check these rules, that merges come in block
+order, and that no pending write lands in an array being merged.
 
-The shadow (1,248 bits) and the pending arrays (4 x 208 x 7 bits) are flops,
+The shadow (1,248 bits) and the pending arrays (8 x 208 x 7 bits) are flops,
 because a merge takes one cycle and the trellis reads many entries a cycle. A
 pending write is made one cycle after its context update, from the forwarding
 register, which keeps the probability sum out of the read-modify-write loop.
@@ -841,7 +856,7 @@ Performance ports
 The lanes bring them to their own ports. The testbench sums them. Every
 performance output of ``scp_bacd`` is registered, so it follows the cycle it
 counts by one. In TCQ mode ``scp_tcq`` is not eligible while a block waits for
-the lane's context copy, which is the retirement wait of blocks 0 to 3.
+the lane's context copy, which is the retirement wait of the tile's first blocks.
 
 ==================== ======================================================================
 Port of scp_bacd     Asserted
@@ -867,7 +882,8 @@ Unit         ``perf_counted_o`` is high
 ``scp_tcq``  from the tile's read request to the cycle of its last coefficient,
              except cycles in which nothing is issued while the output is held
              by its consumer or the next landed block waits for the retirement
-             of block ``k - 4``. Cycles spent waiting for ``scp_rc`` are counted.
+             of block ``k - d(k)``. Cycles spent waiting for ``scp_rc`` are
+             counted.
 ``scp_bace`` from the tile's first packet to the cycle in which its flush is
              taken (tile end or tail escape), except cycles in which no packet
              is taken while the byte output is held by ``scp_pack``

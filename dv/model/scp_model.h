@@ -251,7 +251,7 @@ int scp_model_block_input(int tile, int block, int coefs[1024]);
 /*
  * Rate shadow that the trellis used for a block of a TCQ encode: the quantized
  * probability ((p0 + p1) >> 1) >> 9 of every shadowed context after block
- * k - 4, by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
+ * k - d(k), by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
  * Returns 208, or -1 when the last frame run was not a TCQ encode.
  */
 int scp_model_block_shadow(int tile, int block, int shadow[208]);
@@ -350,7 +350,7 @@ void scp_model_initial_shadow(int bank, int shadow[208]);
  * One encoder lane's tile, block by block, for the quantizer's own testbench.
  * scp_model_lane_start starts a tile from a table bank with the frame's
  * chroma format and start QP. scp_model_lane_block quantizes a block as the
- * lane does (the trellis with the contexts after block k - 4 for TCQ), codes
+ * lane does (the trellis with the contexts after block k - d(k) for TCQ), codes
  * it so that the contexts move on, and returns the last scan position, the
  * levels and the shadow of the block (the one the trellis uses with TCQ). Both quantizer and QP come from cfg for every block.
  */

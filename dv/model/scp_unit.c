@@ -12,7 +12,10 @@ static scp_encoder coder;
 typedef struct {
   scp_syntax syn;
   scp_encoder enc;
-  scp_context shadow[4][SCP_TABLE_ENTRIES];
+  scp_context shadow[SCP_LAG_MAX][SCP_TABLE_ENTRIES];
+  /* Stored counts of the last SCP_LAG_MAX blocks, oldest first, for the retirement lag */
+  scp_block *recent;
+  int lag;
   int block;
 } lane_session;
 
@@ -275,11 +278,15 @@ void scp_model_lane_start(int bank, int chroma, int init_qp) {
   if (!lane) lane = calloc(1, sizeof(lane_session));
   if (!lane) abort();
   scp_bitbuf_free(&lane->enc.out);
+  free(lane->recent);
   memset(lane, 0, sizeof(*lane));
+  lane->recent = calloc(SCP_LAG_MAX, sizeof(scp_block));
+  if (!lane->recent) abort();
+  lane->lag = SCP_LAG_MIN;
   scp_ctx_init(lane->syn.ctx, scp_tables[bank & 1]);
   lane->syn.chroma = chroma & 3;
   lane->syn.prev_qp = init_qp;
-  for (k = 0; k < 4; k++) memcpy(lane->shadow[k], lane->syn.ctx, sizeof(lane->syn.ctx));
+  for (k = 0; k < SCP_LAG_MAX; k++) memcpy(lane->shadow[k], lane->syn.ctx, sizeof(lane->syn.ctx));
   scp_enc_start(&lane->enc);
 }
 
@@ -290,6 +297,7 @@ static int lane_block(const int cfg[8], const int weights[64], const int coefs[1
   scp_block *blk;
   uint8_t pq[SCP_TABLE_ENTRIES];
   int last;
+  int back;
   int i;
 
   if (!lane || !unit_cfg_valid(cfg, weights) || cfg[SCP_U_ROW_START] < 0 || cfg[SCP_U_ROW_START] > 1) {
@@ -301,21 +309,32 @@ static int lane_block(const int cfg[8], const int weights[64], const int coefs[1
   blk->row_start = cfg[SCP_U_ROW_START];
   for (i = 0; i < blk->stored; i++) blk->coef[i] = (int16_t)coefs[i];
 
-  /* Quantize with the contexts after block k - 4, then code the block */
-  scp_shadow_pq(lane->shadow[lane->block & 3], pq);
+  /* Keep the last SCP_LAG_MAX stored counts, block k last, which is all the lag reads */
+  if (lane->block >= SCP_LAG_MAX) {
+    for (i = 1; i < SCP_LAG_MAX; i++) lane->recent[i - 1].stored = lane->recent[i].stored;
+    lane->recent[SCP_LAG_MAX - 1].stored = blk->stored;
+    lane->lag = scp_retire_lag(lane->recent, SCP_LAG_MAX - 1, lane->lag);
+  } else {
+    lane->recent[lane->block].stored = blk->stored;
+    lane->lag = scp_retire_lag(lane->recent, lane->block, lane->lag);
+  }
+  back = (lane->block - lane->lag) & (SCP_LAG_MAX - 1);
+
+  /* Quantize with the contexts after block k - d(k), then code the block */
+  scp_shadow_pq(lane->shadow[back], pq);
   for (i = 0; i < SCP_TABLE_ENTRIES; i++) {
     if (scp_shadow_entry(i) >= 0) shadow[scp_shadow_entry(i)] = pq[i];
   }
   blk->ts = ts;
   if (qparams.quant == QUANT_TCQ && !ts) {
-    scp_trellis_block(&qparams, blk, lane->shadow[lane->block & 3], 0, NULL);
+    scp_trellis_block(&qparams, blk, lane->shadow[back], 0, NULL);
   } else {
     scp_quantize(&qparams, blk);
   }
   if (!blk->cbf) blk->ts = 0;
   lane->syn.quant = qparams.quant;
   scp_encode_block(&lane->syn, &lane->enc, blk);
-  memcpy(lane->shadow[lane->block & 3], lane->syn.ctx, sizeof(lane->syn.ctx));
+  memcpy(lane->shadow[lane->block & (SCP_LAG_MAX - 1)], lane->syn.ctx, sizeof(lane->syn.ctx));
   lane->block++;
 
   /* Keep the coder's output from growing over a long session */

@@ -144,7 +144,8 @@ module scp_dec_lane
       .dec_wr_entry_i  (ctx_wr_entry),
       .shadow_o        (shadow_unused),
       .shadow_merge_i  (1'b0),
-      .shadow_block_i  ('0)
+      .shadow_block_i  ('0),
+      .shadow_second_i (1'b0)
   );
 
   scp_deq u_deq (

@@ -5,30 +5,32 @@ module scp_ctx
 #(
     parameter bit DECODER = 1'b0
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  frame_cfg_t                                 cfg_i,
-    input  logic                                       init_start_i,
-    output logic                                       init_done_o,
-    output logic                                       tbl_req_o,
-    input  logic                                       tbl_gnt_i,
-    input  logic                                       tbl_beat_valid_i,
-    input  table_beat_t                                tbl_beat_i,
-    input  logic                                       pkt_valid_i,
-    output logic                                       pkt_ready_o,
-    input  bin_pkt_t                                   pkt_i,
-    output logic                                       cpkt_valid_o,
-    input  logic                                       cpkt_ready_i,
-    output coder_pkt_t                                 cpkt_o,
-    input  logic        [          1:0]                dec_rd_en_i,
-    input  logic        [          1:0][CTX_IDX_W-1:0] dec_rd_idx_i,
-    output ctx_entry_t  [          1:0]                dec_rd_entry_o,
-    input  logic                                       dec_wr_en_i,
-    input  logic        [CTX_IDX_W-1:0]                dec_wr_idx_i,
-    input  ctx_entry_t                                 dec_wr_entry_i,
-    output shadow_t                                    shadow_o,
-    input  logic                                       shadow_merge_i,
-    input  logic        [          1:0]                shadow_block_i
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  frame_cfg_t                                  cfg_i,
+    input  logic                                        init_start_i,
+    output logic                                        init_done_o,
+    output logic                                        tbl_req_o,
+    input  logic                                        tbl_gnt_i,
+    input  logic                                        tbl_beat_valid_i,
+    input  table_beat_t                                 tbl_beat_i,
+    input  logic                                        pkt_valid_i,
+    output logic                                        pkt_ready_o,
+    input  bin_pkt_t                                    pkt_i,
+    output logic                                        cpkt_valid_o,
+    input  logic                                        cpkt_ready_i,
+    output coder_pkt_t                                  cpkt_o,
+    input  logic        [           1:0]                dec_rd_en_i,
+    input  logic        [           1:0][CTX_IDX_W-1:0] dec_rd_idx_i,
+    output ctx_entry_t  [           1:0]                dec_rd_entry_o,
+    input  logic                                        dec_wr_en_i,
+    input  logic        [ CTX_IDX_W-1:0]                dec_wr_idx_i,
+    input  ctx_entry_t                                  dec_wr_entry_i,
+    output shadow_t                                     shadow_o,
+    input  logic                                        shadow_merge_i,
+    input  logic        [LAG_SLOT_W-1:0]                shadow_block_i,
+    // The merge takes the block after shadow_block_i as well
+    input  logic                                        shadow_second_i
 );
 
   `include "scp_assert.svh"
@@ -241,7 +243,8 @@ module scp_ctx
     assign shadow_o = '0;
 
     logic unused_pkt;
-    assign unused_pkt = ^{pkt_valid_i, pkt_i, cpkt_ready_i, shadow_merge_i, shadow_block_i};
+    assign unused_pkt = ^{pkt_valid_i, pkt_i, cpkt_ready_i, shadow_merge_i, shadow_block_i,
+                          shadow_second_i};
 
     `SCP_ASSERT(dec_rd_banks,
                 dec_rd_en_i[0] && dec_rd_en_i[1] |-> (bank_of(
@@ -316,12 +319,15 @@ module scp_ctx
                           rd_entry[1]};
 
     // Rate shadow
-    logic [1:0] block_q;
+    logic [LAG_SLOT_W-1:0] block_q;
     logic pend_valid_q;
     ctx_idx_t pend_ctx_q;
-    logic [1:0] pend_block_q;
+    logic [LAG_SLOT_W-1:0] pend_block_q;
     logic [PQ_W-1:0] pend_pq;
     logic [SHADOW_ENTRIES-1:0] write_hits;
+    logic [LAG_SLOT_W-1:0] merge_next;
+    logic [LAG_MAX-1:0] merge_first_sel;
+    logic [LAG_MAX-1:0] merge_next_sel;
 
     // Record a pending write one cycle after its update, from the forwarding
     // register, to keep the probability sum out of the read-modify-write loop.
@@ -342,27 +348,49 @@ module scp_ctx
           pend_block_q <= block_q;
         end
         if (s1_valid_q && advance && s1_pkt_q.block_end) begin
-          block_q <= block_q + 2'd1;
+          block_q <= block_q + 1'b1;
         end
       end
     end
 
     assign pend_pq = pq_of(fwd_entry_q);
 
+    // Decode the merged slots once for every entry
+    assign merge_next = shadow_block_i + 1'b1;
+    assign merge_first_sel = shadow_merge_i ? (LAG_MAX'(1) << shadow_block_i) : '0;
+    assign merge_next_sel = (shadow_merge_i && shadow_second_i) ? (LAG_MAX'(1) << merge_next) : '0;
+
     for (genvar e = 0; e < SHADOW_ENTRIES; e++) begin : gen_entry
       localparam ctx_idx_t Ctx = shadow_ctx(e);
       localparam int unsigned TableLsb = 32 * (int'(Ctx) % TABLE_COPY_ENTRIES);
 
-      logic [3:0] valid_q;
-      logic [3:0][PQ_W-1:0] pq_q;
+      logic [LAG_MAX-1:0] valid_q;
+      logic [LAG_MAX-1:0][PQ_W-1:0] pq_q;
       logic [PQ_W-1:0] shadow_q;
       logic copy_hit;
       logic [PQ_W-1:0] table_pq;
+      logic take_first;
+      logic take_next;
+      logic [PQ_W-1:0] first_pq;
+      logic [PQ_W-1:0] next_pq;
 
       // Both estimates start from the table estimate, so its top bits are pq
       assign copy_hit = copy_we && (tbl_beat_i.row == Ctx[CTX_IDX_W-1:2]);
       assign table_pq = tbl_beat_i.entries[TableLsb+PROB_W-1-:PQ_W];
       assign write_hits[e] = pend_valid_q && (pend_ctx_q == Ctx);
+
+      // Pick the merged values. Of two blocks merged together the newer one's write wins.
+      always_comb begin
+        first_pq = '0;
+        next_pq  = '0;
+        for (int b = 0; b < LAG_MAX; b++) begin
+          first_pq |= merge_first_sel[b] ? pq_q[b] : '0;
+          next_pq |= merge_next_sel[b] ? pq_q[b] : '0;
+        end
+      end
+
+      assign take_first = |(merge_first_sel & valid_q);
+      assign take_next  = |(merge_next_sel & valid_q);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -372,17 +400,17 @@ module scp_ctx
           if (init_start_i) begin
             valid_q <= '0;
           end else begin
-            if (shadow_merge_i) begin
-              valid_q[shadow_block_i] <= 1'b0;
-            end
+            valid_q <= valid_q & ~merge_first_sel & ~merge_next_sel;
             if (write_hits[e]) begin
               valid_q[pend_block_q] <= 1'b1;
             end
           end
           if (copy_hit) begin
             shadow_q <= table_pq;
-          end else if (shadow_merge_i && valid_q[shadow_block_i]) begin
-            shadow_q <= pq_q[shadow_block_i];
+          end else if (take_next) begin
+            shadow_q <= next_pq;
+          end else if (take_first) begin
+            shadow_q <= first_pq;
           end
         end
       end
@@ -397,14 +425,17 @@ module scp_ctx
     end
 
 `ifndef SYNTHESIS
-    // Count ended blocks and merges of the tile
+    // Count ended and merged blocks of the tile
     int unsigned check_blocks_q;
     int unsigned check_merges_q;
+    int unsigned check_pend_q;
+    int unsigned merge_last;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         check_blocks_q <= 0;
         check_merges_q <= 0;
+        check_pend_q   <= 0;
       end else if (init_start_i) begin
         check_blocks_q <= 0;
         check_merges_q <= 0;
@@ -413,22 +444,34 @@ module scp_ctx
           check_blocks_q <= check_blocks_q + 1;
         end
         if (shadow_merge_i) begin
-          check_merges_q <= check_merges_q + 1;
+          check_merges_q <= check_merges_q + (shadow_second_i ? 2 : 1);
+        end
+        if (upd_we) begin
+          check_pend_q <= check_blocks_q;
         end
       end
     end
 
-    // Merge k (k >= 4) follows the end of block k-4 and precedes block k
+    assign merge_last = check_merges_q + (shadow_second_i ? 1 : 0);
+
+    // A merge takes the oldest unmerged blocks, after their ends and before block
+    // merge_last + LAG_MAX can start
     `SCP_ASSERT(merge_not_copying, shadow_merge_i |-> !init_start_i && !copy_q)
-    `SCP_ASSERT(merge_in_order, shadow_merge_i |-> shadow_block_i == 2'(check_merges_q))
-    `SCP_ASSERT(merge_after_end, shadow_merge_i |-> check_blocks_q > check_merges_q)
-    `SCP_ASSERT(merge_not_passed, shadow_merge_i |-> check_blocks_q <= check_merges_q + RETIRE_LAG)
+    `SCP_ASSERT(merge_in_order, shadow_merge_i |-> shadow_block_i == LAG_SLOT_W'(check_merges_q))
+    `SCP_ASSERT(merge_after_end, shadow_merge_i |-> check_blocks_q > merge_last)
+    `SCP_ASSERT(merge_not_passed, shadow_merge_i |-> check_blocks_q <= merge_last + LAG_MAX)
     `SCP_ASSERT(merge_not_written,
-                shadow_merge_i |-> !(s1_valid_q && block_q == shadow_block_i)
-                && !(pend_valid_q && pend_block_q == shadow_block_i))
+                shadow_merge_i |-> !(s1_valid_q && (block_q == shadow_block_i
+                || (shadow_second_i && block_q == merge_next)))
+                && !(pend_valid_q && (pend_block_q == shadow_block_i
+                || (shadow_second_i && pend_block_q == merge_next))))
+    // Block b + LAG_MAX shares the pending slot of block b, so block b must be merged first
+    `SCP_ASSERT(slot_not_reused, pend_valid_q |-> check_pend_q < check_merges_q + LAG_MAX)
     `SCP_ASSERT(pending_has_entry, pend_valid_q |-> $onehot(write_hits))
     `SCP_ASSERT_KNOWN(shadow_known, shadow_o)
-    `SCP_COVER(shadow_merged, shadow_merge_i && check_merges_q >= RETIRE_LAG)
+    `SCP_COVER(shadow_merged, shadow_merge_i && check_merges_q >= LAG_MIN)
+    `SCP_COVER(shadow_merged_two, shadow_merge_i && shadow_second_i)
+    `SCP_COVER(slot_wrapped, pend_valid_q && check_pend_q >= LAG_MAX)
 `endif
 
     `SCP_ASSERT_HANDSHAKE(cpkt_hs, cpkt_valid_o, cpkt_ready_i, cpkt_o)

@@ -82,7 +82,8 @@ module scp_enc_lane
   shadow_t shadow;
   logic shadow_merge;
   logic shadow_merge_live;
-  logic [1:0] shadow_block;
+  logic [LAG_SLOT_W-1:0] shadow_block;
+  logic shadow_second;
   logic bin_rpt_valid;
   logic bin_rpt_ready;
   logic copy_open_q;
@@ -121,7 +122,8 @@ module scp_enc_lane
       .shadow_i        (shadow),
       .shadow_ready_i  (ctx_ready),
       .shadow_merge_o  (shadow_merge),
-      .shadow_block_o  (shadow_block)
+      .shadow_block_o  (shadow_block),
+      .shadow_second_o (shadow_second)
   );
 
   scp_rc u_rc (
@@ -235,7 +237,8 @@ module scp_enc_lane
       .dec_wr_entry_i  ('0),
       .shadow_o        (shadow),
       .shadow_merge_i  (shadow_merge_live),
-      .shadow_block_i  (shadow_block)
+      .shadow_block_i  (shadow_block),
+      .shadow_second_i (shadow_second)
   );
 
   scp_bace u_bace (

@@ -3,41 +3,42 @@
 module scp_tcq
   import scp_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  frame_cfg_t       cfg_i,
-    input  logic             scale_wr_valid_i,
-    input  scale_wr_t        scale_wr_i,
-    input  logic             job_valid_i,
-    output logic             job_ready_o,
-    input  tile_job_t        job_i,
-    output logic             rd_req_valid_o,
-    input  logic             rd_req_ready_i,
-    output rd_req_t          rd_req_o,
-    input  logic             rd_item_valid_i,
-    output logic             rd_item_ready_o,
-    input  rd_item_t         rd_item_i,
-    output logic             rd_abort_o,
-    output logic             tile_start_o,
-    output tile_job_t        tile_job_o,
-    input  logic             retire_valid_i,
-    input  logic             tile_done_i,
-    output logic             block_valid_o,
-    output block_hdr_t       block_hdr_o,
-    output logic             block_take_o,
-    input  logic             qp_valid_i,
-    input  qp_t              qp_i,
-    output logic             item_valid_o,
-    input  logic             item_ready_i,
-    output tq_item_t         item_o,
-    output logic       [1:0] perf_coefs_o,
-    output logic             perf_eligible_o,
-    output logic             perf_counted_o,
-    input  shadow_t          shadow_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  frame_cfg_t                  cfg_i,
+    input  logic                        scale_wr_valid_i,
+    input  scale_wr_t                   scale_wr_i,
+    input  logic                        job_valid_i,
+    output logic                        job_ready_o,
+    input  tile_job_t                   job_i,
+    output logic                        rd_req_valid_o,
+    input  logic                        rd_req_ready_i,
+    output rd_req_t                     rd_req_o,
+    input  logic                        rd_item_valid_i,
+    output logic                        rd_item_ready_o,
+    input  rd_item_t                    rd_item_i,
+    output logic                        rd_abort_o,
+    output logic                        tile_start_o,
+    output tile_job_t                   tile_job_o,
+    input  logic                        retire_valid_i,
+    input  logic                        tile_done_i,
+    output logic                        block_valid_o,
+    output block_hdr_t                  block_hdr_o,
+    output logic                        block_take_o,
+    input  logic                        qp_valid_i,
+    input  qp_t                         qp_i,
+    output logic                        item_valid_o,
+    input  logic                        item_ready_i,
+    output tq_item_t                    item_o,
+    output logic       [           1:0] perf_coefs_o,
+    output logic                        perf_eligible_o,
+    output logic                        perf_counted_o,
+    input  shadow_t                     shadow_i,
     // The lane connects the context copy's done flag; a quantizer test alone may leave it
-    input  logic             shadow_ready_i = 1'b1,
-    output logic             shadow_merge_o,
-    output logic       [1:0] shadow_block_o
+    input  logic                        shadow_ready_i = 1'b1,
+    output logic                        shadow_merge_o,
+    output logic       [LAG_SLOT_W-1:0] shadow_block_o,
+    output logic                        shadow_second_o
 );
 
   `include "scp_assert.svh"
@@ -139,6 +140,20 @@ module scp_tcq
     end
   end
 
+  // Count blocks taken and not yet retired, which the retirement wait keeps to LAG_MAX
+  logic [LAG_W-1:0] unretired_q;
+  logic             block_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unretired_q <= '0;
+    end else if (start_q) begin
+      unretired_q <= '0;
+    end else begin
+      unretired_q <= unretired_q + LAG_W'(block_take) - LAG_W'(retire_valid_i);
+    end
+  end
+
   // Intake
   logic                                             row_we;
   logic         [             1:0]                  row_bank;
@@ -163,7 +178,6 @@ module scp_tcq
   logic                                             block_valid;
   block_hdr_t                                       block_hdr;
   logic         [  MAP_ADDR_W-1:0]                  block_base;
-  logic                                             block_take;
   logic         [            31:0]                  landed;
   logic                                             ingest_done;
   logic                                             ingest_end_ok;
@@ -241,10 +255,23 @@ module scp_tcq
     end
   end
 
-  // Start block k once it has landed, block k-4 has retired and its QP is known
+  // Retirement lag of the block waiting to start
+  logic [LAG_W-1:0] lag;
+
+  scp_lag u_lag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_start_i(start_q),
+      .stored_i    (block_hdr.stored),
+      .step_i      (block_take),
+      .lag_o       (lag)
+  );
+
+  // Start block k once it has landed, blocks 0 to k - d(k) have retired and its QP is known.
+  // Blocks 0 to k - 1 have started, so the wait holds while d(k) or more of them are unretired.
   logic retire_wait;
 
-  assign retire_wait = (prep_index_q > retired_q + 32'(RETIRE_LAG - 1));
+  assign retire_wait = (unretired_q >= lag);
   assign block_ready = (state_q == TILE_RUN) && !start_q && block_valid
       && (landed > prep_index_q) && !retire_wait && qp_valid_i
       && ((prep_index_q + 32'd1 != job_q.block_count) || ingest_done);
@@ -422,28 +449,29 @@ module scp_tcq
   logic            trellis_quant_ready;
   logic            trellis_valid;
   tq_item_t        trellis_item;
-  logic     [31:0] merge_count;
+  logic     [31:0] merged;
 
   scp_tcq_trellis u_trellis (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_start_i  (start_q),
-      .bit_depth_i   (cfg_i.bit_depth),
-      .tap_valid_i   (tap_valid),
-      .tap_i         (trellis_tap),
-      .shadow_i      (shadow_i),
-      .shadow_merge_o(shadow_merge_o),
-      .shadow_block_o(shadow_block_o),
-      .merge_count_o (merge_count),
-      .take_i        (trellis_take),
-      .take_group_i  (rec_group),
-      .take_ok_o     (trellis_take_ok),
-      .quant_valid_i (tcq && quant_valid),
-      .quant_ready_o (trellis_quant_ready),
-      .quant_i       (quant_item),
-      .item_valid_o  (trellis_valid),
-      .item_ready_i  (tcq && item_ready_i),
-      .item_o        (trellis_item)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_start_i   (start_q),
+      .bit_depth_i    (cfg_i.bit_depth),
+      .tap_valid_i    (tap_valid),
+      .tap_i          (trellis_tap),
+      .shadow_i       (shadow_i),
+      .shadow_merge_o (shadow_merge_o),
+      .shadow_block_o (shadow_block_o),
+      .shadow_second_o(shadow_second_o),
+      .merged_o       (merged),
+      .take_i         (trellis_take),
+      .take_group_i   (rec_group),
+      .take_ok_o      (trellis_take_ok),
+      .quant_valid_i  (tcq && quant_valid),
+      .quant_ready_o  (trellis_quant_ready),
+      .quant_i        (quant_item),
+      .item_valid_o   (trellis_valid),
+      .item_ready_i   (tcq && item_ready_i),
+      .item_o         (trellis_item)
   );
 
   assign quant_ready = tcq ? trellis_quant_ready : item_ready_i;
@@ -484,12 +512,13 @@ module scp_tcq
   `SCP_ASSERT_KNOWN(job_ready_known, job_ready_o)
   `SCP_ASSERT_KNOWN(rd_req_valid_known, rd_req_valid_o)
   `SCP_ASSERT_KNOWN(rd_item_ready_known, rd_item_ready_o)
-  `SCP_ASSERT(retire_wait_met, block_take |-> prep_index_q <= retired_q + 32'(RETIRE_LAG - 1))
-  `SCP_ASSERT(
-      merge_after_retire,
-      shadow_merge_o |-> merge_count <= retired_q + 32'(RETIRE_LAG - 1) && merge_count >= 32'(RETIRE_LAG))
+  `SCP_ASSERT(retire_wait_met, block_take |-> prep_index_q + 32'd1 <= retired_q + 32'(lag))
+  `SCP_ASSERT(unretired_count, unretired_q == LAG_W'(prep_index_q - retired_q) || start_q)
+  `SCP_ASSERT(unretired_bound, 32'(unretired_q) <= LAG_MAX)
+  // Every merged block has retired
+  `SCP_ASSERT(merge_after_retire, shadow_merge_o |-> merged <= retired_q && merged != '0)
   // A TCQ block waiting for the context copy waits like one held by the retirement wait,
-  // because blocks 0 to 3 are rated from the copied table
+  // because the first blocks of a tile are rated from the copied table
   assign perf_eligible_o = quant_eligible && (!tcq || shadow_ready_i);
 
 `ifndef SYNTHESIS
@@ -516,10 +545,10 @@ module scp_tcq
   `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
   `SCP_ASSERT(mode_steady, !$stable(tcq) |-> !item_valid_o && !quant_valid)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
-  `SCP_ASSERT(retirement_wait_holds,
-              block_take |-> (prep_index_q <= retired_q + 32'(RETIRE_LAG - 1)))
   `SCP_ASSERT(qp_known_at_take, block_take |-> qp_valid_i)
   `SCP_COVER(retire_wait_seen, block_valid && landed > prep_index_q && retire_wait)
+  `SCP_COVER(retire_wait_longest,
+             block_take && lag == LAG_W'(LAG_MAX) && unretired_q == LAG_W'(LAG_MAX - 1))
   `SCP_COVER(qp_wait_seen, block_valid && landed > prep_index_q && !retire_wait && !qp_valid_i)
 
 endmodule

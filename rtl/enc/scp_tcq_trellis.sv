@@ -12,8 +12,9 @@ module scp_tcq_trellis
     input  tap_t                   tap_i,
     input  shadow_t                shadow_i,
     output logic                   shadow_merge_o,
-    output logic [1:0]             shadow_block_o,
-    output logic [31:0]            merge_count_o,
+    output logic [LAG_SLOT_W-1:0]  shadow_block_o,
+    output logic                   shadow_second_o,
+    output logic [31:0]            merged_o,
     input  logic                   take_i,
     input  logic [GROUP_IDX_W-1:0] take_group_i,
     output logic                   take_ok_o,
@@ -45,8 +46,9 @@ module scp_tcq_trellis
       .tap_i        (tap_i),
       .shadow_i     (shadow_i),
       .merge_o      (shadow_merge_o),
-      .merge_block_o(shadow_block_o),
-      .block_count_o(merge_count_o),
+      .merge_block_o (shadow_block_o),
+      .merge_second_o(shadow_second_o),
+      .merged_o      (merged_o),
       .step_valid_o (step_valid),
       .step_o       (step)
   );

@@ -13,8 +13,9 @@ module scp_tcq_trellis_front
     input  tap_t                      tap_i,
     input  shadow_t                   shadow_i,
     output logic                      merge_o,
-    output logic [1:0]                merge_block_o,
-    output logic [31:0]               block_count_o,
+    output logic [LAG_SLOT_W-1:0]     merge_block_o,
+    output logic                      merge_second_o,
+    output logic [31:0]               merged_o,
     output logic                      step_valid_o,
     output step_t                     step_o
 );
@@ -245,44 +246,94 @@ module scp_tcq_trellis_front
     end
   end
 
-  // Block positions, counted two stages ahead of the shadow lookups
-  logic        new_block_q;
-  logic [31:0] block_count_q;
-  // Only the block marks of the earlier stage are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  token_t      t3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        t3_block;
+  // Block starts, found at stage 2 so that the merge they decide leaves from a register at
+  // stage 3, two cycles before the block's first token reads the registered shadow. The stages
+  // never stall, so a token at stage 2 is at stage 3 in the next cycle.
   logic [1:0][ZC_W-1:0] zc2_q;
   logic [1:0][ZC_W-1:0] zc3_q;
-
-  assign t3 = token_q[3];
+  logic                 new_block_q;
+  logic                 t2_item;
+  logic                 t2_block;
 
   always_ff @(posedge clk_i) begin
     zc2_q <= zc_q;
     zc3_q <= zc2_q;
   end
 
-  // Merge two cycles before a block's first token reads the registered shadow
-  assign t3_block = valid_q[3] && new_block_q && !t3.tap.final_item;
-  assign merge_o = t3_block && (block_count_q >= 32'(RETIRE_LAG));
-  assign merge_block_o = block_count_q[1:0];
-  assign block_count_o = block_count_q;
+  assign t2_item  = valid_q[2] && !token_q[2].tap.final_item;
+  assign t2_block = t2_item && new_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      new_block_q   <= 1'b1;
-      block_count_q <= '0;
+      new_block_q <= 1'b1;
     end else if (tile_start_i) begin
-      new_block_q   <= 1'b1;
-      block_count_q <= '0;
-    end else if (valid_q[3] && !t3.tap.final_item) begin
-      if (new_block_q) begin
-        block_count_q <= block_count_q + 32'd1;
-      end
-      new_block_q <= t3.tap.block_end || t3.tap.solo;
+      new_block_q <= 1'b1;
+    end else if (t2_item) begin
+      new_block_q <= token_q[2].tap.block_end || token_q[2].tap.solo;
     end
   end
+
+  // Retirement lag of the starting block, from the stored counts of every block mark
+  logic [LAG_W-1:0] lag;
+
+  scp_lag u_lag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_start_i(tile_start_i),
+      .stored_i    (token_q[2].tap.stored),
+      .step_i      (t2_block),
+      .lag_o       (lag)
+  );
+
+  // Merge every block from the first unmerged one to block k - d(k). Before block k starts,
+  // blocks k - d(k - 1) to k - 1 (or all of them, early in a tile) are unmerged, so at most
+  // LAG_MAX are and a merge takes two at most.
+  logic [LAG_W-1:0]      unmerged_q;
+  logic [LAG_W:0]        reach;
+  logic [LAG_W:0]        merge_blocks;
+  logic [31:0]           merged_q;
+  logic                  merge_q;
+  logic                  merge_second_q;
+  logic [LAG_SLOT_W-1:0] merge_block_q;
+
+  assign reach = {1'b0, unmerged_q} + 1'b1;
+  assign merge_blocks = (reach > (LAG_W + 1)'(lag)) ? reach - (LAG_W + 1)'(lag) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmerged_q     <= '0;
+      merged_q       <= '0;
+      merge_q        <= 1'b0;
+      merge_second_q <= 1'b0;
+      merge_block_q  <= '0;
+    end else if (tile_start_i) begin
+      unmerged_q     <= '0;
+      merged_q       <= '0;
+      merge_q        <= 1'b0;
+      merge_second_q <= 1'b0;
+      merge_block_q  <= '0;
+    end else begin
+      merge_q <= 1'b0;
+      if (t2_block) begin
+        unmerged_q     <= LAG_W'(reach - merge_blocks);
+        merged_q       <= merged_q + 32'(merge_blocks);
+        merge_q        <= (merge_blocks != '0);
+        merge_second_q <= (merge_blocks == (LAG_W + 1)'(2));
+        merge_block_q  <= LAG_SLOT_W'(merged_q);
+      end
+    end
+  end
+
+  assign merge_o = merge_q;
+  assign merge_block_o = merge_block_q;
+  assign merge_second_o = merge_second_q;
+  assign merged_o = merged_q;
+
+  `SCP_ASSERT(merge_at_most_two, t2_block |-> merge_blocks <= (LAG_W + 1)'(2))
+  `SCP_ASSERT(unmerged_bound, 32'(unmerged_q) <= LAG_MAX)
+  `SCP_ASSERT(merge_at_block_start, merge_o |-> valid_q[3] && !token_q[3].tap.final_item)
+  `SCP_COVER(merge_two_blocks, t2_block && merge_blocks == (LAG_W + 1)'(2))
+  `SCP_COVER(merge_skipped, t2_block && merge_blocks == '0 && merged_q != '0)
 
   // Distortions, context lookups and step costs
   scp_tcq_trellis_costs u_costs (

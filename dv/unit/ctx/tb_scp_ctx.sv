@@ -6,8 +6,7 @@ module tb_scp_ctx;
   localparam int unsigned ClockPeriod = 10;
   localparam int Contexts = 512;
   localparam int Entries = 208;
-  localparam int Arrays = 4;
-  localparam int Lag = 4;
+  localparam int Arrays = LAG_MAX;
   localparam int Rows = 128;
   localparam int Watchdog = 200000;
 
@@ -21,6 +20,7 @@ module tb_scp_ctx;
     logic [31:0] words[Contexts];
     item_t items[$];
     int blocks;
+    int lags[$];
   endclass
 
   typedef enum int {
@@ -48,7 +48,8 @@ module tb_scp_ctx;
   ctx_entry_t [1:0] dec_entry;
   shadow_t shadow;
   logic shadow_merge;
-  logic [1:0] shadow_block;
+  logic [LAG_SLOT_W-1:0] shadow_block;
+  logic shadow_second;
 
   scp_ctx #(
       .DECODER(1'b0)
@@ -76,7 +77,8 @@ module tb_scp_ctx;
       .dec_wr_entry_i  ('0),
       .shadow_o        (shadow),
       .shadow_merge_i  (shadow_merge),
-      .shadow_block_i  (shadow_block)
+      .shadow_block_i  (shadow_block),
+      .shadow_second_i (shadow_second)
   );
 
   initial clk = 1'b0;
@@ -100,6 +102,8 @@ module tb_scp_ctx;
   phase_e phase;
   int head;
   int merges;
+  int merged;
+  bit merge_step;
   int retired;
   int sent;
   int received;
@@ -113,6 +117,8 @@ module tb_scp_ctx;
   int failed;
   int checks;
   int merge_count;
+  int double_merges;
+  int longest_lags;
   int merged_entries;
   int stalled_cycles;
 
@@ -211,6 +217,44 @@ module tb_scp_ctx;
     return w;
   endfunction
 
+  // Retirement lag of every block from its stored coefficient count, by the rule of the coding
+  // specification
+  function automatic void tile_lags(tile_c t, int stored[$]);
+    int previous;
+    previous = LAG_MIN;
+    t.lags.delete();
+    foreach (stored[k]) begin
+      int sum;
+      int fit;
+      int lag;
+      sum = 0;
+      fit = LAG_MAX;
+      for (int d = 1; d <= LAG_MAX; d++) begin
+        sum += (k - d + 1 >= 0) ? stored[k-d+1] : LAG_COEFS;
+        if (d >= LAG_MIN && sum >= LAG_COEFS) begin
+          fit = d;
+          break;
+        end
+      end
+      lag = (fit > previous - 1) ? fit : previous - 1;
+      if (lag == LAG_MAX) longest_lags++;
+      t.lags.push_back(lag);
+      previous = lag;
+    end
+  endfunction
+
+  // Stored counts in runs of small or large blocks, so that the lag climbs to eight and falls
+  function automatic void random_lags(tile_c t, int blocks);
+    int stored[$];
+    bit in_run;
+    in_run = chance(50);
+    for (int b = 0; b < blocks; b++) begin
+      if (chance(15)) in_run = !in_run;
+      stored.push_back(in_run ? (chance(80) ? 16 : 32) : (chance(50) ? 64 : 256 << ($urandom % 3)));
+    end
+    tile_lags(t, stored);
+  endfunction
+
   function automatic void random_table(tile_c t);
     for (int c = 0; c < Contexts; c++) t.words[c] = random_word();
   endfunction
@@ -290,6 +334,7 @@ module tb_scp_ctx;
       end
     end
     t.blocks = blocks;
+    random_lags(t, blocks);
   endfunction
 
   // Cycle loop: check the state after an edge, drive, then account for the
@@ -323,6 +368,8 @@ module tb_scp_ctx;
     init_start = 1'b0;
     shadow_merge = 1'b0;
     shadow_block = '0;
+    shadow_second = 1'b0;
+    merge_step = 1'b0;
 
     // Table beats in row order, with gaps
     tbl_gnt = 1'b0;
@@ -352,19 +399,26 @@ module tb_scp_ctx;
       end
     end
 
-    // Merge block k once block k-4 has retired, and only for blocks that exist
-    k = merges + Lag;
+    // Before block k starts, merge blocks up to k - d(k) once they have retired. That is zero,
+    // one or two blocks, and only blocks that exist take the step.
+    k = merges;
     waiting = (head < tile.items.size()) && (tile.items[head].block >= k) && !pkt_valid;
-    if ((phase == PhRun || phase == PhDrain) && k < tile.blocks && retired > merges) begin
-      if (chance(waiting ? 40 : 8)) begin
+    if ((phase == PhRun || phase == PhDrain) && k < tile.blocks) begin
+      int newest;
+      newest = k - tile.lags[k];
+      if (newest < merged) begin
+        merge_step = 1'b1;
+      end else if (retired > newest && chance(waiting ? 40 : 8)) begin
+        merge_step = 1'b1;
         shadow_merge = 1'b1;
-        shadow_block = 2'(k % Arrays);
+        shadow_block = LAG_SLOT_W'(merged % Arrays);
+        shadow_second = (newest == merged + 1);
       end
     end
 
     // Present the next packet once its block may start
     if (phase == PhRun && !pkt_valid && head < tile.items.size()) begin
-      if (tile.items[head].block < merges + Lag) begin
+      if (tile.items[head].block < merges) begin
         if (chance(70)) begin
           pkt_valid = 1'b1;
           pkt = tile.items[head].pkt;
@@ -379,14 +433,21 @@ module tb_scp_ctx;
     if (init_start) begin
       ref_tile_start(tile);
       merges = 0;
+      merged = 0;
       retired = 0;
       sent = 0;
       received = 0;
     end
     if (shadow_merge) begin
       ref_merge(int'(shadow_block));
-      merges++;
+      merged++;
+      if (shadow_second) begin
+        ref_merge((int'(shadow_block) + 1) % Arrays);
+        merged++;
+        double_merges++;
+      end
     end
+    if (merge_step) merges++;
     if (tbl_gnt && tbl_beat_valid) next_row++;
     if (pkt_valid && pkt_ready) begin
       ref_send(pkt);
@@ -459,10 +520,11 @@ module tb_scp_ctx;
     tile_c tile_a;
     tile_c tile_b;
     int carried;
+    int stored[$];
 
     tile_a = new();
     random_table(tile_a);
-    for (int b = 0; b < 2 * Lag; b++) begin
+    for (int b = 0; b < Arrays; b++) begin
       for (int e = 0; e < Entries; e++) begin
         int c;
         c = e < 60 ? e : (e < 156 ? 128 + e - 60 : 256 + e - 156);
@@ -470,24 +532,30 @@ module tb_scp_ctx;
       end
       tile_a.items[tile_a.items.size()-1].pkt.block_end = 1'b1;
     end
-    tile_a.blocks = 2 * Lag;
+    tile_a.blocks = Arrays;
+    stored.delete();
+    for (int b = 0; b < Arrays; b++) stored.push_back(256);
+    tile_lags(tile_a, stored);
 
     tile_b = new();
     if (new_table) random_table(tile_b);
     else tile_b.words = tile_a.words;
     add(tile_b, ctx_packet(5, 1'b1), 0);
     tile_b.items[0].pkt.block_end = 1'b1;
-    for (int b = 1; b < 2 * Lag; b++) begin
+    for (int b = 1; b < Arrays; b++) begin
       bin_pkt_t p;
       p = bypass_packet();
       p.block_end = 1'b1;
       add(tile_b, p, b);
     end
-    tile_b.blocks = 2 * Lag;
+    tile_b.blocks = Arrays;
+    stored.delete();
+    for (int b = 0; b < Arrays; b++) stored.push_back(16);
+    tile_lags(tile_b, stored);
 
     tile_q.push_back(tile_a);
     while (tile_q.size() != 0 || phase != PhDrain || sent != received || pkt_valid
-           || merges != Lag) begin
+           || merged != LAG_MIN) begin
       @(posedge clk);
     end
 
@@ -526,10 +594,13 @@ module tb_scp_ctx;
     cpkt_ready = 1'b0;
     shadow_merge = 1'b0;
     shadow_block = '0;
+    shadow_second = 1'b0;
+    merge_step = 1'b0;
     phase = PhIdle;
     tile = new();
     head = 0;
     merges = 0;
+    merged = 0;
     retired = 0;
     sent = 0;
     received = 0;
@@ -563,8 +634,14 @@ module tb_scp_ctx;
 
     $display("%0d cycles, %0d shadow checks, %0d merges changing %0d entries, %0d stalled cycles",
              cycles, checks, merge_count, merged_entries, stalled_cycles);
+    $display("%0d merges of two blocks, %0d blocks at a lag of %0d", double_merges, longest_lags,
+             LAG_MAX);
     if (merged_entries == 0) begin
       $display("ERROR: no merge changed the shadow");
+      failed++;
+    end
+    if (double_merges == 0 || longest_lags == 0) begin
+      $display("ERROR: no merge of two blocks or no block at the longest lag");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);

@@ -19,6 +19,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
   "$rtl/enc/scp_tcq_cost_pkg.sv" \
   "$rtl/enc/scp_tcq_trellis_pkg.sv" \
   $(ls "$rtl"/enc/scp_tcq*.sv | grep -v '_pkg\.sv$') \
+  "$rtl/enc/scp_lag.sv" \
   "$rtl/enc/scp_sdh.sv" \
   "$root/dv/unit/tcq/tb_scp_tcq.sv" \
   --top-module tb_scp_tcq --Mdir "$build" -o tb_scp_tcq > "$build/build.log" 2>&1 || {

@@ -50,6 +50,8 @@ module tb_scp_tcq;
   tile_job_t tile_job;
   logic retire_valid;
   logic tile_done;
+  block_hdr_t block_hdr;
+  logic block_take;
   logic tq_valid;
   logic tq_ready;
   tq_item_t tq_item;
@@ -84,8 +86,8 @@ module tb_scp_tcq;
       .retire_valid_i  (retire_valid),
       .tile_done_i     (tile_done),
       .block_valid_o   (),
-      .block_hdr_o     (),
-      .block_take_o    (),
+      .block_hdr_o     (block_hdr),
+      .block_take_o    (block_take),
       .qp_valid_i      (1'b1),
       .qp_i            (tile_job.qp),
       .item_valid_o    (tq_valid),
@@ -647,6 +649,54 @@ module tb_scp_tcq;
     end
   endtask
 
+  // Block k starts only once block k - d(k) has retired. The lag is worked out here from the
+  // stored counts of the taken blocks, by the rule of the coding specification.
+  int taken;
+  int retired;
+  int lag_previous;
+  int lag_longest;
+  int taken_stored[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= 0;
+      retired <= 0;
+      lag_previous <= LAG_MIN;
+      taken_stored.delete();
+    end else if (tile_start) begin
+      taken <= 0;
+      retired <= 0;
+      lag_previous <= LAG_MIN;
+      taken_stored.delete();
+    end else begin
+      if (retire_valid) retired <= retired + 1;
+      if (block_take) begin
+        int sum;
+        int fit;
+        int lag;
+        taken_stored.push_back(int'(block_hdr.stored));
+        sum = 0;
+        fit = LAG_MAX;
+        for (int d = 1; d <= LAG_MAX; d++) begin
+          sum += (taken - d + 1 >= 0) ? taken_stored[taken-d+1] : LAG_COEFS;
+          if (d >= LAG_MIN && sum >= LAG_COEFS) begin
+            fit = d;
+            break;
+          end
+        end
+        lag = (fit > lag_previous - 1) ? fit : lag_previous - 1;
+        checks++;
+        if (retired < taken + 1 - lag) begin
+          $error("block %0d taken at lag %0d with %0d blocks retired", taken, lag, retired);
+          failures++;
+        end
+        if (lag == LAG_MAX && retired == taken + 1 - lag) lag_longest++;
+        lag_previous <= lag;
+        taken <= taken + 1;
+      end
+    end
+  end
+
   // Request acceptance and item delivery
   bit range_open;
 
@@ -839,6 +889,7 @@ module tb_scp_tcq;
     if (seed == 0) seed = 1;
     failures = 0;
     checks = 0;
+    lag_longest = 0;
     ts_share = 0;
     ts_blocks = 0;
     ts_hand_checks = 0;
@@ -924,6 +975,28 @@ module tb_scp_tcq;
              5, 600));
     run_tile("transform skip after reset", 10, -1, 20, 10, QUANT_SDH, -1, RD_ITEM_END);
     ts_share = 0;
+
+    // Runs of 4x4 blocks with slow retirement hold each block until block k - 8 retires
+    meta_stall_percent = 0;
+    gap_percent = 0;
+    retire_delay = 300;
+    release_delay = 1;
+    for (int k = 0; k < 40; k++) begin
+      block_t blk;
+      blk = make_block(1);
+      if (k % 20 < 14) begin
+        blk.lw = 2;
+        blk.lh = 2;
+      end
+      fixed_blocks.push_back(blk);
+    end
+    run_tile("small blocks at the longest lag", 40, 1, 22, 10, QUANT_SDH, -1, RD_ITEM_END);
+    $display("blocks taken as the block %0d before retired: %0d", LAG_MAX, lag_longest);
+    checks++;
+    if (lag_longest == 0) begin
+      $error("no block waited for the longest lag");
+      failures++;
+    end
 
     // Back to back with an always-ready consumer
     $display("measuring throughput on dense blocks");

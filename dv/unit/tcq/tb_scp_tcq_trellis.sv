@@ -58,7 +58,10 @@ module tb_scp_tcq_trellis;
   logic perf_eligible;
   shadow_t shadow;
   logic shadow_merge;
-  logic [1:0] shadow_block;
+  logic [LAG_SLOT_W-1:0] shadow_block;
+  logic shadow_second;
+  logic block_take;
+  block_hdr_t block_hdr;
   logic pool_wr_valid;
   pool_wr_t pool_wr;
   logic release_valid;
@@ -88,8 +91,8 @@ module tb_scp_tcq_trellis;
       .retire_valid_i  (retire_valid),
       .tile_done_i     (tile_done),
       .block_valid_o   (),
-      .block_hdr_o     (),
-      .block_take_o    (),
+      .block_hdr_o     (block_hdr),
+      .block_take_o    (block_take),
       .qp_valid_i      (1'b1),
       .qp_i            (tile_job.qp),
       .item_valid_o    (tq_valid),
@@ -100,7 +103,8 @@ module tb_scp_tcq_trellis;
       .perf_counted_o  (),
       .shadow_i        (shadow),
       .shadow_merge_o  (shadow_merge),
-      .shadow_block_o  (shadow_block)
+      .shadow_block_o  (shadow_block),
+      .shadow_second_o (shadow_second)
   );
 
   scp_sdh u_sdh (
@@ -144,8 +148,14 @@ module tb_scp_tcq_trellis;
   int release_delay;
   bit tile_finished;
   int merges;
+  int merged;
+  int double_merges;
   int retired;
-  int metas;
+  int takes;
+  int tile_lags[$];
+  int tile_stored[$];
+  int after_user[int];
+  int lag_counts[LAG_MAX+1];
   longint coef_count;
   longint eligible_count;
   int lone_levels;
@@ -471,6 +481,35 @@ module tb_scp_tcq_trellis;
     scale_wr_valid <= 1'b0;
   endtask
 
+  // Retirement lag of every block of a tile, worked out from the rule in the coding
+  // specification, and for each block j the first block k that reads the contexts after j
+  function automatic void block_lags(block_t blocks[$]);
+    int previous;
+    previous = LAG_MIN;
+    foreach (blocks[k]) begin
+      int sum;
+      int fit;
+      int lag;
+      sum = 0;
+      fit = LAG_MAX;
+      tile_stored.push_back(stored_w(blocks[k]) * stored_h(blocks[k]));
+      for (int d = 1; d <= LAG_MAX; d++) begin
+        int i;
+        i = k - d + 1;
+        sum += (i >= 0) ? tile_stored[i] : LAG_COEFS;
+        if (d >= LAG_MIN && sum >= LAG_COEFS) begin
+          fit = d;
+          break;
+        end
+      end
+      lag = (fit > previous - 1) ? fit : previous - 1;
+      tile_lags.push_back(lag);
+      lag_counts[lag]++;
+      if (k - lag >= 0 && !after_user.exists(k - lag)) after_user[k-lag] = k;
+      previous = lag;
+    end
+  endfunction
+
   // Levels and shadow of each block from the model's lane session. A transform-skip block's
   // levels are also checked against the uniform quantizer of this testbench.
   function automatic void model_block(block_t blk, int qp, int depth, quant_e mode,
@@ -525,11 +564,15 @@ module tb_scp_tcq_trellis;
     items.delete();
     expected.delete();
     tile_shadows.delete();
+    tile_lags.delete();
+    tile_stored.delete();
+    after_user.delete();
     tcq_tile = mode == QuantTcq;
     scp_model_lane_start(bank, 2, qp);
     foreach (blocks[k]) if (blocks[k].ts) ts_on = 1'b1;
     scp_model_lane_set_ts(ts_on);
     scp_model_initial_shadow(bank, initial_shadow);
+    block_lags(blocks);
     foreach (blocks[k]) begin
       push_block_items(blocks[k]);
       model_block(blocks[k], qp, depth, mode, levels, used);
@@ -637,34 +680,68 @@ module tb_scp_tcq_trellis;
     end
   end
 
-  // Rate shadow as scp_ctx keeps it. A merge naming k mod 4 takes the contexts after the oldest
-  // retired block of that residue not merged yet, which is block k - 4; before that block has
-  // retired, as for blocks 0 to 3, a merge changes nothing.
-  int next_merge[4];
-
+  // Rate shadow as scp_ctx keeps it. A merge takes the oldest unmerged block, or two of them,
+  // which must have retired. The shadow then holds the contexts after the newest merged block j,
+  // which the model gave as the shadow of the first block k with k - d(k) = j.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow <= '0;
       merges <= 0;
-      next_merge <= '{0, 1, 2, 3};
+      merged <= 0;
     end else begin
       if (tile_start) begin
         for (int i = 0; i < ShadowEntries; i++) shadow[i] <= PQ_W'(initial_shadow[i]);
         merges <= 0;
-        next_merge <= '{0, 1, 2, 3};
-      end else if (shadow_merge && tcq_tile) begin
-        int older;
-        older = next_merge[shadow_block];
-        if (older < retired) begin
-          if (older + 4 < tile_shadows.size()) begin
-            for (int i = 0; i < ShadowEntries; i++) begin
-              shadow[i] <= PQ_W'(tile_shadows[older+4][i]);
-            end
-          end
-          next_merge[shadow_block] <= older + 4;
+        merged <= 0;
+      end else if (shadow_merge) begin
+        int newest;
+        newest = merged + int'(shadow_second);
+        if (int'(shadow_block) != merged % LAG_MAX) begin
+          $error("merge names slot %0d with %0d blocks merged", shadow_block, merged);
+          failures++;
         end
+        if (newest >= retired) begin
+          $error("merge of block %0d with %0d blocks retired", newest, retired);
+          failures++;
+        end
+        if (!after_user.exists(newest)) begin
+          $error("merge up to block %0d, which no block of the tile reads", newest);
+          failures++;
+        end else if (tcq_tile) begin
+          for (int i = 0; i < ShadowEntries; i++) begin
+            shadow[i] <= PQ_W'(tile_shadows[after_user[newest]][i]);
+          end
+        end
+        if (shadow_second) double_merges++;
+        merged <= newest + 1;
         merges <= merges + 1;
       end
+    end
+  end
+
+  // Block k starts only after block k - d(k) has retired
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takes <= 0;
+    end else if (tile_start) begin
+      takes <= 0;
+    end else if (block_take) begin
+      checks++;
+      if (takes >= tile_lags.size()) begin
+        $error("block %0d taken in a tile of %0d blocks", takes, tile_lags.size());
+        failures++;
+      end else begin
+        if (retired < takes - tile_lags[takes] + 1) begin
+          $error("block %0d taken with lag %0d and %0d blocks retired", takes, tile_lags[takes],
+                 retired);
+          failures++;
+        end
+        if (int'(block_hdr.stored) != tile_stored[takes]) begin
+          $error("block %0d header holds %0d stored coefficients", takes, block_hdr.stored);
+          failures++;
+        end
+      end
+      takes <= takes + 1;
     end
   end
 
@@ -679,7 +756,6 @@ module tb_scp_tcq_trellis;
       cycle <= 0;
       done_due <= -1;
       retired <= 0;
-      metas <= 0;
       release_due.delete();
       release_size.delete();
       retire_due.delete();
@@ -688,8 +764,7 @@ module tb_scp_tcq_trellis;
       meta_ready <= (next_random() % 100) >= meta_stall_percent;
       if (tile_start) begin
         retired <= 0;
-        metas <= 0;
-      end
+        end
       if (pool_wr_valid) begin
         pool_model[pool_wr.addr] <= pool_wr.levels;
       end
@@ -702,12 +777,6 @@ module tb_scp_tcq_trellis;
         end else begin
           block_meta_t got;
 
-          // Block k leaves the trellis only after block k - 4 has retired
-          if (tcq_tile && !meta.no_block && retired < metas - 3) begin
-            $error("block %0d finished with %0d blocks retired", metas, retired);
-            failures++;
-          end
-          metas <= metas + 1;
           exp = expected.pop_front();
           got = meta;
           got.base = '0;
@@ -964,6 +1033,8 @@ module tb_scp_tcq_trellis;
     checks = 0;
     overlaps = 0;
     ts_blocks = 0;
+    double_merges = 0;
+    lag_counts = '{default: 0};
     gap_percent = 20;
     meta_stall_percent = 20;
     retire_delay = 40;
@@ -1020,14 +1091,36 @@ module tb_scp_tcq_trellis;
                QuantTcq, pick(0, 1));
     end
 
-    // Small blocks with slow retirement hold the trellis at the four-block lag
+    // Small blocks with slow retirement hold the trellis at lags of up to eight blocks. Large
+    // blocks after a run of small ones let the lag fall by one a block, which merges two.
     meta_stall_percent = 0;
     gap_percent = 0;
     retire_delay = 400;
     begin
       block_t blocks[$];
+      int doubles_before;
+      doubles_before = double_merges;
       for (int k = 0; k < 24; k++) blocks.push_back(make_block(STYLE_DENSE, 2, pick(2, 3)));
-      run_blocks("lag of four blocks", blocks, 4, 10, QuantTcq);
+      run_blocks("lag of small blocks", blocks, 4, 10, QuantTcq);
+      blocks.delete();
+      for (int run = 0; run < 3; run++) begin
+        for (int k = 0; k < 10; k++) blocks.push_back(make_block(STYLE_DENSE, 2, 2));
+        for (int k = 0; k < 6; k++) blocks.push_back(make_block(STYLE_DENSE, pick(4, 5), 4));
+      end
+      run_blocks("lag falling after small blocks", blocks, 4, 10, QuantTcq);
+      blocks.delete();
+      retire_delay = 60;
+      for (int k = 0; k < 60; k++) begin
+        blocks.push_back(make_block(STYLE_DENSE, pick(2, 3), pick(2, 3)));
+        if (pick(0, 3) == 0) blocks.push_back(ts_block(STYLE_DENSE));
+        if (pick(0, 5) == 0) blocks.push_back(empty_block(2, 2, 0));
+      end
+      run_blocks("lag over small, transform-skip and empty blocks", blocks, 22, 10, QuantTcq);
+      checks++;
+      if (lag_counts[LAG_MAX] == 0 || double_merges == doubles_before) begin
+        $error("no block at the longest lag or no merge of two blocks");
+        failures++;
+      end
     end
 
     // Back to back with an always-ready consumer
@@ -1098,6 +1191,9 @@ module tb_scp_tcq_trellis;
     $display("lone-coefficient blocks: %0d, uncoded groups below the last: %0d", lone_levels,
              zero_groups);
     $display("transform-skip blocks: %0d", ts_blocks);
+    $display("blocks by lag 4 to 8: %0d %0d %0d %0d %0d, merges of two blocks: %0d",
+             lag_counts[4], lag_counts[5], lag_counts[6], lag_counts[7], lag_counts[8],
+             double_merges);
     $display("%0d checks, %0d passed, %0d failed", checks, checks - failures, failures);
     $finish;
   end
