@@ -312,16 +312,28 @@ Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``scp_bin_cap`` checks the block at the head of ``scp_bin``'s metadata queue
-while the block before it is coded. It keeps the bit positions of the last four
-retirements, the bounds ``W`` of the last three blocks taken and the raw-header
-reserve ``32 + 8 (K - 1 - k)``. In two register stages it takes the position,
-the reserve and the three bounds off the capacity, and in a third it compares
-``W(k)`` with the room that is left. The room is ready three cycles after the
+while the block before it is coded. The queue holds eight blocks, as many as
+the retirement lag lets into flight. The check keeps the sum ``S`` of the
+bounds ``W`` of the blocks taken so far, the raw-header reserve
+``32 + 8 (K - 1 - k)`` and a ring of eight words indexed by the block number
+modulo 8. The word of block ``j`` holds ``S(j)``, the sum up to and including
+``W(j)``, from the moment block ``j`` is taken, and ``Y(j) = P(j) - S(j)``
+from its retirement. The need of block ``k`` is then ``Y(j) + S(k - 1) + W(k)``
+plus the reserve, with ``j = k - d(k)`` and ``Y(j) = 0`` for ``j < 0``. The
+sums are kept modulo ``2^42``. Every room lies between ``-2^37`` and ``2^35``,
+so the wrapped differences give it exactly.
+
+In two register stages the check takes the reserve, ``S(k - 1)`` and
+``Y(k - d)`` off the capacity for each lag ``d`` from 4 to 8, and in a third it
+compares ``W(k)`` with the five rooms and keeps the result under the head's
+lag. The lag comes from the unit's own ``scp_lag``, which is fed with the
+stored count of the head, or of a block entering an empty queue, and is
+stepped as each block is taken. The rooms are ready three cycles after the
 block before is taken. A block that enters an empty queue later is compared as
 it enters, so a block held back by the retirement wait loses no cycle to its
-check.
-The bit position of block ``k - 4`` is always present by then, because the
-quantizer started block ``k`` only after that retirement.
+check. ``Y`` of block ``k - d(k)`` has been in for three cycles by then
+(assertion ``position_settled``), because the quantizer started block ``k``
+only after that retirement.
 
 When the check fails, ``scp_bin`` sends a terminate bin of 1 with ``flush`` and
 raises ``escape_o`` for the rest of the tile. ``scp_bace`` takes the flush as a
@@ -389,30 +401,40 @@ Rate controller
 ~~~~~~~~~~~~~~~
 
 ``scp_rc`` gives ``scp_tcq`` the QP of the next block (``qp_valid``/``qp``),
-taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once.
+taken with ``block_take``. The controller has its own ``scp_lag``, fed with
+the stored count of the header on offer and stepped at each take, and block
+``k`` uses the state at the retirement of block ``j = k - d(k)``. A block with
+``j < 0`` gets the tile's start QP at once. These are blocks 0 to 3, and up to
+block 7 in a tile that starts with small blocks. Because the lag follows the
+header on offer, ``qp_valid`` means something only while ``block_valid`` is
+high.
 
-Every input of block ``k``'s decision except ``P(k-4)`` and the row start of
-block ``k`` is known when the bound of block ``k - 4`` arrives from
+Every input of a decision that uses block ``j`` except ``P(j)`` and the row
+start of block ``k`` is known when the bound of block ``j`` arrives from
 ``scp_sdh``, which is always before that block retires. The controller
-therefore prepares the decision at the bound and finishes it at the
-retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
+therefore prepares a verdict for each block ``j`` at its bound and finishes it
+at its retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
 largest bound of blocks ``j - 3`` to ``j``, which it keeps in a three-entry
 shift register beside the arriving bound, and ``D`` from the stored
 coefficient counts of blocks 0 to ``j``. The next cycle forms ``T D`` and ``T Ctile`` in two
 parallel multipliers (36 by 33 bits), and the cycle after that writes the
 three thresholds ``T D``, ``7 T D`` and ``9 T D + T Ctile``, with ``T``
-itself, into a four-entry ring indexed by the block number modulo 4.
+itself, into an eight-entry ring indexed by the block number modulo 8.
 
 In the cycle in which block ``j`` retires, the controller multiplies the bit
 position on the retire port by ``Ctile`` (32 by 32 bits) and compares the
 product with the three thresholds, and the bit position with ``T``. The
-verdict is kept in a second ring until block ``j + 4`` is taken. When block
-``j + 4`` is already on offer, the same cycle steps the previous QP by the
-verdict and the block's ``row_start``, so its QP is valid in the cycle after
-the retire pulse. A block offered later gets its QP in the cycle after it is
-offered. Decisions are made in block order, one a cycle, and a retirement
-that comes before its thresholds keeps its bit position in a ring until
-they are in.
+verdict is kept in a second ring of eight until block ``j + 8`` overwrites it,
+by which time every block that reads it has been taken. A verdict serves
+several blocks in a row when the lag grows, and none when ``j`` moves on by two.
+Whether the verdict of ``j(k)`` is in follows from the count of verdicts less
+``j(k)``, which lies between -1 and 8 and is therefore formed on five bits.
+When a block that reads verdict ``j`` is already on offer, the cycle of the
+verdict steps the previous QP by it and the block's ``row_start``, so the QP is
+valid in the cycle after the retire pulse. A block offered later gets its QP
+in the cycle after it is offered. Verdicts are made in block order, one a
+cycle, and a retirement that comes before its thresholds keeps its bit
+position in a ring until they are in.
 
 =============================================== ==============================
 Event                                           Cycle
@@ -421,7 +443,7 @@ bound of block ``j`` arrives                    ``b``
 thresholds of block ``j`` in the ring           ``b + 3``
 block ``j`` retires                             ``r``, at least ``b + 1``
 verdict of block ``j``                          the later of ``r`` and ``b + 3``
-QP of block ``j + 4`` valid, the block waiting  one cycle after the verdict
+QP of a waiting block that reads ``j``         one cycle after the verdict
 =============================================== ==============================
 
 In the encoder lane a block retires no sooner than ``b + 3``. A coded block
@@ -430,10 +452,11 @@ and an escaped block sends its raw header after it leaves that queue. The
 verdict therefore always comes in the cycle of the retirement there, and
 only the unit testbench makes a retirement wait for its thresholds.
 
-The high-water mark raises the QP only if it rose at none of the three blocks
-before. A three-bit record, shifted at each take, holds whether the QP of each
-of those blocks was above that of the block before it. A rise of any cause
-sets its bit, and a block held at QP 63 does not.
+The high-water mark raises the QP only if it rose at none of blocks ``j + 1``
+to ``k - 1``. A seven-bit record, shifted at each take, holds whether the QP of
+each of the last seven blocks was above that of the block before it, and the
+lag masks it to its newest ``d(k) - 1`` bits. A rise of any cause sets its
+bit, and a block held at QP 63 does not.
 
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are

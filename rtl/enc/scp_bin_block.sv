@@ -39,7 +39,8 @@ module scp_bin_block
 
   `include "scp_assert.svh"
 
-  localparam int unsigned MetaDepth = 4;
+  // Hold every block that the retirement lag lets into flight
+  localparam int unsigned MetaDepth = LAG_MAX;
 
   function automatic logic [2:0] min_stored(input logic [2:0] log2_dim);
     return (log2_dim > 3'd5) ? 3'd5 : log2_dim;
@@ -102,8 +103,10 @@ module scp_bin_block
       .tile_job_i     (tile_job_i),
       .head_valid_i   (meta_valid && !meta.no_block),
       .head_wbound_i  (meta.wbound),
+      .head_stored_i  (meta.hdr.stored),
       .arrive_valid_i (meta_valid_i && meta_ready_o && !meta_valid && !meta_i.no_block),
       .arrive_wbound_i(meta_i.wbound),
+      .arrive_stored_i(meta_i.hdr.stored),
       .pop_i          (cap_pop_i),
       .escape_start_i (state_i == StEscape && item_free_i),
       .escaped_o      (escaped_o),

@@ -27,8 +27,11 @@ module scp_rc
   localparam int unsigned CountW = 32;
   localparam int unsigned ProductW = TargetW + CountW + 1;
   localparam int unsigned WideW = 73;
-  localparam int unsigned SlotW = $clog2(RETIRE_LAG);
-  localparam int unsigned LagW = SlotW + 1;
+  localparam int unsigned SlotW = LAG_SLOT_W;
+  localparam int unsigned Slots = LAG_MAX;
+  localparam int unsigned BacklogW = LAG_W;
+  // Distance from block j(k) to the next decision, -2 to 8, kept modulo 32
+  localparam int unsigned AheadW = 5;
 
   typedef struct packed {
     logic above_plan;
@@ -53,31 +56,46 @@ module scp_rc
   logic [CountW-1:0] wbounds_q;
   logic [CountW-1:0] retired_q;
   logic [CountW-1:0] decided_q;
-  logic [LagW-1:0] lag_q;
+  logic [BacklogW-1:0] backlog_q;
   logic [QP_W-1:0] qp_q;
   logic [SlotW-1:0] block_slot;
   logic [SlotW-1:0] bound_slot;
   logic [SlotW-1:0] retire_slot;
   logic [SlotW-1:0] decide_slot;
-  logic past_lag;
 
-  assign block_slot = block_q[SlotW-1:0];
-  assign bound_slot = wbounds_q[SlotW-1:0];
+  assign block_slot  = block_q[SlotW-1:0];
+  assign bound_slot  = wbounds_q[SlotW-1:0];
   assign retire_slot = retired_q[SlotW-1:0];
   assign decide_slot = decided_q[SlotW-1:0];
-  assign past_lag = (block_q >= CountW'(RETIRE_LAG));
 
-  // Per-block rings, indexed by block number modulo four
-  logic [RETIRE_LAG-1:0][10:0] stored_q;
-  logic [RETIRE_LAG-1:0][BITPOS_W-1:0] bitpos_q;
-  threshold_t [RETIRE_LAG-1:0] threshold_q;
-  logic [RETIRE_LAG-1:0] threshold_valid_q;
-  verdict_t [RETIRE_LAG-1:0] verdict_q;
-  logic [RETIRE_LAG-1:0] verdict_valid_q;
+  // Lag d(k) of the block on offer, stepped as it is taken
+  logic [LAG_W-1:0] lag;
+  logic past_lag;
+  logic [SlotW-1:0] verdict_slot;
+
+  scp_lag u_lag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_start_i(tile_start_i),
+      .stored_i    (block_hdr_i.stored),
+      .step_i      (block_take_i),
+      .lag_o       (lag)
+  );
+
+  // Find block j(k) = k - d(k), which is past the tile start when k >= d(k)
+  assign past_lag = (block_q[CountW-1:LAG_W] != '0) || (block_q[LAG_W-1:0] >= lag);
+  assign verdict_slot = block_slot - lag[SlotW-1:0];
+
+  // Per-block rings, indexed by block number modulo eight
+  logic [Slots-1:0][10:0] stored_q;
+  logic [Slots-1:0][BITPOS_W-1:0] bitpos_q;
+  threshold_t [Slots-1:0] threshold_q;
+  logic [Slots-1:0] threshold_valid_q;
+  verdict_t [Slots-1:0] verdict_q;
 
   // Bound side: the largest bound of blocks j - 3 to j and D over blocks 0 to j
   // as the bound of block j arrives
-  logic [RETIRE_LAG-2:0][WBOUND_W-1:0] recent_q;
+  logic [2:0][WBOUND_W-1:0] recent_q;
   logic [WBOUND_W-1:0] newer_max;
   logic [WBOUND_W-1:0] older_max;
   logic [WBOUND_W-1:0] window_max;
@@ -153,8 +171,8 @@ module scp_rc
   assign threshold_new.water = (plan_wide <<< 3) + plan_wide + cost_wide;
   assign threshold_new.target = product_target_q;
 
-  // Decision for block j + 4, in the cycle block j retires when its
-  // thresholds are in, else as soon as they are
+  // Verdict of block j, in the cycle block j retires when its thresholds are
+  // in, else as soon as they are
   logic decide;
   logic [BITPOS_W-1:0] position;
   threshold_t threshold;
@@ -166,8 +184,8 @@ module scp_rc
   verdict_t verdict_new;
 
   assign threshold = threshold_q[decide_slot];
-  assign position = (lag_q == '0) ? retire_i.bitpos : bitpos_q[decide_slot];
-  assign decide = threshold_valid_q[decide_slot] && ((lag_q != '0) || retire_valid_i);
+  assign position = (backlog_q == '0) ? retire_i.bitpos : bitpos_q[decide_slot];
+  assign decide = threshold_valid_q[decide_slot] && ((backlog_q != '0) || retire_valid_i);
 
   // Compare P Ctile with the thresholds
   assign load = WideW'(position) * WideW'(tile_coefs_q);
@@ -181,12 +199,17 @@ module scp_rc
   assign verdict_new.above_water = water_margin[WideW-1];
   assign verdict_new.over_target = target_margin[TargetW];
 
-  // Step the previous QP once block k is on offer and its verdict is in, from
-  // the live verdict when it comes in the same cycle
+  // Step the previous QP once block k is on offer and the verdict of block
+  // j(k) is in, from the live verdict when it comes in the same cycle. A
+  // verdict can serve several blocks, or none when j moves on by two.
   logic result_valid_q;
   logic [QP_W-1:0] result_qp_q;
   logic result_rose_q;
-  logic [RETIRE_LAG-2:0] rose_q;
+  logic [LAG_MAX-2:0] rose_q;
+  logic [LAG_MAX-2:0] window_mask;
+  logic [AheadW-1:0] behind;
+  logic [AheadW-1:0] ahead;
+  logic verdict_ready;
   logic live;
   logic result_load;
   verdict_t verdict;
@@ -194,14 +217,20 @@ module scp_rc
   logic fall;
   logic qp_top;
 
-  assign live = decide && (decided_q + CountW'(RETIRE_LAG) == block_q);
-  assign verdict = live ? verdict_new : verdict_q[block_slot];
+  // Compare the decisions made with j(k) on five bits, since they lie within two blocks before
+  // and eight after it
+  assign behind = AheadW'(decided_q) - AheadW'(block_q);
+  assign ahead = behind + AheadW'(lag);
+  assign verdict_ready = !ahead[AheadW-1] && (ahead != '0);
+  assign live = decide && (ahead == '0);
+  assign verdict = live ? verdict_new : verdict_q[verdict_slot];
   assign result_load = past_lag && block_valid_i && !result_valid_q && !block_take_i &&
-      (live || verdict_valid_q[block_slot]);
+      (live || verdict_ready);
 
-  // The high-water mark counts only when the QP rose at none of the last three
-  // blocks, because a rise shows in P only when its block retires
-  assign rise = verdict.over_target || (verdict.above_water && (rose_q == '0)) ||
+  // The high-water mark counts only when the QP rose at none of blocks j + 1 to
+  // k - 1, because a rise shows in P only when its block retires
+  assign window_mask = ~((LAG_MAX - 1)'('1) << (lag - 1'b1));
+  assign rise = verdict.over_target || (verdict.above_water && ((rose_q & window_mask) == '0)) ||
       (block_hdr_i.row_start && verdict.above_plan);
   assign fall = block_hdr_i.row_start && verdict.below_plan;
   assign qp_top = (qp_q == QP_W'(QP_MAX));
@@ -242,7 +271,7 @@ module scp_rc
       wbounds_q <= '0;
       retired_q <= '0;
       decided_q <= '0;
-      lag_q <= '0;
+      backlog_q <= '0;
       qp_q <= '0;
       rose_q <= '0;
       recent_q <= '0;
@@ -257,7 +286,7 @@ module scp_rc
       wbounds_q <= '0;
       retired_q <= '0;
       decided_q <= '0;
-      lag_q <= '0;
+      backlog_q <= '0;
       qp_q <= tile_job_i.qp;
       rose_q <= '0;
       recent_q <= '0;
@@ -268,12 +297,12 @@ module scp_rc
       if (block_take_i) begin
         block_q <= block_q + 1'b1;
         qp_q <= qp_o;
-        rose_q <= {rose_q[RETIRE_LAG-3:0], past_lag && result_rose_q};
+        rose_q <= {rose_q[LAG_MAX-3:0], past_lag && result_rose_q};
         stored_q[block_slot] <= block_hdr_i.stored;
       end
       if (wbound_valid_i) begin
         wbounds_q <= wbounds_q + 1'b1;
-        recent_q <= {recent_q[RETIRE_LAG-3:0], wbound_i};
+        recent_q <= {recent_q[1:0], wbound_i};
         done_q <= done_next;
       end
       if (retire_valid_i) begin
@@ -283,20 +312,19 @@ module scp_rc
       if (decide) begin
         decided_q <= decided_q + 1'b1;
       end
-      lag_q <= lag_q + LagW'(retire_valid_i) - LagW'(decide);
+      backlog_q <= backlog_q + BacklogW'(retire_valid_i) - BacklogW'(decide);
     end
   end
 
-  // Keep thresholds until their decision, and verdicts until block j + 4 is taken
+  // Keep thresholds until their decision, and the verdict of block j until
+  // block j + 8 decides. Every block that uses it is taken by then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       threshold_q <= '0;
       threshold_valid_q <= '0;
       verdict_q <= '0;
-      verdict_valid_q <= '0;
     end else if (tile_start_i) begin
       threshold_valid_q <= '0;
-      verdict_valid_q   <= '0;
     end else begin
       if (product_valid_q) begin
         threshold_valid_q[product_slot_q] <= 1'b1;
@@ -304,12 +332,6 @@ module scp_rc
       end
       if (decide) begin
         threshold_valid_q[decide_slot] <= 1'b0;
-      end
-      if (block_take_i) begin
-        verdict_valid_q[block_slot] <= 1'b0;
-      end
-      if (decide) begin
-        verdict_valid_q[decide_slot] <= 1'b1;
         verdict_q[decide_slot] <= verdict_new;
       end
     end
@@ -326,50 +348,91 @@ module scp_rc
       block_take_i |-> ({1'b0, qp_o} == {1'b0, qp_q}) || ({1'b0, qp_o} == {1'b0, qp_q} + 7'd1) || ({1'b0, qp_o} + 7'd1 == {1'b0, qp_q}))
   `SCP_ASSERT(no_fall_off_row_start,
               block_take_i && !block_hdr_i.row_start |-> ({1'b0, qp_o} >= {1'b0, qp_q}))
-  `SCP_ASSERT(retirement_wait,
-              block_take_i && past_lag |-> (retired_q + CountW'(RETIRE_LAG - 1) >= block_q))
-  `SCP_ASSERT(verdict_at_take, block_take_i && past_lag |-> verdict_valid_q[block_slot])
+`ifndef SYNTHESIS
+  // Follow block j(k) at full width for the checks
+  logic [CountW-1:0] check_back;
+  logic [CountW-1:0] check_last_back_q;
+  logic check_last_valid_q;
+  logic signed [CountW:0] check_ahead;
+
+  assign check_back  = block_q - CountW'(lag);
+  assign check_ahead = $signed({1'b0, decided_q}) - $signed({1'b0, check_back});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_last_back_q  <= '0;
+      check_last_valid_q <= 1'b0;
+    end else if (tile_start_i) begin
+      check_last_valid_q <= 1'b0;
+    end else if (block_take_i && past_lag) begin
+      check_last_back_q  <= check_back;
+      check_last_valid_q <= 1'b1;
+    end
+  end
+`endif
+
+  // Block k leaves only after block j(k) has retired and its verdict is in
+  `SCP_ASSERT(retirement_wait, block_take_i && past_lag |-> (retired_q > check_back))
+  `SCP_ASSERT(verdict_at_take, block_take_i && past_lag |-> (decided_q > check_back))
+  // The five-bit distance stands for the full one, and the slot of a verdict
+  // is rewritten only once every block that reads it has been taken
+  `SCP_ASSERT(ahead_exact, block_valid_i && past_lag |-> (check_ahead == (CountW + 1)'($signed
+                           (ahead))))
+  `SCP_ASSERT(verdict_kept, decide |-> (decided_q < block_q))
   // Past the target the QP rises at every block, and below it the high-water
-  // mark raises it only after three blocks without a rise
+  // mark raises it only after d(k) - 1 blocks without a rise
   `SCP_ASSERT(
       water_rise_spaced,
-      block_take_i && past_lag && !block_hdr_i.row_start && (qp_o != qp_q) && !verdict_q[block_slot].over_target |-> (rose_q == '0))
+      block_take_i && past_lag && !block_hdr_i.row_start && (qp_o != qp_q) && !verdict.over_target |-> ((rose_q & window_mask) == '0))
   `SCP_ASSERT(
       over_target_rises,
-      block_take_i && past_lag && verdict_q[block_slot].over_target && (qp_q != QP_W'(QP_MAX)) |-> (qp_o != qp_q))
+      block_take_i && past_lag && verdict.over_target && (qp_q != QP_W'(QP_MAX)) |-> (qp_o != qp_q))
   `SCP_ASSERT(no_bound_ahead, wbound_valid_i |-> (wbounds_q < block_q))
-  // The bound of block j is in before block j retires, so the reserve of block j + 4 is known
+  // The bound of block j is in before block j retires, so its reserve is known
   `SCP_ASSERT(bound_before_retire, retire_valid_i |-> (wbounds_q > retired_q))
   `SCP_ASSERT(decide_in_order, decide |-> (decided_q < wbounds_q) && (decided_q <= retired_q))
-  `SCP_ASSERT(lag_counts, lag_q == LagW'(retired_q - decided_q))
-  `SCP_ASSERT(lag_bounded, lag_q <= LagW'(RETIRE_LAG))
+  `SCP_ASSERT(backlog_counts, backlog_q == BacklogW'(retired_q - decided_q))
+  `SCP_ASSERT(backlog_bounded, backlog_q <= BacklogW'(LAG_MAX))
   `SCP_ASSERT(threshold_slot_free, product_valid_q |-> !threshold_valid_q[product_slot_q])
-  `SCP_ASSERT(verdict_slot_free, decide |-> !verdict_valid_q[decide_slot])
-  `SCP_ASSERT(valid_holds, qp_valid_o && !block_take_i && !tile_start_i |=> qp_valid_o)
+  // The lag comes from the header on offer, so the QP is valid only beside it
+  `SCP_ASSERT(valid_holds,
+              qp_valid_o && block_valid_i && !block_take_i && !tile_start_i |=> qp_valid_o)
   // Thresholds follow a bound after two cycles, the verdict comes in the
   // cycle of the retirement when they are in, and the QP one cycle later
   `SCP_ASSERT(thresholds_in_time,
               wbound_valid_i && !tile_start_i ##1 !tile_start_i |=> product_valid_q)
   `SCP_ASSERT(verdict_at_retire,
-              retire_valid_i && (lag_q == '0) && threshold_valid_q[retire_slot] |-> decide)
+              retire_valid_i && (backlog_q == '0) && threshold_valid_q[retire_slot] |-> decide)
   `SCP_ASSERT(
       qp_after_retire,
-      retire_valid_i && !tile_start_i && (lag_q == '0) && threshold_valid_q[retire_slot] && (block_q == retired_q + CountW'(RETIRE_LAG)) && block_valid_i && !block_take_i |=> qp_valid_o)
+      retire_valid_i && !tile_start_i && (backlog_q == '0) && threshold_valid_q[retire_slot] && past_lag && (check_back == retired_q) && block_valid_i && !block_take_i |=> qp_valid_o)
   `SCP_ASSERT(
       qp_follows_verdict,
-      past_lag && verdict_valid_q[block_slot] && block_valid_i && !block_take_i && !tile_start_i |=> qp_valid_o)
-  `SCP_ASSERT_KNOWN(qp_valid_known, qp_valid_o)
+      past_lag && verdict_ready && block_valid_i && !block_take_i && !tile_start_i |=> qp_valid_o)
+  `SCP_ASSERT_KNOWN(qp_valid_known, block_valid_i ? qp_valid_o : 1'b0)
   `SCP_COVER(qp_rises, block_take_i && (qp_o == qp_q + 1'b1))
   `SCP_COVER(qp_falls, block_take_i && (qp_o == qp_q - 1'b1))
   `SCP_COVER(
       high_water_rise,
-      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q == '0))
+      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && ((rose_q & window_mask) == '0))
   `SCP_COVER(
       high_water_held,
-      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q != '0))
+      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && ((rose_q & window_mask) != '0))
+  // A rise four or more blocks back that holds the mark only under a lag above four
+  `SCP_COVER(
+      high_water_held_long,
+      result_load && verdict.above_water && !verdict.over_target && !block_hdr_i.row_start && (rose_q[2:0] == '0) && ((rose_q & window_mask) != '0))
   `SCP_COVER(over_target_after_rise, result_load && verdict.over_target && (rose_q != '0))
   `SCP_COVER(qp_at_retire, result_load && live)
-  `SCP_COVER(thresholds_late, retire_valid_i && (lag_q == '0) && !threshold_valid_q[retire_slot])
-  `SCP_COVER(decision_queued, lag_q > LagW'(1))
+  `SCP_COVER(thresholds_late,
+             retire_valid_i && (backlog_q == '0) && !threshold_valid_q[retire_slot])
+  `SCP_COVER(decision_queued, backlog_q > BacklogW'(1))
+  `SCP_COVER(lag_longest_at_take, block_take_i && past_lag && (lag == LAG_W'(LAG_MAX)))
+  // One verdict serving two blocks, and a verdict that serves none
+  `SCP_COVER(verdict_reused,
+             block_take_i && past_lag && check_last_valid_q && (check_back == check_last_back_q))
+  `SCP_COVER(
+      verdict_skipped,
+      block_take_i && past_lag && check_last_valid_q && (check_back == check_last_back_q + 2))
 
 endmodule

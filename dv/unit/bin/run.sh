@@ -28,6 +28,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
   "$rtl/enc/scp_bin_emit.sv" \
   "$rtl/enc/scp_bin_header.sv" \
   "$rtl/enc/scp_bin_pass.sv" \
+  "$rtl/enc/scp_lag.sv" \
   "$rtl/enc/scp_bin_cap.sv" \
   "$rtl/enc/scp_bin_prep.sv" \
   "$rtl/enc/scp_bin_ts_tmpl.sv" \

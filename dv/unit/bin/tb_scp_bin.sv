@@ -76,6 +76,8 @@ module tb_scp_bin;
   int seen_ts_inferred;
   bin_t hand_bins[4][$];
   int ts_percent;
+  bit small_runs;
+  int small_left;
   block_t directed_q[$];
 
   const
@@ -881,6 +883,16 @@ module tb_scp_bin;
     int fill;
     blk.lw = 2 + int'(next_random() % 5);
     blk.lh = 2 + int'(next_random() % 5);
+    // Runs of 2 to 12 blocks of 4x4 between blocks of any shape
+    if (small_runs) begin
+      if (small_left == 0) begin
+        small_left = 2 + int'(next_random() % 11);
+      end else begin
+        small_left--;
+        blk.lw = 2;
+        blk.lh = 2;
+      end
+    end
     blk.comp = int'(next_random() % 3);
     blk.row_start = 1'(next_random());
     if (next_random() % 4 == 0) blk.qp = int'(next_random() % 64);
@@ -971,6 +983,7 @@ module tb_scp_bin;
     m.hdr.row_start = blk.row_start;
     m.hdr.ts = blk.ts;
     m.hdr.stored = 11'(ws * hs);
+    m.wbound = WBOUND_W'(next_random() % 60000);
     m.qp = QP_W'(blk.qp);
     m.cbf = (last_s >= 0);
     m.tile_last = tile_last;
@@ -1227,6 +1240,8 @@ module tb_scp_bin;
     tile_job = '0;
     tile_job.tile = TILE_IDX_W'(next_random());
     tile_job.qp = QP_W'(start_qp);
+    tile_job.block_count = 32'(blocks);
+    tile_job.dst_bytes = 32'(next_random() % (1 << 28)) + (32'd1 << 28);
     @(negedge clk);
     tile_start = 1'b1;
     @(negedge clk);
@@ -1467,6 +1482,70 @@ module tb_scp_bin;
     end
   end
 
+  // Room of the cap check by the rule: C - P(j) - W(j+1) - ... - W(k-1) - 32 - 8 (K - 1 - k)
+  // with j = k - d(k), compared with the room that the check held for the bound of block k
+  int unsigned cap_stored[$];
+  longint unsigned cap_wbound[$];
+  longint unsigned cap_position[$];
+  int cap_popped;
+  int cap_lag;
+  int cap_checks;
+  int cap_lag_seen[5];
+
+  function automatic int cap_next_lag(int k, int previous);
+    longint unsigned sum;
+    int fit;
+    sum = 0;
+    fit = 8;
+    for (int d = 1; d <= 8; d++) begin
+      sum += (k - d + 1 >= 0) ? longint'(cap_stored[k-d+1]) : 128;
+      if (d >= 4 && sum >= 128 && fit == 8) fit = d;
+    end
+    return (fit > previous - 1) ? fit : previous - 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || tile_start) begin
+      cap_stored.delete();
+      cap_wbound.delete();
+      cap_position.delete();
+      cap_popped = 0;
+      cap_lag = 4;
+    end else begin
+      if (u_dut.cap_pop && !escape) begin
+        longint capacity;
+        longint need;
+        longint room;
+        int back;
+        cap_lag = cap_next_lag(cap_popped, cap_lag);
+        back = cap_popped - cap_lag;
+        capacity = 8 * longint'(tile_job.dst_bytes) - 8 * SLOT_PREFIX_BYTES;
+        need = ESCAPE_BITS + RAW_HEADER_BITS * (longint'(tile_job.block_count) - 1 - cap_popped);
+        if (back >= 0) need += longint'(cap_position[back]);
+        for (int j = back + 1; j < cap_popped; j++) begin
+          if (j >= 0) need += longint'(cap_wbound[j]);
+        end
+        room = capacity - need;
+        cap_checks++;
+        cap_lag_seen[cap_lag-4]++;
+        if (room != longint'(u_dut.u_block.u_cap.room) || cap_lag != int'(u_dut.u_block.u_cap.lag)) begin
+          if (errors < 10) begin
+            $display("ERROR: cap check of block %0d: room %0d under lag %0d, expected %0d under lag %0d",
+                     cap_popped, longint'(u_dut.u_block.u_cap.room), u_dut.u_block.u_cap.lag, room,
+                     cap_lag);
+          end
+          errors++;
+        end
+        cap_popped++;
+      end
+      if (meta_valid && meta_ready && !meta.no_block) begin
+        cap_stored.push_back(int'(meta.hdr.stored));
+        cap_wbound.push_back(longint'(meta.wbound));
+      end
+      if (retire_valid) cap_position.push_back(longint'(retire.bitpos));
+    end
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 32'h2468_ace1;
     if (seed == 0) seed = 1;
@@ -1499,6 +1578,10 @@ module tb_scp_bin;
     seen_ts_far_left = 0;
     seen_ts_inferred = 0;
     ts_percent = 0;
+    small_runs = 1'b0;
+    small_left = 0;
+    cap_checks = 0;
+    cap_lag_seen = '{default: 0};
     ref_ts_en = 1'b0;
     report_blocks = 1'b0;
     cycle_now = 0;
@@ -1533,6 +1616,10 @@ module tb_scp_bin;
     ctx_bins = 0;
     packets = 0;
     run_tile("dense_throughput", 16, 70, 0, QUANT_UNIFORM, 4);
+    small_runs = 1'b1;
+    run_tile("small_blocks", 40, 50, 0, QUANT_UNIFORM, 20);
+    run_tile("small_blocks_tcq", 40, 50, 0, QUANT_TCQ, 20);
+    small_runs = 1'b0;
     $display("%0d bins in %0d packets over %0d cycles, %0d.%02d bins a cycle", all_bins, packets,
              busy_cycles, all_bins / busy_cycles, (all_bins * 100 / busy_cycles) % 100);
 
@@ -1607,6 +1694,13 @@ module tb_scp_bin;
     if (seen_ts_mid_group == 0 || seen_ts_pass2_cut == 0 || seen_ts_gt9 == 0 ||
         seen_ts_inferred == 0 || seen_ts_far_left == 0) begin
       $display("ERROR: a transform-skip corner case was not reached");
+      failed++;
+    end
+
+    $display("%0d cap checks, under lags 4 to 8: %0d %0d %0d %0d %0d", cap_checks, cap_lag_seen[0],
+             cap_lag_seen[1], cap_lag_seen[2], cap_lag_seen[3], cap_lag_seen[4]);
+    if (cap_lag_seen[4] == 0 || cap_lag_seen[1] == 0) begin
+      $display("ERROR: the cap check never ran under lags 5 and 8");
       failed++;
     end
 

@@ -12,6 +12,7 @@ echo "building scp_rc testbench in $build"
 verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS:-2}" \
   -I"$rtl/common" \
   "$rtl/pkg/scp_pkg.sv" \
+  "$rtl/enc/scp_lag.sv" \
   "$rtl/enc/scp_rc.sv" \
   "$root/dv/unit/rc/tb_scp_rc.sv" \
   --top-module tb_scp_rc --Mdir "$build" -o tb_scp_rc > "$build/build.log" 2>&1 || {

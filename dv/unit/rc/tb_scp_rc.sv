@@ -55,16 +55,17 @@ module tb_scp_rc;
   int at_min;
   int latency_max;
   int latency_checked;
+  int lag_seen[5];
 
   // Late thresholds and queued decisions, which the lane's own timing never makes
   int late_seen;
   int queued_seen;
 
   always @(posedge clk) begin
-    if (rst_n && retire_valid && u_dut.lag_q == 0 && !u_dut.threshold_valid_q[u_dut.retire_slot]) begin
+    if (rst_n && retire_valid && u_dut.backlog_q == 0 && !u_dut.threshold_valid_q[u_dut.retire_slot]) begin
       late_seen++;
     end
-    if (rst_n && u_dut.lag_q > 1) queued_seen++;
+    if (rst_n && u_dut.backlog_q > 1) queued_seen++;
   end
 
   // Tile under test
@@ -77,6 +78,7 @@ module tb_scp_rc;
   int unsigned bound[MaxBlocks];
   longint unsigned position[MaxBlocks];
   int expect_qp[MaxBlocks];
+  int lag[MaxBlocks];
 
   // Lane timing of the tile
   longint take_cycle[MaxBlocks];
@@ -107,11 +109,36 @@ module tb_scp_rc;
     return value % limit;
   endfunction
 
-  // Target of block k: C - 32 less four times the largest bound of blocks k - 7 to k - 4
+  // Lags of the tile: the shortest window from 4 to 8 blocks that ends at block k and holds 128
+  // stored coefficients, with positions below 0 counting 128, and at most one block shorter
+  // than the lag of the block before
+  function automatic void find_lags();
+    int previous;
+    previous = 4;
+    for (int k = 0; k < block_count; k++) begin
+      longint unsigned sum;
+      int fit;
+      sum = 0;
+      fit = 8;
+      for (int d = 1; d <= 8; d++) begin
+        sum += (k - d + 1 >= 0) ? longint'(stored[k-d+1]) : 128;
+        if (d >= 4 && sum >= 128 && fit == 8) fit = d;
+      end
+      lag[k] = (fit > previous - 1) ? fit : previous - 1;
+      previous = lag[k];
+    end
+  endfunction
+
+  // Block whose retirement block k waits for
+  function automatic int back_of(int k);
+    return k - lag[k];
+  endfunction
+
+  // Target of block k: C - 32 less four times the largest bound of blocks j - 3 to j
   function automatic wide_t target_of(int k);
     wide_t reserve;
     reserve = 0;
-    for (int j = k - 7; j <= k - 4; j++) begin
+    for (int j = back_of(k) - 3; j <= back_of(k); j++) begin
       if (j >= 0 && 4 * wide_t'(bound[j]) > reserve) reserve = 4 * wide_t'(bound[j]);
     end
     return wide_t'(8 * (cap_bytes - 4)) - 32 - reserve;
@@ -129,16 +156,18 @@ module tb_scp_rc;
     bit recent;
     bit up;
     bit down;
-    if (k < 4) return start_qp;
+    int back;
+    back = back_of(k);
+    if (back < 0) return start_qp;
     done = 0;
-    for (int j = 0; j <= k - 4; j++) done += wide_t'(stored[j]);
+    for (int j = 0; j <= back; j++) done += wide_t'(stored[j]);
     target = target_of(k);
-    bits = wide_t'(position[k-4]);
+    bits = wide_t'(position[back]);
     load = bits * wide_t'(coef_count);
     plan = target * done;
     mark = target * (done * 9 + wide_t'(coef_count));
     recent = 1'b0;
-    for (int j = k - 3; j < k; j++) begin
+    for (int j = back + 1; j < k; j++) begin
       if (expect_qp[j] > expect_qp[j-1]) recent = 1'b1;
     end
 
@@ -150,7 +179,7 @@ module tb_scp_rc;
       else if (load * 8 < plan * 7) down = 1'b1;
     end
 
-    // Past the target, or above the high-water mark with no rise in the last three blocks
+    // Past the target, or above the high-water mark with no rise since block j
     if (bits > target || (!recent && load * 8 > mark)) begin
       if (!up) water_rises++;
       up = 1'b1;
@@ -169,14 +198,21 @@ module tb_scp_rc;
     longint unsigned pace;
     longint unsigned bits;
     int unsigned kind;
+    int unsigned sizes;
     block_count = int'(between((mode == 2) ? 12 : 1, MaxBlocks - 8));
     kind = below(8);
     cap_bytes = (kind == 0) ? longint'(between(8, 200)) :
         (kind == 1) ? longint'(between(1 << 24, (1 << 29) - 1)) : longint'(between(200, 1 << 20));
     capacity = 8 * (cap_bytes - 4);
     coef_count = 0;
+
+    // Half the tiles hold runs of small blocks, which stretch the lag up to eight blocks
+    sizes = below(4);
     for (int k = 0; k < block_count; k++) begin
-      stored[k] = (below(6) == 0) ? 0 : between(16, 1024);
+      if (below(6) == 0) stored[k] = 0;
+      else if (sizes == 0) stored[k] = 16;
+      else if (sizes == 1) stored[k] = (below(8) == 0) ? between(64, 1024) : 16 << below(2);
+      else stored[k] = between(16, 1024);
       row_start[k] = (k == 0) || (below(3) == 0);
       bound[k] = (below(4) == 0) ? between(264, 58312) : between(264, 4000);
       coef_count += stored[k];
@@ -211,6 +247,7 @@ module tb_scp_rc;
     int abort_after;
 
     if (!directed) draw_tile(mode);
+    find_lags();
     qp_seen = '{default: 1'b0};
     abort = (mode == 1) && (below(4) == 0);
     abort_after = int'(between(1, block_count));
@@ -251,8 +288,11 @@ module tb_scp_rc;
         block_hdr.row_start = row_start[taken];
       end
 
-      // Take it once its QP is valid and block k - 4 has retired
-      if (block_valid && qp_valid && (taken < 4 || retired > taken - 4) && below(4) != 0) begin
+      // Let the QP settle, since its valid follows the header's lag
+      #1;
+
+      // Take it once its QP is valid and block j(k) has retired
+      if (block_valid && qp_valid && retired > back_of(taken) && below(4) != 0) begin
         block_take = 1'b1;
         expect_qp[taken] = reference_qp(taken, previous);
         if (int'(qp) != expect_qp[taken]) begin
@@ -266,6 +306,7 @@ module tb_scp_rc;
         if (expect_qp[taken] < previous) falls++;
         if (expect_qp[taken] == 63) at_max++;
         if (expect_qp[taken] == 0) at_min++;
+        if (back_of(taken) >= 0) lag_seen[lag[taken]-4]++;
         previous = expect_qp[taken];
         take_cycle[taken] = longint'(cycle);
 
@@ -292,14 +333,16 @@ module tb_scp_rc;
         retire.bitpos = 32'(position[retired]);
       end
 
-      // Latency of the QP after the retirement of block k - 4, with block k waiting
-      if (mode == 2 && block_valid && qp_valid && taken >= 4 && !qp_seen[taken]) begin
+      // Latency of the QP after the retirement of block j(k), with block k waiting
+      if (mode == 2 && block_valid && qp_valid && back_of(taken) >= 0 && !qp_seen[taken]) begin
+        int back;
+        back = back_of(taken);
         qp_seen[taken] = 1'b1;
-        if (retired > taken - 4 && offer_cycle[taken] <= retire_cycle[taken-4] &&
-            take_cycle[taken-1] <= retire_cycle[taken-4]) begin
+        if (retired > back && offer_cycle[taken] <= retire_cycle[back] &&
+            take_cycle[taken-1] <= retire_cycle[back]) begin
           latency_checked++;
-          if (int'(longint'(cycle) - retire_cycle[taken-4]) > latency_max) begin
-            latency_max = int'(longint'(cycle) - retire_cycle[taken-4]);
+          if (int'(longint'(cycle) - retire_cycle[back]) > latency_max) begin
+            latency_max = int'(longint'(cycle) - retire_cycle[back]);
           end
         end
       end
@@ -343,13 +386,14 @@ module tb_scp_rc;
       position[k] = 0;
       hand_qp[k] = qp;
     end
+    find_lags();
   endtask
 
   // Bits of the trajectory and of the high-water mark at block k, rounded down
   function automatic longint unsigned stored_before(int k);
     longint unsigned done;
     done = 0;
-    for (int j = 0; j <= k - 4; j++) done += stored[j];
+    for (int j = 0; j <= back_of(k); j++) done += stored[j];
     return done;
   endfunction
 
@@ -363,10 +407,10 @@ module tb_scp_rc;
     return longint'(wide_t'(target_bits) * sum / (wide_t'(coef_count) * 8));
   endfunction
 
-  // Bits of block j, 50 above the mark at block j + 4 and at most the target
-  function automatic longint unsigned above_mark(int j);
+  // Bits of block j, 50 above the mark at the block j + d that reads them and at most the target
+  function automatic longint unsigned above_mark(int j, int d = 4);
     longint unsigned bits;
-    bits = mark_bits(j + 4) + 50;
+    bits = mark_bits(j + d) + 50;
     return (bits > longint'(target_bits)) ? longint'(target_bits) : bits;
   endfunction
 
@@ -453,16 +497,42 @@ module tb_scp_rc;
     for (int k = 5; k < 8; k++) hand_qp[k] = (k == 5) ? 62 : 63;
     run_directed("rise held at 63 is no rise");
 
-    // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark
-    flat_tile(8, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
-    for (int j = 0; j < 8; j++) position[j] = 64'hFFFF_FFFF;
+    // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark.
+    // Blocks of 16 coefficients stretch the lag to eight, so block 8 decides first.
+    flat_tile(9, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
+    for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
     run_directed("on the mark at 67 bits");
 
     // One bit above it, with Ctile one less
-    flat_tile(8, 16, 8 * 64'd4294967150, 64'd4294967150, 40);
-    for (int j = 0; j < 8; j++) position[j] = 64'hFFFF_FFFF;
-    hand_rise(4);
+    flat_tile(9, 16, 8 * 64'd4294967150, 64'd4294967150, 40);
+    for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
+    hand_rise(8);
     run_directed("above the mark at 67 bits");
+
+    // Blocks of 16 coefficients above the mark: a lag of eight, and a rise every eighth block
+    flat_tile(48, 16, 16000, 768, 24);
+    for (int j = 0; j < 48; j++) position[j] = (j + 8 < 48) ? above_mark(j, 8) : 0;
+    for (int k = 8; k < 48; k += 8) begin
+      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+    end
+    run_directed("above the mark, once in eight blocks");
+
+    // A large block 12 shortens the lag by one a block, from 8 to 4 at block 15, and the lag
+    // then grows back to 8. Block k rises when block j(k) is past the target, here when j is
+    // odd. Blocks 12 to 15 read blocks 5, 7, 9 and 11, skipping four verdicts, and blocks 15
+    // to 19 all read block 11.
+    flat_tile(24, 16, 16000, 1400, 24);
+    stored[12] = 1024;
+    find_lags();
+    for (int j = 0; j < 24; j++) position[j] = (j % 2 == 1) ? target_bits + 100 : 0;
+    foreach (hand_qp[k]) begin
+      if (k < 24) hand_qp[k] = 24;
+    end
+    for (int k = 9; k < 24; k++) begin
+      if (k == 10 || k == 20 || k == 22) hand_qp[k] = hand_qp[k-1];
+      else hand_qp[k] = hand_qp[k-1] + 1;
+    end
+    run_directed("lag held by its floor");
   endtask
 
   task automatic report(string name, bit ok);
@@ -505,13 +575,17 @@ module tb_scp_rc;
     at_min = 0;
     late_seen = 0;
     queued_seen = 0;
+    lag_seen = '{default: 0};
     for (int t = 0; t < 600; t++) run_tile(0);
     $display("[tb] random timing: %0d rises (%0d high-water, %0d held by a recent rise), %0d falls, %0d blocks at 63, %0d at 0",
              rises, water_rises, water_held, falls, at_max, at_min);
     $display("[tb] random timing: %0d retirements before their thresholds, %0d cycles with two or more decisions queued",
              late_seen, queued_seen);
+    $display("[tb] random timing: decided blocks under lags 4 to 8: %0d %0d %0d %0d %0d", lag_seen[0],
+             lag_seen[1], lag_seen[2], lag_seen[3], lag_seen[4]);
     report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
-           at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0);
+           at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0 && lag_seen[1] > 0 &&
+           lag_seen[4] > 0);
 
     // Tiles cut short by the next tile's start
     errors = 0;
@@ -523,7 +597,7 @@ module tb_scp_rc;
     latency_max = 0;
     latency_checked = 0;
     for (int t = 0; t < 200; t++) run_tile(2);
-    $display("[tb] QP at most %0d cycles after the retirement of block k - 4 (%0d waits seen)",
+    $display("[tb] QP at most %0d cycles after the retirement of block j(k) (%0d waits seen)",
              latency_max, latency_checked);
     report("QP latency", errors == 0 && latency_max > 0 && latency_max <= int'(QpLatency));
 
