@@ -120,9 +120,13 @@ Encoder lane
 ``scp_tcq`` accepts the job, opens the block-mode read, and passes the tile start
 to ``scp_ctx`` (table copy), ``scp_rc`` and ``scp_bin`` (block count, cap, start
 QP). It stores each block's groups in its input pool with the weighted group
-maxima, waits for the retirement of block ``k - 4`` and for the block's QP from
-``scp_rc``, quantizes two coefficients a cycle in coding order, and sends groups
-with their residuals to ``scp_sdh``. A block starts as
+maxima, waits for the retirement of block ``k - d(k)`` and for the block's QP
+from ``scp_rc``, quantizes two coefficients a cycle in coding order, and sends groups
+with their residuals to ``scp_sdh``. The lag ``d(k)`` comes from an own copy
+of ``scp_lag``, which is fed with the header's stored count and steps when the
+block is taken. The wait holds while ``d(k)`` or more of the blocks already
+taken are still to retire, which a 4-bit count of unretired blocks gives
+without comparing block numbers. A block starts as
 soon as the walk over its group maxima has found the last group that can be
 nonzero. The walk runs ahead of the quantizer in the same order, and the final
 coded-group flags are written into the block's metadata when its last group has
@@ -317,16 +321,28 @@ Cap check and tail escape
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``scp_bin_cap`` checks the block at the head of ``scp_bin``'s metadata queue
-while the block before it is coded. It keeps the bit positions of the last four
-retirements, the bounds ``W`` of the last three blocks taken and the raw-header
-reserve ``32 + 8 (K - 1 - k)``. In two register stages it takes the position,
-the reserve and the three bounds off the capacity, and in a third it compares
-``W(k)`` with the room that is left. The room is ready three cycles after the
+while the block before it is coded. The queue holds eight blocks, as many as
+the retirement lag lets into flight. The check keeps the sum ``S`` of the
+bounds ``W`` of the blocks taken so far, the raw-header reserve
+``32 + 8 (K - 1 - k)`` and a ring of eight words indexed by the block number
+modulo 8. The word of block ``j`` holds ``S(j)``, the sum up to and including
+``W(j)``, from the moment block ``j`` is taken, and ``Y(j) = P(j) - S(j)``
+from its retirement. The need of block ``k`` is then ``Y(j) + S(k - 1) + W(k)``
+plus the reserve, with ``j = k - d(k)`` and ``Y(j) = 0`` for ``j < 0``. The
+sums are kept modulo ``2^42``. Every room lies between ``-2^37`` and ``2^35``,
+so the wrapped differences give it exactly.
+
+In two register stages the check takes the reserve, ``S(k - 1)`` and
+``Y(k - d)`` off the capacity for each lag ``d`` from 4 to 8, and in a third it
+compares ``W(k)`` with the five rooms and keeps the result under the head's
+lag. The lag comes from the unit's own ``scp_lag``, which is fed with the
+stored count of the head, or of a block entering an empty queue, and is
+stepped as each block is taken. The rooms are ready three cycles after the
 block before is taken. A block that enters an empty queue later is compared as
 it enters, so a block held back by the retirement wait loses no cycle to its
-check.
-The bit position of block ``k - 4`` is always present by then, because the
-quantizer started block ``k`` only after that retirement.
+check. ``Y`` of block ``k - d(k)`` has been in for three cycles by then
+(assertion ``position_settled``), because the quantizer started block ``k``
+only after that retirement.
 
 When the check fails, ``scp_bin`` sends a terminate bin of 1 with ``flush`` and
 raises ``escape_o`` for the rest of the tile. ``scp_bace`` takes the flush as a
@@ -394,30 +410,40 @@ Rate controller
 ~~~~~~~~~~~~~~~
 
 ``scp_rc`` gives ``scp_tcq`` the QP of the next block (``qp_valid``/``qp``),
-taken with ``block_take``. Blocks 0 to 3 get the tile's start QP at once.
+taken with ``block_take``. The controller has its own ``scp_lag``, fed with
+the stored count of the header on offer and stepped at each take, and block
+``k`` uses the state at the retirement of block ``j = k - d(k)``. A block with
+``j < 0`` gets the tile's start QP at once. These are blocks 0 to 3, and up to
+block 7 in a tile that starts with small blocks. Because the lag follows the
+header on offer, ``qp_valid`` means something only while ``block_valid`` is
+high.
 
-Every input of block ``k``'s decision except ``P(k-4)`` and the row start of
-block ``k`` is known when the bound of block ``k - 4`` arrives from
+Every input of a decision that uses block ``j`` except ``P(j)`` and the row
+start of block ``k`` is known when the bound of block ``j`` arrives from
 ``scp_sdh``, which is always before that block retires. The controller
-therefore prepares the decision at the bound and finishes it at the
-retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
+therefore prepares a verdict for each block ``j`` at its bound and finishes it
+at its retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
 largest bound of blocks ``j - 3`` to ``j``, which it keeps in a three-entry
 shift register beside the arriving bound, and ``D`` from the stored
 coefficient counts of blocks 0 to ``j``. The next cycle forms ``T D`` and ``T Ctile`` in two
 parallel multipliers (36 by 33 bits), and the cycle after that writes the
 three thresholds ``T D``, ``7 T D`` and ``9 T D + T Ctile``, with ``T``
-itself, into a four-entry ring indexed by the block number modulo 4.
+itself, into an eight-entry ring indexed by the block number modulo 8.
 
 In the cycle in which block ``j`` retires, the controller multiplies the bit
 position on the retire port by ``Ctile`` (32 by 32 bits) and compares the
 product with the three thresholds, and the bit position with ``T``. The
-verdict is kept in a second ring until block ``j + 4`` is taken. When block
-``j + 4`` is already on offer, the same cycle steps the previous QP by the
-verdict and the block's ``row_start``, so its QP is valid in the cycle after
-the retire pulse. A block offered later gets its QP in the cycle after it is
-offered. Decisions are made in block order, one a cycle, and a retirement
-that comes before its thresholds keeps its bit position in a ring until
-they are in.
+verdict is kept in a second ring of eight until block ``j + 8`` overwrites it,
+by which time every block that reads it has been taken. A verdict serves
+several blocks in a row when the lag grows, and none when ``j`` moves on by two.
+Whether the verdict of ``j(k)`` is in follows from the count of verdicts less
+``j(k)``, which lies between -1 and 8 and is therefore formed on five bits.
+When a block that reads verdict ``j`` is already on offer, the cycle of the
+verdict steps the previous QP by it and the block's ``row_start``, so the QP is
+valid in the cycle after the retire pulse. A block offered later gets its QP
+in the cycle after it is offered. Verdicts are made in block order, one a
+cycle, and a retirement that comes before its thresholds keeps its bit
+position in a ring until they are in.
 
 =============================================== ==============================
 Event                                           Cycle
@@ -426,7 +452,7 @@ bound of block ``j`` arrives                    ``b``
 thresholds of block ``j`` in the ring           ``b + 3``
 block ``j`` retires                             ``r``, at least ``b + 1``
 verdict of block ``j``                          the later of ``r`` and ``b + 3``
-QP of block ``j + 4`` valid, the block waiting  one cycle after the verdict
+QP of a waiting block that reads ``j``         one cycle after the verdict
 =============================================== ==============================
 
 In the encoder lane a block retires no sooner than ``b + 3``. A coded block
@@ -435,10 +461,11 @@ and an escaped block sends its raw header after it leaves that queue. The
 verdict therefore always comes in the cycle of the retirement there, and
 only the unit testbench makes a retirement wait for its thresholds.
 
-The high-water mark raises the QP only if it rose at none of the three blocks
-before. A three-bit record, shifted at each take, holds whether the QP of each
-of those blocks was above that of the block before it. A rise of any cause
-sets its bit, and a block held at QP 63 does not.
+The high-water mark raises the QP only if it rose at none of blocks ``j + 1``
+to ``k - 1``. A seven-bit record, shifted at each take, holds whether the QP of
+each of the last seven blocks was above that of the block before it, and the
+lag masks it to its newest ``d(k) - 1`` bits. A rise of any cause sets its
+bit, and a block held at QP 63 does not.
 
 The bit position is below ``2^32`` because the cap check keeps it within the
 tile's capacity. ``T`` is signed and 36 bits wide, the coefficient counts are
@@ -468,7 +495,7 @@ Module                      Job
 =========================== ================================================
 ``scp_tcq_trellis_front``   five stages: the block parameters, ``z``,
                             candidates and reconstruction by equation (4),
-                            and the block count for the shadow merges
+                            and the retirement lag for the shadow merges
 ``scp_tcq_trellis_costs``   the sixth stage: distortions, Rice lengths,
                             context states from the rate shadow,
                             last-position and group rates, and the exit rates
@@ -535,12 +562,19 @@ lookups and the last-position sums start from a flop. A step carries the
 ``pq`` of every context that each position can use (162 bits a position)
 rather than both bit costs of each (432 bits), and the rate stage looks the
 costs up. The candidate levels are formed again from ``z`` and the sign in
-each stage that needs them rather than carried down the stages. The rate shadow is
-merged (``shadow_merge_o`` with ``shadow_block_o``, block number modulo 4) for
-every block from block 4 on, when the block's first token is two stages ahead
-of the stage that reads the registered shadow. The block has then passed the
-retirement wait, and the last token of the previous block reads the old
-shadow. Metrics are 42 bits.
+each stage that needs them rather than carried down the stages.
+
+Before block ``k`` is rated, the front end merges into the rate shadow every
+block from the first unmerged one to block ``j = k - d(k)``. Its own copy of
+``scp_lag`` steps on the first token of every block, including transform-skip
+blocks and blocks with ``cbf`` 0, and reads the token's stored count. Because
+``j`` moves on by two blocks at most, a merge takes zero, one or two blocks
+(``shadow_merge_o``, ``shadow_block_o`` with the first block's number modulo
+8, and ``shadow_second_o`` for the block after it). The merge is decided at
+stage 2 and leaves a register when the block's first token is at stage 3, two
+stages ahead of the stage that reads the registered shadow. The block has then
+passed the retirement wait, so every merged block has retired, and the last
+token of the previous block reads the old shadow. Metrics are 42 bits.
 
 The rate stage and the add-compare-select are one cycle each, and the rate
 stage reads the survivor registers of the step before the one in the
@@ -789,13 +823,15 @@ trellis rates of a block. It holds a 6-bit quantized probability
 ``pq = ((p0 + p1) >> 1) >> 9`` for each of 208 contexts, and changes only between
 trellis blocks, so the trellis reads it directly.
 
-================== ========= ==================================================
-Port               Direction Use
-================== ========= ==================================================
-``shadow_o``       output    ``shadow_t``, the ``pq`` of every shadow entry
-``shadow_merge_i`` input     one-cycle pulse, the trellis starts block ``k``
-``shadow_block_i`` input     ``k mod 4``, valid with ``shadow_merge_i``
-================== ========= ==================================================
+=================== ========= ==================================================
+Port                Direction Use
+=================== ========= ==================================================
+``shadow_o``        output    ``shadow_t``, the ``pq`` of every shadow entry
+``shadow_merge_i``  input     one-cycle pulse, merge the oldest unmerged block
+``shadow_block_i``  input     that block's number modulo 8, valid with
+                              ``shadow_merge_i``
+``shadow_second_i`` input     merge the block after it as well
+=================== ========= ==================================================
 
 Only the contexts that the trellis rates use have an entry. Every other context
 has none.
@@ -809,26 +845,28 @@ Shadow entry  Context       Syntax
 ============= ============= ======================================
 
 The blocks of a tile are numbered from 0 in packet order, and a block ends with
-the packet marked ``block_end``. Four pending arrays ``P[0]`` to ``P[3]`` hold a
+the packet marked ``block_end``. Eight pending arrays ``P[0]`` to ``P[7]`` hold a
 valid bit and a ``pq`` for every entry. When a context-coded bin of block ``b``
-updates a context that has an entry, ``P[b mod 4]`` of that entry becomes valid
+updates a context that has an entry, ``P[b mod 8]`` of that entry becomes valid
 with the ``pq`` of the updated estimates, so the latest write of a block wins.
 On the clock edge where ``shadow_merge_i`` is high, every valid entry of
 ``P[shadow_block_i]`` is copied into the shadow and every valid bit of that
-array is cleared. ``shadow_o`` shows the merged values from the next cycle.
+array is cleared. With ``shadow_second_i`` the array of the next block is
+merged in the same edge and its valid entries take precedence, which gives
+the same shadow as two merges in block order. ``shadow_o`` shows the merged
+values from the next cycle.
 
 During the tile-start copy every shadow entry is set to the ``pq`` of its table
 entry (the top six bits of the table estimate) and every pending valid bit is
 cleared, so nothing carries from one tile to the next.
 
-The trellis must pulse ``shadow_merge_i`` for block ``k`` only for ``k >= 4``,
-only after the retirement of block ``k - 4`` and before any packet of block ``k``
-reaches ``scp_ctx``, and never during the tile-start copy. For ``k < 4`` the
-shadow is the tile's initial state. Concurrent assertions check these rules, that
-merges come in block order, and that no pending write lands in the array being
-merged.
+The trellis merges block ``b`` only after its retirement and before any packet
+of block ``b + 8`` reaches ``scp_ctx``, which shares its array, and never during
+the tile-start copy. Until the first merge the shadow is the tile's initial
+state. Concurrent assertions check these rules, that merges come in block
+order, and that no pending write lands in an array being merged.
 
-The shadow (1,248 bits) and the pending arrays (4 x 208 x 7 bits) are flops,
+The shadow (1,248 bits) and the pending arrays (8 x 208 x 7 bits) are flops,
 because a merge takes one cycle and the trellis reads many entries a cycle. A
 pending write is made one cycle after its context update, from the forwarding
 register, which keeps the probability sum out of the read-modify-write loop.
@@ -846,7 +884,7 @@ Performance ports
 The lanes bring them to their own ports. The testbench sums them. Every
 performance output of ``scp_bacd`` is registered, so it follows the cycle it
 counts by one. In TCQ mode ``scp_tcq`` is not eligible while a block waits for
-the lane's context copy, which is the retirement wait of blocks 0 to 3.
+the lane's context copy, which is the retirement wait of the tile's first blocks.
 
 ==================== ======================================================================
 Port of scp_bacd     Asserted
@@ -872,7 +910,8 @@ Unit         ``perf_counted_o`` is high
 ``scp_tcq``  from the tile's read request to the cycle of its last coefficient,
              except cycles in which nothing is issued while the output is held
              by its consumer or the next landed block waits for the retirement
-             of block ``k - 4``. Cycles spent waiting for ``scp_rc`` are counted.
+             of block ``k - d(k)``. Cycles spent waiting for ``scp_rc`` are
+             counted.
 ``scp_bace`` from the tile's first packet to the cycle in which its flush is
              taken (tile end or tail escape), except cycles in which no packet
              is taken while the byte output is held by ``scp_pack``
