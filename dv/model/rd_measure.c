@@ -117,11 +117,12 @@ static double code_block(const scp_qparams *base, const scp_block *input, scp_sy
  */
 static int measure_tile(int bit_depth, const scp_block *blocks, int count, double cost[][RUNS],
                         int *share) {
-  scp_context(*shadow)[SCP_TABLE_ENTRIES] = calloc(4, sizeof(*shadow));
+  scp_context(*shadow)[SCP_TABLE_ENTRIES] = calloc(SCP_LAG_MAX, sizeof(*shadow));
   scp_qparams qparams;
   scp_encoder enc;
   scp_syntax syn;
   int fault;
+  int lag = SCP_LAG_MIN;
   int k;
 
   if (!shadow) abort();
@@ -134,22 +135,27 @@ static int measure_tile(int bit_depth, const scp_block *blocks, int count, doubl
   scp_ctx_init(syn.ctx, scp_tables[0]);
   syn.chroma = 2;
   syn.prev_qp = blocks[0].qp;
-  for (k = 0; k < 4; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
+  for (k = 0; k < SCP_LAG_MAX; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
 
   for (k = 0; k < count; k++) {
+    const scp_context *lagged;
     int nonzero;
     int run;
+
+    /* Read the shadow after block k - d(k), as the encoder does */
+    lag = scp_retire_lag(blocks, k, lag);
+    lagged = shadow[(k - lag) & (SCP_LAG_MAX - 1)];
 
     for (run = RUN_REFERENCE; run <= RUN_HIDING; run++) {
       scp_syntax side_syn = syn;
       scp_encoder side_enc = enc;
       scp_bitbuf_init(&side_enc.out);
-      cost[k][run] = code_block(&qparams, &blocks[k], &side_syn, &side_enc, shadow[k & 3], run, &nonzero);
+      cost[k][run] = code_block(&qparams, &blocks[k], &side_syn, &side_enc, lagged, run, &nonzero);
       if (run == RUN_HIDING) share[k] = share_class(nonzero, blocks[k].stored);
       scp_bitbuf_free(&side_enc.out);
     }
-    cost[k][RUN_TRELLIS] = code_block(&qparams, &blocks[k], &syn, &enc, shadow[k & 3], RUN_TRELLIS, &nonzero);
-    memcpy(shadow[k & 3], syn.ctx, sizeof(syn.ctx));
+    cost[k][RUN_TRELLIS] = code_block(&qparams, &blocks[k], &syn, &enc, lagged, RUN_TRELLIS, &nonzero);
+    memcpy(shadow[k & (SCP_LAG_MAX - 1)], syn.ctx, sizeof(syn.ctx));
   }
 
   scp_enc_term(&enc, 1);
