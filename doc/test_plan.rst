@@ -56,6 +56,9 @@ at 63 and at 0                       ``rate_qp_min``, ``rate_random``, ``rate_ex
                                      ``rate_on_track``
 Cap check and tail escape            ``rate_escape_first``, ``rate_escape_mid``,
                                      ``rate_cap_edge``
+Retirement lag of 4 to 8 blocks in   ``lag_cap_edge``, ``lag_rate_mixed``,
+the cap check, rate control and      ``rate_cap_edge``, ``throughput_small``
+trellis, held by its floor
 Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,

@@ -366,6 +366,12 @@ int scp_model_block_ts(int tile, int block) {
   return nonzero;
 }
 
+int scp_model_block_lag(int tile, int block) {
+  const scp_block *blk = find_block(tile, block);
+  if (!blk || scp_last.dir || blk->lag == 0) return -1;
+  return blk->lag;
+}
+
 int scp_model_block_bins(int tile, int block, int counts[4]) {
   const scp_block *blk = find_block(tile, block);
   if (!blk) return -1;

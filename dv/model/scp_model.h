@@ -115,7 +115,8 @@ enum scp_shape {
   SCP_SHAPE_FIXED = 2,    /* every block SCP_P_LW x SCP_P_LH */
   SCP_SHAPE_RUNS = 3,     /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
   SCP_SHAPE_OVERLAY = 4,  /* overlay tiles, transform-skip blocks flagged when SCP_P_TS is set */
-  SCP_SHAPE_TS_DENSE = 5  /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
+  SCP_SHAPE_TS_DENSE = 5, /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
+  SCP_SHAPE_LAG = 6       /* runs of 8 to 24 4x4 blocks, then of 1 to 4 4x8, 1 to 3 8x8, 1 to 2 32x32 */
 };
 
 /* Content of the transform-skip blocks of overlay tiles */
@@ -251,7 +252,7 @@ int scp_model_block_input(int tile, int block, int coefs[1024]);
 /*
  * Rate shadow that the trellis used for a block of a TCQ encode: the quantized
  * probability ((p0 + p1) >> 1) >> 9 of every shadowed context after block
- * k - 4, by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
+ * k - d(k), by shadow index (contexts 0 to 59, then 128 to 223, then 256 to 307).
  * Returns 208, or -1 when the last frame run was not a TCQ encode.
  */
 int scp_model_block_shadow(int tile, int block, int shadow[208]);
@@ -261,6 +262,12 @@ int scp_model_block_shadow(int tile, int block, int shadow[208]);
  * the block does not exist.
  */
 int scp_model_block_ts(int tile, int block);
+/*
+ * Retirement lag d(k) of a block of an encode (coding specification,
+ * Retirement lag and rate shadow), or -1 when the block does not exist or
+ * the tail escape came before it.
+ */
+int scp_model_block_lag(int tile, int block);
 /*
  * Bins of a block from its tail flag to its last residual bin, by kind
  * (enum scp_block_bins). Returns 4, or -1 when the block does not exist.

@@ -126,6 +126,10 @@ import "DPI-C" function int scp_model_block_ts(
   input int tile,
   input int block
 );
+import "DPI-C" function int scp_model_block_lag(
+  input int tile,
+  input int block
+);
 import "DPI-C" function int scp_model_block_bins(
   input  int tile,
   input  int block,

@@ -121,7 +121,7 @@ static int params_valid(const int *p) {
   if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
-  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_TS_DENSE) return 0;
+  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_LAG) return 0;
   if (p[SCP_P_TS] < 0 || p[SCP_P_TS] > 1) return 0;
   if (p[SCP_P_TS_SHARE] < 0 || p[SCP_P_TS_SHARE] > 100) return 0;
   if (p[SCP_P_TS_LW] && (p[SCP_P_TS_LW] < 2 || p[SCP_P_TS_LW] > SCP_TS_MAX_LOG2)) return 0;
@@ -181,6 +181,25 @@ static void draw_run_shape(scp_rng *rng, int *run_left, int *run_large, int *lw,
     *lw = small_lw[pick];
     *lh = small_lh[pick];
   }
+}
+
+/*
+ * Cycle of runs that takes the retirement lag through 4 to 8: 4x4 blocks (16 coefficients) up to a
+ * lag of 8, then 4x8, 8x8 and 32x32 blocks, whose short runs let the lag fall one block at a time.
+ */
+static void draw_lag_shape(scp_rng *rng, int *run_left, int *run_kind, int *lw, int *lh) {
+  static const int kind_lw[4] = {2, 2, 3, 5};
+  static const int kind_lh[4] = {2, 3, 3, 5};
+  static const unsigned kind_runs[4] = {17, 4, 3, 2};
+  static const int kind_least[4] = {8, 1, 1, 1};
+
+  if (*run_left == 0) {
+    *run_kind = (*run_kind + 1) & 3;
+    *run_left = kind_least[*run_kind] + (int)(scp_rng_next(rng) % kind_runs[*run_kind]);
+  }
+  (*run_left)--;
+  *lw = kind_lw[*run_kind];
+  *lh = kind_lh[*run_kind];
 }
 
 /* Fill the stored coefficients of one block */
@@ -418,6 +437,7 @@ static uint64_t write_frame(frame_plan *plan) {
     int k;
     int run_left;
     int run_large;
+    int run_kind;
 
     if (steer) {
       scp_bitbuf_free(&steer->enc.out);
@@ -434,6 +454,7 @@ static uint64_t write_frame(frame_plan *plan) {
     start = data;
     run_left = 0;
     run_large = t & 1;
+    run_kind = 3;
     for (k = 0; k < p[SCP_P_BLOCKS]; k++) {
       uint8_t header[8];
       uint8_t values[2 * SCP_MAX_STORED];
@@ -446,6 +467,8 @@ static uint64_t write_frame(frame_plan *plan) {
       memset(blk, 0, sizeof(*blk));
       if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
         draw_run_shape(&rng, &run_left, &run_large, &lw, &lh);
+      } else if (p[SCP_P_SHAPE] == SCP_SHAPE_LAG) {
+        draw_lag_shape(&rng, &run_left, &run_kind, &lw, &lh);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
         draw_overlay_shape(p, &rng, &lw, &lh, &ts);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {

@@ -1320,6 +1320,7 @@ class scp_tb_env;
   `include "scp_tb_tests_slice.svh"
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
+  `include "scp_tb_tests_lag.svh"
 
   task run_test(string name);
     case (name)
@@ -1395,6 +1396,8 @@ class scp_tb_env;
       "ts_dec_corrupt": test_ts_dec_corrupt();
       "ts_throughput": test_ts_throughput();
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
+      "lag_cap_edge": test_lag_cap_edge();
+      "lag_rate_mixed": test_lag_rate_mixed();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

@@ -106,6 +106,7 @@ package scp_tb_pkg;
   localparam int SHAPE_RUNS = 3;
   localparam int SHAPE_OVERLAY = 4;
   localparam int SHAPE_TS_DENSE = 5;
+  localparam int SHAPE_LAG = 6;
 
   localparam int CASE_NONE = 0;
   localparam int CASE_CARRY = 1;

@@ -277,8 +277,8 @@
         span = (vif.q_last[i] >= vif.q_first[i] && vif.q_first[i] != 0) ?
             vif.q_last[i] - vif.q_first[i] + 1 : 0;
         rate = ratio(vif.q_stored[i], span);
-        $display("[tb] lane %0d: %0d coefficients in %0d cycles, %.3f a cycle, counted %.3f, coder %.3f bins a cycle%s",
-                 i, vif.q_stored[i], span, rate, ratio(vif.q_stored[i], vif.q_counted[i]),
+        $display("[tb] quantizer %0d lane %0d: %0d coefficients in %0d cycles, %.3f a cycle, counted %.3f, coder %.3f bins a cycle%s",
+                 quant, i, vif.q_stored[i], span, rate, ratio(vif.q_stored[i], vif.q_counted[i]),
                  ratio(vif.c_bins[i], vif.c_counted[i]), (rate < REALTIME_QUANT) ? "  missed" : "");
         if (span == 0) fail($sformatf("lane %0d took no coefficient", i));
         else if (rate < REALTIME_QUANT) misses++;

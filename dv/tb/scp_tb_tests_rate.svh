@@ -104,6 +104,57 @@
 
   // Model views of one tile of the frame the model ran last
 
+  // Retirement lag d(k) of every block read, from the stored counts by the coding specification
+  function void tile_lags(int tile, ref int lags[$]);
+    int info[8];
+    int stored[$];
+    int count;
+    int sum;
+    int fit;
+    int previous;
+    lags.delete();
+    previous = int'(LAG_MIN);
+    for (int b = 0; ; b++) begin
+      count = scp_model_block_info(tile, b, info);
+      if (count < 0) break;
+      stored.push_back(count);
+      sum = 0;
+      fit = int'(LAG_MAX);
+      for (int d = 1; d <= int'(LAG_MAX); d++) begin
+        sum += (b - d + 1 >= 0) ? stored[b-d+1] : int'(LAG_COEFS);
+        if (d >= int'(LAG_MIN) && sum >= int'(LAG_COEFS)) begin
+          fit = d;
+          break;
+        end
+      end
+      previous = (fit > previous - 1) ? fit : previous - 1;
+      lags.push_back(previous);
+    end
+  endfunction
+
+  // Blocks up to the first escape whose model lag differs from the rule
+  function int lag_faults(desc_t desc);
+    int lags[$];
+    int info[8];
+    int faults;
+    faults = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      tile_lags(t, lags);
+      foreach (lags[b]) begin
+        void'(scp_model_block_info(t, b, info));
+        if (scp_model_block_lag(t, b) != lags[b]) begin
+          if (faults < MAX_BLOCK_REPORTS) begin
+            $display("[tb] tile %0d block %0d: model lag %0d, the rule gives %0d", t, b,
+                     scp_model_block_lag(t, b), lags[b]);
+          end
+          faults++;
+        end
+        if (info[B_ESCAPED] != 0) break;
+      end
+    end
+    return faults;
+  endfunction
+
   function int first_escape(int tile);
     int info[8];
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
@@ -112,16 +163,19 @@
     return -1;
   endfunction
 
-  // Blocks from 4 on without a row start whose QP is above the block before
+  // Blocks from block 4 and from j(k) = k - d(k) >= 0 on without a row start whose QP is above the
+  // block before
   function int high_water_rises(int tile, int from = 4);
     int info[8];
+    int lags[$];
     int previous;
     int rises;
     rises = 0;
     previous = -1;
+    tile_lags(tile, lags);
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       if (info[B_ESCAPED] != 0) break;
-      if (b >= from && b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) rises++;
+      if (b >= from && b >= lags[b] && info[B_ROW_START] == 0 && info[B_QP] > previous) rises++;
       previous = info[B_QP];
     end
     return rises;
@@ -142,11 +196,14 @@
   function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
                             output longint escape_margin);
     int info[8];
+    int lags[$];
     longint wbound[$];
     longint bitpos[$];
     longint need;
     longint capacity;
     int blocks;
+    int back;
+    tile_lags(tile, lags);
     blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
     capacity = 8 * (longint'(cap) - 4);
     smallest_coded = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -154,8 +211,9 @@
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       wbound.push_back(longint'(info[B_WBOUND]));
       bitpos.push_back(longint'(info[B_BITPOS]));
-      need = ((b >= 4) ? bitpos[b-4] : 0) + 32 + 8 * longint'(blocks - b - 1);
-      for (int j = b - 3; j <= b; j++) if (j >= 0) need += wbound[j];
+      back = b - lags[b];
+      need = ((back >= 0) ? bitpos[back] : 0) + 32 + 8 * longint'(blocks - b - 1);
+      for (int j = back + 1; j <= b; j++) if (j >= 0) need += wbound[j];
       if (info[B_ESCAPED] != 0) begin
         escape_margin = capacity - need;
         break;
@@ -176,6 +234,7 @@
   // above the block before, whatever its cause.
   function int rate_rule_faults(desc_t desc);
     int info[8];
+    int lags[$];
     int stored[$];
     int qps[$];
     longint unsigned bitpos[$];
@@ -195,6 +254,8 @@
     bit down;
     int count;
     int qp;
+    int back;
+    int summed;
     int faults;
     faults = 0;
     rule_row_rises = 0;
@@ -207,6 +268,8 @@
       ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
       qp = desc_qp(desc);
       done = 0;
+      summed = -1;
+      tile_lags(t, lags);
       stored.delete();
       qps.delete();
       bitpos.delete();
@@ -218,25 +281,29 @@
         bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
         wbound.push_back(longint'(info[B_WBOUND]));
 
-        // Step from the state at block b - 4 and the rises of blocks b - 3 to b - 1
-        if (b >= 4) begin
-          done += longint'(stored[b-4]);
+        // Step from the state at block j = b - d(b) and the rises of blocks j + 1 to b - 1
+        back = b - lags[b];
+        if (back >= 0) begin
+          while (summed < back) begin
+            summed++;
+            done += longint'(stored[summed]);
+          end
           reserve = 0;
-          for (int j = b - 7; j <= b - 4; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+          for (int j = back - 3; j <= back; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
           target  = capacity - 32 - reserve;
-          spent   = $signed(96'(bitpos[b-4])) * $signed(96'(ctile));
+          spent   = $signed(96'(bitpos[back])) * $signed(96'(ctile));
           planned = $signed(96'(target)) * $signed(96'(done));
           mark    = $signed(96'(target)) * ($signed(96'(done)) * 9 + $signed(96'(ctile)));
           recent  = 1'b0;
-          for (int j = b - 3; j < b; j++) if (qps[j] > qps[j-1]) recent = 1'b1;
+          for (int j = back + 1; j < b; j++) if (qps[j] > qps[j-1]) recent = 1'b1;
           row_up = info[B_ROW_START] != 0 && spent > planned;
-          water = longint'(bitpos[b-4]) > target || (!recent && spent * 8 > mark);
+          water = longint'(bitpos[back]) > target || (!recent && spent * 8 > mark);
           up = row_up || water;
           down = info[B_ROW_START] != 0 && spent * 8 < planned * 7;
           if (up && qp < 63) begin
             qp++;
             if (row_up) rule_row_rises++;
-            else if (longint'(bitpos[b-4]) > target) rule_target_rises++;
+            else if (longint'(bitpos[back]) > target) rule_target_rises++;
             else rule_mark_rises++;
           end else if (!up && down && qp > 0) begin
             qp--;
@@ -266,6 +333,8 @@
   function void check_rate_rule(desc_t desc);
     int faults;
     void'(scp_model_expect(desc, 0));
+    faults = lag_faults(desc);
+    if (faults != 0) fail($sformatf("%0d block lags of the model differ from the lag rule", faults));
     faults = rate_rule_faults(desc);
     $display("[tb] rule: %0d row-start rises, %0d rises at the mark, %0d past the target, %0d held by a recent rise, %0d falls",
              rule_row_rises, rule_mark_rises, rule_target_rises, rule_water_held, rule_falls);
@@ -278,6 +347,7 @@
   // each QP step with its cause, and the bits against the trajectory and the mark at row starts
   function void print_rate_log(desc_t desc, bit every_tile);
     int info[8];
+    int lags[$];
     longint unsigned bitpos[$];
     longint wbound[$];
     int stored[$];
@@ -290,6 +360,8 @@
     longint trajectory;
     longint mark;
     string cause;
+    int back;
+    int summed;
     capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
     for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
       if (!every_tile && scp_model_tile_result(t, T_FINAL_QP) != 63) continue;
@@ -300,7 +372,9 @@
       wbound.delete();
       stored.delete();
       qps.delete();
+      tile_lags(t, lags);
       done = 0;
+      summed = -1;
       for (int b = 0; ; b++) begin
         int count;
         count = scp_model_block_info(t, b, info);
@@ -309,25 +383,29 @@
         bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
         wbound.push_back(longint'(info[B_WBOUND]));
         qps.push_back(info[B_QP]);
-        if (b < 4) continue;
-        done += longint'(stored[b-4]);
+        back = b - lags[b];
+        if (back < 0) continue;
+        while (summed < back) begin
+          summed++;
+          done += longint'(stored[summed]);
+        end
         reserve = 0;
-        for (int j = b - 7; j <= b - 4; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+        for (int j = back - 3; j <= back; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
         target = capacity - 32 - reserve;
         trajectory = longint'(real'(target) * real'(done) / real'(ctile));
         mark = longint'(real'(target) * real'(9 * done + ctile) / real'(8 * ctile));
         cause = "";
         if (qps[b] > qps[b-1]) begin
-          if (info[B_ROW_START] != 0 && longint'(bitpos[b-4]) > trajectory) cause = "rise at the row start";
-          else if (longint'(bitpos[b-4]) > target) cause = "rise past the target";
+          if (info[B_ROW_START] != 0 && longint'(bitpos[back]) > trajectory) cause = "rise at the row start";
+          else if (longint'(bitpos[back]) > target) cause = "rise past the target";
           else cause = "rise at the mark";
         end else if (qps[b] < qps[b-1]) begin
           cause = "fall";
         end
         if (cause != "" || info[B_ROW_START] != 0) begin
-          $display("[tb] log tile %0d block %0d: QP %0d, %s, P(k-4) %0d, trajectory %0d, mark %0d, T %0d, R %0d, W %0d",
-                   t, b, qps[b], (cause == "") ? "held at the row start" : cause, bitpos[b-4], trajectory, mark,
-                   target, reserve, wbound[b]);
+          $display("[tb] log tile %0d block %0d: QP %0d, %s, lag %0d, P(j) %0d, trajectory %0d, mark %0d, T %0d, R %0d, W %0d",
+                   t, b, qps[b], (cause == "") ? "held at the row start" : cause, lags[b], bitpos[back], trajectory,
+                   mark, target, reserve, wbound[b]);
         end
       end
       $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d", t, bitpos.size(),
@@ -667,13 +745,15 @@
   // Blocks of the high-water rises of a tile, for the log
   function string rise_list(int tile);
     int info[8];
+    int lags[$];
     int previous;
     string text;
     text = "";
     previous = -1;
+    tile_lags(tile, lags);
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       if (info[B_ESCAPED] != 0) break;
-      if (b >= 4 && info[B_ROW_START] == 0 && info[B_QP] > previous) text = {text, $sformatf(" %0d", b)};
+      if (b >= lags[b] && info[B_ROW_START] == 0 && info[B_QP] > previous) text = {text, $sformatf(" %0d", b)};
       previous = info[B_QP];
     end
     return (text == "") ? " none" : text;

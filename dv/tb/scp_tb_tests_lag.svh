@@ -1,0 +1,272 @@
+// Retirement lag tests
+
+  localparam int unsigned LAG_FRAMES = 3;
+  localparam int unsigned LAG_SEARCH_SEEDS = 12;
+  localparam int unsigned LAG_TILES = 4;
+
+  // Lags of the coded blocks of the frame the model ran last
+  int lag_seen[9];
+  int lag_floor_held;
+  int lag_double_steps;
+
+  // Count the lags of the coded blocks, those held by the floor d(k-1) - 1 above d*(k), and the
+  // blocks whose j(k) moves on by two
+  function void count_lags(desc_t desc);
+    int info[8];
+    int lags[$];
+    int stored[$];
+    int sum;
+    int fit;
+    foreach (lag_seen[d]) lag_seen[d] = 0;
+    lag_floor_held = 0;
+    lag_double_steps = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      tile_lags(t, lags);
+      stored.delete();
+      foreach (lags[b]) begin
+        stored.push_back(scp_model_block_info(t, b, info));
+        if (info[B_ESCAPED] != 0) break;
+        lag_seen[lags[b]]++;
+        if (b == 0) continue;
+
+        // Window alone, without the floor
+        sum = 0;
+        fit = int'(LAG_MAX);
+        for (int d = 1; d <= int'(LAG_MAX); d++) begin
+          sum += (b - d + 1 >= 0) ? stored[b-d+1] : int'(LAG_COEFS);
+          if (d >= int'(LAG_MIN) && sum >= int'(LAG_COEFS)) begin
+            fit = d;
+            break;
+          end
+        end
+        if (fit < lags[b]) lag_floor_held++;
+        if (lags[b] == lags[b-1] - 1) lag_double_steps++;
+      end
+    end
+  endfunction
+
+  function bit every_lag_seen();
+    for (int d = int'(LAG_MIN); d <= int'(LAG_MAX); d++) if (lag_seen[d] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function string lag_counts();
+    string text;
+    text = "";
+    for (int d = int'(LAG_MIN); d <= int'(LAG_MAX); d++) text = {text, $sformatf(" d=%0d:%0d", d, lag_seen[d])};
+    return text;
+  endfunction
+
+  // Frame of SHAPE_LAG tiles, with the class table of its QP in the model
+  task lag_make(input int quant, input int blocks, input int row_every, output desc_t desc);
+    params_t params;
+    base_params(params);
+    params[P_QP] = rng.between(16, 36);
+    params[P_QUANT] = quant;
+    params[P_TILE_COLS] = LAG_TILES / 2;
+    params[P_TILE_ROWS] = 2;
+    params[P_BLOCKS] = blocks;
+    params[P_SHAPE] = SHAPE_LAG;
+    params[P_ROW_EVERY] = row_every;
+    params[P_AMPLITUDE] = rng.between(100, 2000);
+    rate_make(params, desc);
+  endtask
+
+  // Need of the cap check at block k under the earlier fixed lag of four blocks
+  function longint fixed_lag_need(int tile, int k);
+    int info[8];
+    longint need;
+    int blocks;
+    blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
+    need = 32 + 8 * longint'(blocks - k - 1);
+    if (k >= 4) begin
+      void'(scp_model_block_info(tile, k - 4, info));
+      need += longint'(unsigned'(info[B_BITPOS]));
+    end
+    for (int j = k - 3; j <= k; j++) begin
+      if (j < 0) continue;
+      void'(scp_model_block_info(tile, j, info));
+      need += longint'(info[B_WBOUND]);
+    end
+    return need;
+  endfunction
+
+  // Cap decisions of the model against the rule: every coded block fits, the escape does not
+  function int cap_rule_faults(desc_t desc, int unsigned cap);
+    longint coded_margin;
+    longint escape_margin;
+    int faults;
+    faults = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      cap_margins(t, cap, coded_margin, escape_margin);
+      if (coded_margin < 0 || (first_escape(t) >= 0 && escape_margin >= 0)) begin
+        $display("[tb] tile %0d: escape at block %0d, least coded margin %0d, escape margin %0d", t,
+                 first_escape(t), coded_margin, escape_margin);
+        faults++;
+      end
+    end
+    return faults;
+  endfunction
+
+  // Block QPs of the stream the design wrote, decoded by the model, against the encoder model
+  function int stream_qp_faults(desc_t encoded, int encode_index, desc_t decoded, int decode_index);
+    int info[8];
+    int expected[int];
+    int faults;
+    int blocks;
+    void'(scp_model_expect(encoded, encode_index));
+    for (int t = 0; t < int'(desc_tiles(encoded)); t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+        if (info[B_ESCAPED] == 0) expected[t*65536+b] = info[B_QP];
+      end
+    end
+    void'(scp_model_expect(decoded, decode_index));
+    faults = 0;
+    blocks = 0;
+    for (int t = 0; t < int'(desc_tiles(encoded)); t++) begin
+      for (int b = 0; scp_model_block_info(t, b, info) >= 0; b++) begin
+        if (!expected.exists(t * 65536 + b)) continue;
+        blocks++;
+        if (info[B_QP] != expected[t*65536+b]) begin
+          if (faults < MAX_BLOCK_REPORTS) begin
+            $display("[tb] tile %0d block %0d: QP %0d in the stream, %0d in the model", t, b, info[B_QP],
+                     expected[t*65536+b]);
+          end
+          faults++;
+        end
+      end
+    end
+    if (blocks != expected.size()) begin
+      $display("[tb] %0d coded blocks decoded from the stream, %0d expected", blocks, expected.size());
+      faults++;
+    end
+    if (faults == 0) $display("[tb] %0d block QPs of the stream match the model", blocks);
+    return faults;
+  endfunction
+
+  // Encode with rate control, check the limits, then decode the stream and check its block QPs
+  task lag_frame(input desc_t desc);
+    desc_t decoded;
+    int encode_index;
+    int decode_index;
+    int faults;
+    load_class_table(desc);
+    check_rate_rule(desc);
+    print_rate_model(desc);
+    encode_index = int'(fw_prod);
+    run_frame(desc, 1'b0);
+    check_rate_limits(desc, encode_index);
+    decode_of(desc, decoded);
+    $display("[tb] decoding the stream just encoded");
+    decode_index = int'(fw_prod);
+    run_frame(decoded, 1'b1);
+    errors += check_escaped_zero(desc, encode_index, decoded);
+    faults = stream_qp_faults(desc, encode_index, decoded, decode_index);
+    if (faults != 0) fail($sformatf("%0d block QPs of the stream differ from the model", faults));
+  endtask
+
+  // Tiles mostly of 4x4 runs, at a cap where a tile escapes in mid-tile at a block of lag 8 that
+  // the fixed lag of four blocks would still have coded. Each frame takes one quantizer.
+  task test_lag_cap_edge();
+    desc_t desc;
+    int unsigned cap;
+    int unsigned found_cap;
+    longint unsigned need;
+    int escape;
+    int escape_tile;
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    for (int quant = 0; quant < int'(LAG_FRAMES); quant++) begin
+      found = 1'b0;
+      for (int s = 0; s < int'(LAG_SEARCH_SEEDS) && !found; s++) begin
+        lag_make(quant, rng.between(48, 64), rng.between(0, 8), desc);
+        need = need_bytes(desc);
+        for (cap = smallest_cap(desc); longint'(cap) <= need && !found; cap += 32) begin
+          desc_set_budget(desc, budget_for_cap(desc, cap));
+          void'(scp_model_expect(desc, 0));
+          count_lags(desc);
+          if (lag_seen[LAG_MAX] < 8) continue;
+
+          // Escape in the tile's second third, past the first run of 4x4 blocks
+          for (int t = 0; t < int'(desc_tiles(desc)) && !found; t++) begin
+            escape = first_escape(t);
+            if (escape < int'(scp_model_tile_result(t, T_BLOCKS)) / 3) continue;
+            if (scp_model_block_lag(t, escape) != int'(LAG_MAX)) continue;
+            if (fixed_lag_need(t, escape) > 8 * (longint'(cap) - 4)) continue;
+            found = 1'b1;
+            found_cap = cap;
+            escape_tile = t;
+          end
+        end
+      end
+      if (!found) begin
+        $fatal(1, "TEST FAILED %s seed %0d: no quantizer %0d frame escapes at lag 8 where the fixed lag codes",
+               test_name, seed, quant);
+      end
+      desc_set_budget(desc, budget_for_cap(desc, found_cap));
+      void'(scp_model_expect(desc, 0));
+      count_lags(desc);
+      $display("[tb] quantizer %0d, cap %0d bytes: tile %0d escapes at block %0d of lag 8, coded lags%s",
+               quant, found_cap, escape_tile, first_escape(escape_tile), lag_counts());
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        $display("[tb] model tile %0d: %0d blocks, first escape %0d, %0d bytes", t,
+                 scp_model_tile_result(t, T_BLOCKS), first_escape(t), scp_model_tile_result(t, T_BYTES));
+      end
+      if (cap_rule_faults(desc, found_cap) != 0) fail("the model's cap decisions differ from the cap rule");
+      if ($test$plusargs("model_only")) check_rate_rule(desc);
+      else lag_frame(desc);
+    end
+  endtask
+
+  // Mixed block sizes with row starts, at a cap where the QP steps up and down at row starts and
+  // rises at the high-water mark, whose hold by a recent rise is taken too, while the lag takes
+  // every value from 4 to 8 and is held by its floor. The reserve of a 32x32 block lowers the
+  // target enough that most tiles also pass it.
+  task test_lag_rate_mixed();
+    desc_t desc;
+    int unsigned cap;
+    int unsigned found_cap;
+    longint unsigned need;
+    bit found;
+    rate_options(1'b1);
+    start_tests();
+    for (int quant = 0; quant < int'(LAG_FRAMES); quant++) begin
+      found = 1'b0;
+      for (int s = 0; s < int'(LAG_SEARCH_SEEDS) && !found; s++) begin
+        lag_make(quant, rng.between(120, 160), rng.between(4, 8), desc);
+        need = need_bytes(desc);
+        for (cap = smallest_cap(desc); longint'(cap) <= need && !found; cap += 32) begin
+          desc_set_budget(desc, budget_for_cap(desc, cap));
+          void'(scp_model_expect(desc, 0));
+          if (scp_model_result(R_ESCAPED) != 0) continue;
+          count_lags(desc);
+          if (!every_lag_seen() || lag_floor_held == 0 || lag_double_steps == 0) continue;
+          if (rate_rule_faults(desc) != 0) continue;
+          if ($test$plusargs("lag_scan")) begin
+            $display("[tb] scan cap %0d: %0d row rises, %0d falls, %0d at the mark, %0d past the target, %0d held",
+                     cap, rule_row_rises, rule_falls, rule_mark_rises, rule_target_rises, rule_water_held);
+          end
+          if (rule_mark_rises < 3 || rule_water_held == 0 || rule_row_rises == 0 || rule_falls == 0) continue;
+          found = 1'b1;
+          found_cap = cap;
+        end
+      end
+      if (!found) begin
+        $fatal(1, "TEST FAILED %s seed %0d: no quantizer %0d frame steps its QP at row starts and at the mark",
+               test_name, seed, quant);
+      end
+      desc_set_budget(desc, budget_for_cap(desc, found_cap));
+      void'(scp_model_expect(desc, 0));
+      count_lags(desc);
+      void'(rate_rule_faults(desc));
+      $display("[tb] quantizer %0d, cap %0d bytes: coded lags%s, %0d held by the floor, %0d steps of j by two",
+               quant, found_cap, lag_counts(), lag_floor_held, lag_double_steps);
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+        $display("[tb] model tile %0d: final QP %0d, highest %0d, high-water rises at blocks%s", t,
+                 scp_model_tile_result(t, T_FINAL_QP), highest_qp(t), rise_list(t));
+      end
+      if ($test$plusargs("model_only")) check_rate_rule(desc);
+      else lag_frame(desc);
+    end
+  endtask
