@@ -115,7 +115,8 @@ enum scp_shape {
   SCP_SHAPE_FIXED = 2,    /* every block SCP_P_LW x SCP_P_LH */
   SCP_SHAPE_RUNS = 3,     /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
   SCP_SHAPE_OVERLAY = 4,  /* overlay tiles, transform-skip blocks flagged when SCP_P_TS is set */
-  SCP_SHAPE_TS_DENSE = 5  /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
+  SCP_SHAPE_TS_DENSE = 5, /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
+  SCP_SHAPE_LAG = 6       /* runs of 8 to 24 4x4 blocks, then of 1 to 4 4x8, 1 to 3 8x8, 1 to 2 32x32 */
 };
 
 /* Content of the transform-skip blocks of overlay tiles */
@@ -262,6 +263,12 @@ int scp_model_block_shadow(int tile, int block, int shadow[208]);
  * the block does not exist.
  */
 int scp_model_block_ts(int tile, int block);
+/*
+ * Retirement lag d(k) of a block of an encode (coding specification,
+ * Retirement lag and rate shadow), or -1 when the block does not exist or
+ * the tail escape came before it.
+ */
+int scp_model_block_lag(int tile, int block);
 /*
  * Bins of a block from its tail flag to its last residual bin, by kind
  * (enum scp_block_bins). Returns 4, or -1 when the block does not exist.

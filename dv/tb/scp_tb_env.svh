@@ -1320,6 +1320,7 @@ class scp_tb_env;
   `include "scp_tb_tests_slice.svh"
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
+  `include "scp_tb_tests_lag.svh"
 
   task run_test(string name);
     case (name)
@@ -1397,6 +1398,8 @@ class scp_tb_env;
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
       "ts_title_card": test_ts_title_card();
       "ts_escape": test_ts_escape();
+      "lag_cap_edge": test_lag_cap_edge();
+      "lag_rate_mixed": test_lag_rate_mixed();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
