@@ -20,12 +20,17 @@ Transform skip
   matched the model in 8 of 12 frames before its 600 s budget ran out). Alone, the changed
   units meet 2.78 ns by the layout estimate (``make synth-unit``), with 2 ps
   to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
-- In a TCQ frame a transform-skip block that follows a trellis block waits
-  behind it in the trellis's four-entry output queue. Tiles that alternate
-  the two kinds run at 1.64 coefficients a cycle of tile time against 1.80
-  for trellis blocks alone (unit testbench ``tcq_trellis``), while the counted
-  rate stays at 1.995, because the wait falls on cycles with a full output. A
-  deeper queue needs a RAM.
+- In a TCQ frame a transform-skip block that follows a trellis block now
+  waits in the trellis's level buffer, so the quantizer goes on while the
+  trellis block is traced back. With an always-ready consumer, tiles that
+  alternate the two kinds run at 1.874 coefficients a cycle of tile time
+  against 1.781 for trellis blocks alone (unit testbench ``tcq_trellis`` seed
+  1). In the lane, ``ts_tcq_rate`` seed
+  1 gives 1.830 to 1.913 coefficients a counted cycle on such tiles on the
+  large build and 1.887 to 1.913 on the small one, but the tile time stays at
+  1.04 to 1.29. It is set by the binarizer, which takes one cycle for every
+  pass-1 bin of a coded transform-skip group, so no content with coded
+  transform-skip groups reaches 1.8 coefficients a cycle of tile time.
 - The testbench's cover monitors have no transform-skip bins, and the
   transform-skip paths are watched only by the 36 cover points of the RTL's
   own assertions, which ``make regression`` hits. The tests check their own

@@ -270,13 +270,12 @@ With the TCQ quantizer the tokens of a transform-skip block reach the trellis
 without steps. The trellis counts the block for the shadow merges but neither
 rates it nor takes survivor words for it, and ``scp_tcq_quant`` takes it
 without waiting for survivor words or the context copy.
-``scp_tcq_trellis_out`` keeps the group items of such a block in its input
-queue together with the block items (four entries, each with room for a group
-word) and issues them one a cycle when they reach the head. A transform-skip
-block behind a trellis block therefore leaves after that block's levels, in
-its place, and the quantizer waits while the queue is full. ``scp_sdh`` passes
-every group of a transform-skip block unchanged, in a sign-hiding frame as in
-any other.
+``scp_tcq_trellis_out`` writes the group items of such a block into the
+trellis's level buffer as they arrive and queues only its block item, so the
+quantizer goes on to the next block while a trellis block ahead of it is still
+in its forward pass or traceback. The block leaves after that block's levels,
+in its place (see Trellis quantizer). ``scp_sdh`` passes every group of a
+transform-skip block unchanged, in a sign-hiding frame as in any other.
 
 ``scp_bin`` receives a transform-skip block in the same items as any other
 block. Its group items arrive from group ``G - 1`` down to 0, and the fields of
@@ -476,9 +475,10 @@ Module                      Job
 ``scp_tcq_trellis_trace``   traceback from the survivor memory, two steps a
                             cycle, writing each finished group to the level
                             buffer through a register
-``scp_tcq_trellis_out``     the block items, and the groups from the last
-                            group down to 0 with the final metadata, one
-                            item a cycle
+``scp_tcq_trellis_out``     the level buffer's allocation, the writes of
+                            transform-skip groups, the block items, and the
+                            groups from the last group down to 0 with the
+                            final metadata, one item a cycle
 =========================== ================================================
 
 The survivor memory is a ring of 1,024 steps in two ``scp_ram_1r1w`` banks of
@@ -499,19 +499,42 @@ its end.
 
 The traceback takes a block in the cycle of the previous block's last read,
 so blocks follow each other with no gap. An all-zero block passes in one
-cycle, which keeps the blocks in order. The level buffer (``scp_ram_1r1w``,
-128 group words) is a ring as well. The traceback takes a block's groups (its
-start group plus one) when it starts the block, and the output frees them when
-the block item leaves. At most four blocks hold level words, which is also the
-depth of the queue of traceback results, so the traceback never waits on that
-queue. The output issues one item a cycle, either a group read or a block
+cycle, which keeps the blocks in order.
+
+The level buffer (``scp_ram_1r1w``, 128 group words) is a ring as well, and
+``scp_tcq_trellis_out`` allocates it in block order. A trellis block takes its
+start group plus one words when its block item arrives from the quantizer
+(the first of its dropped group items names the start group), and its base
+goes to the traceback through a queue of four bases, one for every open block.
+The traceback starts a block only once its base is there and writes group
+``g`` at ``base + g``. A transform-skip block takes ``G`` words at its first
+group item and writes every group there itself, so a block of up to 64 groups
+waits in the buffer rather than in front of the quantizer. Either kind waits
+while the ring has too few free words. The output frees a block's words when
+its block item leaves, an all-zero trellis block's as well. The queue of block
+items holds four entries, each with the block's base and word count, and the
+queue of traceback results has the same depth, so the traceback never waits
+on it.
+
+The level buffer has one write port. The traceback writes a group word at most
+once in four cycles (one group is four step pairs), and its write goes first.
+A transform-skip group is written from a register one cycle after it arrives,
+or two when it meets a traceback write, and a new group is taken only when the
+register is free by then. A transform-skip block at the head of the queue
+starts only once the register is empty, so that its last group is written
+before it is read. ``make synth-unit`` meets 2.78 ns by the layout estimate
+with 8 ps to spare in ``scp_tcq_trellis_out``, 245 ps in
+``scp_tcq_trellis_store`` and 30 ps in ``scp_tcq_trellis_trace``.
+
+The output issues one item a cycle, either a group read or a block
 item, and each item waits one cycle in a push register, where a group meets
 its level word, so a coded block of ``g`` groups leaves in ``g + 1`` cycles.
 A 4x4 block thus takes 8 cycles in the forward pass, 4 in the traceback and 2
 in the output, and none of the three adds a cycle between blocks.
 
-The survivor banks, the level buffer with its word and block counts, and the
-queues of forward and traceback results sit in ``scp_tcq_trellis_store``, and
+The survivor banks, the level buffer with its write select, and the queues of
+forward results, level bases and traceback results sit in
+``scp_tcq_trellis_store``, and
 the scaling matrices of ``scp_tcq`` sit in ``scp_tcq_weights``, so that each
 is laid out as a part of its own. The count of free survivor words and open
 blocks stays in ``scp_tcq_trellis``, because ``take_ok_o`` is formed from

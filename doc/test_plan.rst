@@ -98,7 +98,8 @@ groups
 Malformed transform-skip substreams  ``ts_dec_corrupt``
 Table reload and reset with overlay  ``ts_busy_bank``, ``ts_reset_mid``
 frames
-Transform-skip rates                 ``ts_throughput``, ``ts_dec_bin_rate``
+Transform-skip rates                 ``ts_throughput``, ``ts_dec_bin_rate``,
+                                     ``ts_tcq_rate``
 ==================================== =====================================================
 
 Throughput
@@ -208,6 +209,19 @@ Test                    Stimulus and check
 64 blocks, 10 bits, QP 4, 4:2:2, every read after 150 cycles) and prints the
 quantizer, coder and decoder rates of every lane over their counted cycles.
 No target applies, so it fails only when a lane did no work.
+
+``ts_tcq_rate`` measures the quantizer of every lane in TCQ tiles that hold
+transform-skip blocks, with every read answered after 150 cycles. It encodes
+the TCQ overlay frames of ``ts_enc_frames`` one at a time, then dense frames of
+one 64-block tile a lane (the throughput frame's shapes) with trellis blocks
+alone and with every other block flagged as a transform-skip block. The dense
+frames come twice: with the throughput frame's coefficients, on which the coder
+sets the tile time, and with light content (one coefficient at the end of each
+trellis block, one small sample in each group of a transform-skip block), on
+which the coder keeps up with the trellis blocks. For every
+lane it prints the coefficients a counted cycle and a cycle of tile time (first
+coefficient to last) and whether both reach 1.8. Only a stream that differs
+from the model fails it.
 
 ``ts_dec_bin_rate`` checks that the decoder takes one context-coded
 transform-skip bin a cycle. It decodes two crafted frames of 32x32

@@ -1395,6 +1395,7 @@ class scp_tb_env;
       "ts_dec_corrupt": test_ts_dec_corrupt();
       "ts_throughput": test_ts_throughput();
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
+      "ts_tcq_rate": test_ts_tcq_rate();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

@@ -1665,6 +1665,129 @@
     if (!vif.counted_present) fail("the design has no counted-cycle ports, so no rate can be measured");
   endfunction
 
+  // Quantizer rate of every lane over its counted cycles and over its tile time, from its first
+  // coefficient to its last, against the target. Lanes left idle by a small frame are named.
+  function void ts_quant_rates(string label);
+    longint unsigned span;
+    real counted;
+    real tile;
+    $display("[tb] %s: lane  coefficients  counted  coefs/counted  tile cycles  coefs/tile cycle", label);
+    for (int i = 0; i < int'(num_lanes); i++) begin
+      if (vif.q_stored[i] == 0 || vif.q_first[i] == 0) begin
+        $display("[tb] %s: %4d idle", label, i);
+        continue;
+      end
+      span = vif.q_last[i] - vif.q_first[i] + 1;
+      counted = ratio(vif.q_stored[i], vif.q_counted[i]);
+      tile = ratio(vif.q_stored[i], span);
+      $display("[tb] %s: %4d %13d %8d %14.3f %12d %17.3f  %s", label, i, vif.q_stored[i],
+               vif.q_counted[i], counted, span, tile,
+               (counted >= TARGET_QUANT && tile >= TARGET_QUANT) ? "1.8 met"
+               : (counted >= TARGET_QUANT) ? "1.8 met counted, missed in tile time" : "1.8 missed");
+    end
+  endfunction
+
+  // Dense QP-4 TCQ frame of one tile a lane, with every other block flagged as a transform-skip
+  // block when alternate is set. A flagged block keeps its coefficients as residual samples.
+  task ts_tcq_dense_frame(input bit alternate, input bit light, output desc_t desc,
+                          output int flagged);
+    params_t params;
+    longint unsigned blocks[$];
+    base_params(params);
+    params[P_SHAPE] = SHAPE_DENSE;
+    params[P_QP] = 4;
+    params[P_BIT_DEPTH] = 10;
+    params[P_CHROMA] = 2;
+    params[P_QUANT] = QUANT_TCQ;
+    params[P_TILE_COLS] = num_lanes;
+    params[P_TILE_ROWS] = 1;
+    params[P_BLOCKS] = THROUGHPUT_BLOCKS;
+    make_frame(params, 1'b0, desc);
+    desc[D_CTRL][5:4] = 2'(QUANT_TCQ);
+    flagged = 0;
+    ts_enable(desc, alternate);
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      ts_tile_blocks(desc_addr(desc, D_COEF_LO), t, blocks);
+      foreach (blocks[b]) begin
+        bit ts;
+        ts = alternate && b % 2 == 0 && mem_read8(blocks[b]) <= 5 && mem_read8(blocks[b] + 1) <= 5;
+        if (light) ts_light_block(blocks[b], ts);
+        if (!ts) continue;
+        ts_set_flag(blocks[b], 1'b1);
+        flagged++;
+      end
+    end
+    ts_budget(desc);
+  endtask
+
+  // Light content, so that the coder keeps up with the quantizer: a trellis block holds one
+  // coefficient at the end of its stored area, which makes it walk every group, and a
+  // transform-skip block one small sample a group, which codes every group
+  function void ts_light_block(longint unsigned header, bit ts);
+    int width;
+    int height;
+    int samples[$];
+    width = 1 << mem_read8(header);
+    height = 1 << mem_read8(header + 1);
+    if (width > 32) width = 32;
+    if (height > 32) height = 32;
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        if (ts) samples.push_back((x % 4 == 0 && y % 4 == 0) ? 3 : 0);
+        else samples.push_back((x == width - 1 && y == height - 1) ? 2000 : 0);
+      end
+    end
+    ts_write_block(header, samples);
+  endfunction
+
+  // Quantizer rate of TCQ tiles with transform-skip blocks: the TCQ overlay frames of
+  // ts_enc_frames one at a time, then dense tiles of trellis blocks alone and alternating with
+  // transform-skip blocks. Only a stream that differs from the model fails the test.
+  task test_ts_tcq_rate();
+    params_t params;
+    desc_t desc;
+    int marked;
+    int flagged;
+    ts_start();
+    vif.min_latency = 150;
+    vif.max_latency = 150;
+    vif.ready_percent = 100;
+    vif.gap_percent = 0;
+    $display("[tb] target: %.1f coefficients a cycle for the quantizer of every lane", TARGET_QUANT);
+
+    // Overlay frames
+    for (int chroma = 0; chroma < 4; chroma++) begin
+      ts_coded_frame(params, QUANT_TCQ, chroma, (chroma == 3) ? 50 : 0, desc, marked);
+      $display("[tb] TCQ overlay frame: chroma %0d, depth %0d, QP %0d, %0d tiles, %0d blocks flagged",
+               chroma, params[P_BIT_DEPTH], params[P_QP], desc_tiles(desc), marked);
+      ts_expect_coded(desc);
+      clear_perf();
+      run_frame(desc, 1'b0);
+      ts_check_header(desc);
+      ts_quant_rates($sformatf("overlay chroma %0d", chroma));
+    end
+
+    // Tiles of the dense frame's shapes
+    for (int light = 0; light < 2; light++) begin
+      for (int alternate = 0; alternate < 2; alternate++) begin
+        string label;
+        label = {light ? "light " : "dense ", alternate ? "alternating" : "trellis alone"};
+        ts_tcq_dense_frame(alternate, light, desc, flagged);
+        $display("[tb] %s: %0d TCQ tiles of %0d blocks, %0d flagged as transform-skip blocks",
+                 label, num_lanes, THROUGHPUT_BLOCKS, flagged);
+        if (alternate) ts_expect_coded(desc);
+        clear_perf();
+        run_frame(desc, 1'b0);
+        $display("[tb] escaped blocks: %0d", scp_model_result(R_ESCAPED));
+        ts_quant_rates(label);
+        for (int i = 0; i < int'(num_lanes); i++) begin
+          $display("[tb] %s: lane %0d coder %.3f bins a counted cycle", label, i,
+                   ratio(vif.c_bins[i], vif.c_counted[i]));
+        end
+      end
+    end
+  endtask
+
   // One context-coded bin a cycle on transform-skip bins. Two crafted frames differ only in
   // the number of +-1 levels of their groups, so every bin they add is a context-coded
   // transform-skip bin (sign and gt1), and neither has a bypass-pass position or a pass-3

@@ -30,7 +30,8 @@ module scp_tcq_trellis
   // Blocks between take and the end of their traceback, which bounds the forward results waiting
   localparam int unsigned BlocksInFlight = 4;
 
-  // Blocks between the start of their traceback and their block item
+  // Blocks between their block item at the output and its issue, which bounds the traceback
+  // results waiting
   localparam int unsigned LevelBlocks = 4;
 
   logic  step_valid;
@@ -77,18 +78,20 @@ module scp_tcq_trellis
   logic                    fwd_q_valid;
   logic                    fwd_q_ready;
   fwd_done_t               fwd_q;
-  logic                    level_slot;
-  logic [POOL_ADDR_W:0]    level_free;
+  logic                    base_push;
+  logic [POOL_ADDR_W-1:0]  base_in;
+  logic                    base_valid;
+  logic [POOL_ADDR_W-1:0]  base;
   logic                    level_take;
-  logic [POOL_ADDR_W:0]    level_take_words;
-  logic                    level_release;
-  logic [GROUP_IDX_W:0]    level_release_words;
   logic                    surv_release;
   logic                    block_release;
   logic [SURV_ADDR_W:0]    surv_release_steps;
   logic                    level_we;
   logic [POOL_ADDR_W-1:0]  level_waddr;
   logic [GROUP_WORD_W-1:0] level_wdata;
+  logic                    ts_we;
+  logic [POOL_ADDR_W-1:0]  ts_waddr;
+  logic [GROUP_WORD_W-1:0] ts_wdata;
   logic                    level_re;
   logic [POOL_ADDR_W-1:0]  level_raddr;
   logic [GROUP_WORD_W-1:0] level_rdata;
@@ -116,15 +119,17 @@ module scp_tcq_trellis
       .fwd_valid_o          (fwd_q_valid),
       .fwd_ready_i          (fwd_q_ready),
       .fwd_o                (fwd_q),
-      .level_take_i         (level_take),
-      .level_take_words_i   (level_take_words),
-      .level_release_i      (level_release),
-      .level_release_words_i(level_release_words),
-      .level_slot_o         (level_slot),
-      .level_free_o         (level_free),
+      .base_valid_i         (base_push),
+      .base_i               (base_in),
+      .base_valid_o         (base_valid),
+      .base_ready_i         (level_take),
+      .base_o               (base),
       .level_we_i           (level_we),
       .level_waddr_i        (level_waddr),
       .level_wdata_i        (level_wdata),
+      .ts_we_i              (ts_we),
+      .ts_waddr_i           (ts_waddr),
+      .ts_wdata_i           (ts_wdata),
       .level_re_i           (level_re),
       .level_raddr_i        (level_raddr),
       .level_rdata_o        (level_rdata),
@@ -142,10 +147,9 @@ module scp_tcq_trellis
       .fwd_valid_i       (fwd_q_valid),
       .fwd_ready_o       (fwd_q_ready),
       .fwd_i             (fwd_q),
-      .level_slot_i      (level_slot),
-      .level_free_i      (level_free),
+      .level_base_valid_i(base_valid),
+      .level_base_i      (base),
       .level_take_o      (level_take),
-      .level_take_words_o(level_take_words),
       .surv_re_o         (surv_re),
       .surv_raddr_o      (surv_raddr),
       .surv_rdata_i      (surv_rdata),
@@ -159,21 +163,27 @@ module scp_tcq_trellis
       .done_o            (trace)
   );
 
-  scp_tcq_trellis_out u_out (
+  scp_tcq_trellis_out #(
+      .QUEUE_DEPTH(LevelBlocks)
+  ) u_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_start_i   (tile_start_i),
       .quant_valid_i  (quant_valid_i),
       .quant_ready_o  (quant_ready_o),
       .quant_i        (quant_i),
+      .base_valid_o   (base_push),
+      .base_o         (base_in),
+      .level_busy_i   (level_we),
+      .level_we_o     (ts_we),
+      .level_waddr_o  (ts_waddr),
+      .level_wdata_o  (ts_wdata),
       .trace_valid_i  (done_q_valid),
       .trace_ready_o  (done_q_ready),
       .trace_i        (done_q),
       .level_re_o     (level_re),
       .level_raddr_o  (level_raddr),
       .level_rdata_i  (level_rdata),
-      .level_release_o(level_release),
-      .level_release_words_o(level_release_words),
       .item_valid_o   (item_valid_o),
       .item_ready_i   (item_ready_i),
       .item_o         (item_o)

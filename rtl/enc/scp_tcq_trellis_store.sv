@@ -21,15 +21,17 @@ module scp_tcq_trellis_store
     output logic                           fwd_valid_o,
     input  logic                           fwd_ready_i,
     output fwd_done_t                      fwd_o,
-    input  logic                           level_take_i,
-    input  logic        [   POOL_ADDR_W:0] level_take_words_i,
-    input  logic                           level_release_i,
-    input  logic        [   GROUP_IDX_W:0] level_release_words_i,
-    output logic                           level_slot_o,
-    output logic        [   POOL_ADDR_W:0] level_free_o,
+    input  logic                           base_valid_i,
+    input  logic        [ POOL_ADDR_W-1:0] base_i,
+    output logic                           base_valid_o,
+    input  logic                           base_ready_i,
+    output logic        [ POOL_ADDR_W-1:0] base_o,
     input  logic                           level_we_i,
     input  logic        [ POOL_ADDR_W-1:0] level_waddr_i,
     input  logic        [GROUP_WORD_W-1:0] level_wdata_i,
+    input  logic                           ts_we_i,
+    input  logic        [ POOL_ADDR_W-1:0] ts_waddr_i,
+    input  logic        [GROUP_WORD_W-1:0] ts_wdata_i,
     input  logic                           level_re_i,
     input  logic        [ POOL_ADDR_W-1:0] level_raddr_i,
     output logic        [GROUP_WORD_W-1:0] level_rdata_o,
@@ -41,8 +43,6 @@ module scp_tcq_trellis_store
 );
 
   `include "scp_assert.svh"
-
-  localparam int unsigned LevelCountW = $clog2(LEVEL_BLOCKS + 1);
 
   // Survivor banks of the even and the odd words, so that the traceback reads two steps a cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_survivors
@@ -81,26 +81,35 @@ module scp_tcq_trellis_store
       .count_o    (unused_fwd_count)
   );
 
-  // Level buffer: a ring of group words, taken in traceback order and freed in output order
-  logic [  POOL_ADDR_W:0] level_free_q;
-  logic [LevelCountW-1:0] level_blocks_q;
+  // Level bases of trellis blocks, given by the output in block order, for the traceback
+  logic                              base_in_ready;
+  logic [$clog2(FWD_BLOCKS+1)-1:0]   unused_base_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
-      level_blocks_q <= '0;
-    end else if (tile_start_i) begin
-      level_free_q   <= (POOL_ADDR_W + 1)'(POOL_WORDS);
-      level_blocks_q <= '0;
-    end else begin
-      level_free_q <= level_free_q - (level_take_i ? level_take_words_i : '0)
-          + (level_release_i ? (POOL_ADDR_W + 1)'(level_release_words_i) : '0);
-      level_blocks_q <= level_blocks_q + LevelCountW'(level_take_i) - LevelCountW'(level_release_i);
-    end
-  end
+  scp_fifo #(
+      .DEPTH(FWD_BLOCKS),
+      .WIDTH(POOL_ADDR_W)
+  ) u_base_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (tile_start_i),
+      .in_valid_i (base_valid_i),
+      .in_ready_o (base_in_ready),
+      .in_data_i  (base_i),
+      .out_valid_o(base_valid_o),
+      .out_ready_i(base_ready_i),
+      .out_data_o (base_o),
+      .count_o    (unused_base_count)
+  );
 
-  assign level_slot_o = 32'(level_blocks_q) < LEVEL_BLOCKS;
-  assign level_free_o = level_free_q;
+  // Level buffer: a ring of group words, allocated by the output in block order. The traceback
+  // writes trellis blocks and the output transform-skip groups, the traceback first.
+  logic                    level_we;
+  logic [ POOL_ADDR_W-1:0] level_waddr;
+  logic [GROUP_WORD_W-1:0] level_wdata;
+
+  assign level_we = level_we_i || ts_we_i;
+  assign level_waddr = level_we_i ? level_waddr_i : ts_waddr_i;
+  assign level_wdata = level_we_i ? level_wdata_i : ts_wdata_i;
 
   scp_ram_1r1w #(
       .DEPTH(POOL_WORDS),
@@ -108,9 +117,9 @@ module scp_tcq_trellis_store
   ) u_levels (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (level_we_i),
-      .waddr_i(level_waddr_i),
-      .wdata_i(level_wdata_i),
+      .we_i   (level_we),
+      .waddr_i(level_waddr),
+      .wdata_i(level_wdata),
       .re_i   (level_re_i),
       .raddr_i(level_raddr_i),
       .rdata_o(level_rdata_o)
@@ -138,11 +147,8 @@ module scp_tcq_trellis_store
 
   `SCP_ASSERT(fwd_room, fwd_valid_i |-> fwd_in_ready)
   `SCP_ASSERT(done_room, trace_valid_i |-> done_in_ready)
-  `SCP_ASSERT(level_count,
-              32'(level_blocks_q) <= LEVEL_BLOCKS && !(level_release_i && level_blocks_q == '0))
-  `SCP_ASSERT(level_words, 32'(level_free_q) <= POOL_WORDS)
-  `SCP_ASSERT(level_release_held,
-              level_release_i |-> 32'(level_free_q) + 32'(level_release_words_i) <= POOL_WORDS)
+  `SCP_ASSERT(base_room, base_valid_i |-> base_in_ready)
+  `SCP_ASSERT(one_level_write, !(level_we_i && ts_we_i))
 
   // The forward pass of a later block never writes a word that the traceback reads
   `SCP_ASSERT(surv_no_overwrite,

@@ -10,10 +10,9 @@ module scp_tcq_trellis_trace
     input  logic                       fwd_valid_i,
     output logic                       fwd_ready_o,
     input  fwd_done_t                  fwd_i,
-    input  logic                       level_slot_i,
-    input  logic [POOL_ADDR_W:0]       level_free_i,
+    input  logic                       level_base_valid_i,
+    input  logic [POOL_ADDR_W-1:0]     level_base_i,
     output logic                       level_take_o,
-    output logic [POOL_ADDR_W:0]       level_take_words_o,
     output logic                       surv_re_o,
     output logic [SURV_ADDR_W-2:0]     surv_raddr_o,
     input  surv_word_t [1:0]           surv_rdata_i,
@@ -124,22 +123,19 @@ module scp_tcq_trellis_trace
   logic [POOL_ADDR_W-1:0]  read_level_q;
   logic [PairW-1:0]        read_pair_q;
   logic [SURV_ADDR_W-2:0]  read_row_q;
-  logic [POOL_ADDR_W-1:0]  level_next_q;
   logic                    last_read;
   logic                    zero_block;
-  logic [POOL_ADDR_W:0]    words;
   logic                    start;
 
   // A job may enter in the cycle of the previous job's last read, so blocks follow with no gap.
   // An all-zero block spends one cycle in each stage without a read, which keeps block order.
+  // The output has given every block its level words, in block order, before the job can start.
   assign last_read = read_q && (read_zero_q || (read_pair_q == '0));
   assign zero_block = fwd_i.end_choice == END_ZERO_BLOCK;
-  assign words = zero_block ? '0 : (POOL_ADDR_W + 1)'(fwd_i.start_group) + 1'b1;
-  assign fwd_ready_o = (!read_q || last_read) && level_slot_i && (level_free_i >= words);
+  assign fwd_ready_o = (!read_q || last_read) && level_base_valid_i;
   assign start = fwd_valid_i && fwd_ready_o;
 
   assign level_take_o = start;
-  assign level_take_words_o = words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,11 +147,9 @@ module scp_tcq_trellis_trace
       read_level_q <= '0;
       read_pair_q  <= '0;
       read_row_q   <= '0;
-      level_next_q <= '0;
     end else if (tile_start_i) begin
       read_q       <= 1'b0;
       read_zero_q  <= 1'b0;
-      level_next_q <= '0;
     end else begin
       if (start) begin
         read_q       <= 1'b1;
@@ -163,10 +157,9 @@ module scp_tcq_trellis_trace
         read_last_q  <= fwd_i.last_step;
         read_start_group_q <= fwd_i.start_group;
         read_end_q   <= fwd_i.end_choice[1:0];
-        read_level_q <= level_next_q;
+        read_level_q <= level_base_i;
         read_pair_q  <= PairW'(fwd_i.last_step >> 1);
         read_row_q   <= fwd_i.base[SURV_ADDR_W-1:1];
-        level_next_q <= level_next_q + POOL_ADDR_W'(words);
       end else if (last_read) begin
         read_q <= 1'b0;
       end else if (read_q) begin
@@ -388,6 +381,6 @@ module scp_tcq_trellis_trace
   `SCP_ASSERT(data_follows_read, data_coded && !data_first
       |-> data_pair_q + PairW'(1) == $past(data_pair_q))
   `SCP_ASSERT(job_starts_at_top, data_coded && data_first |-> pair_in_group == 2'd3)
-  `SCP_ASSERT(level_room, start |-> level_slot_i && level_free_i >= words)
+  `SCP_ASSERT(level_base_given, start |-> level_base_valid_i)
 
 endmodule

@@ -148,6 +148,7 @@ module tb_scp_tcq_trellis;
   int metas;
   longint coef_count;
   longint eligible_count;
+  longint tile_cycles;
   int lone_levels;
   int zero_groups;
   int ts_blocks;
@@ -570,6 +571,7 @@ module tb_scp_tcq_trellis;
     while (!tile_finished && cycle - start < TileCycles && failures == errors_before) begin
       @(posedge clk);
     end
+    tile_cycles = cycle - start;
 
     // Leave a failing tile soon, since what follows a first mismatch is rarely new
     if (failures != errors_before) repeat (200) @(posedge clk);
@@ -1046,6 +1048,8 @@ module tb_scp_tcq_trellis;
     end
     $display("throughput: %0d coefficients in %0d eligible cycles, %.3f a cycle", coef_count,
              eligible_count, real'(coef_count) / real'(eligible_count));
+    $display("throughput: %0d coefficients in %0d cycles of tile time, %.3f a cycle", coef_count,
+             tile_cycles, real'(coef_count) / real'(tile_cycles));
     checks++;
     if (real'(coef_count) < MinRate * real'(eligible_count)) begin
       $error("throughput below %.2f coefficients a cycle", MinRate);
@@ -1086,6 +1090,9 @@ module tb_scp_tcq_trellis;
       $display("%s: %0d coefficients in %0d eligible cycles, %.3f a cycle",
                mixed ? "transform skip between trellis blocks" : "transform skip alone",
                coef_count, eligible_count, real'(coef_count) / real'(eligible_count));
+      $display("%s: %0d coefficients in %0d cycles of tile time, %.3f a cycle",
+               mixed ? "transform skip between trellis blocks" : "transform skip alone",
+               coef_count, tile_cycles, real'(coef_count) / real'(tile_cycles));
       if (!mixed) begin
         checks++;
         if (real'(coef_count) < MinRate * real'(eligible_count)) begin
