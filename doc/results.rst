@@ -123,7 +123,7 @@ takes it 5.1 cycles after that (4.1 with TCQ), and it retires 14.6 cycles
 after its start in ``scp_bin`` (13.5 with TCQ). The four blocks in flight
 therefore start every 11.37 cycles with the uniform quantizer and every 14.10
 with TCQ, against the 11.56 that 1.384 allows.
-=======
+
 After the encode frame the throughput tests also print the read side's
 figures. The read data channel's busy fraction is its beats over the cycles
 from the frame's first read address to its last read beat, and it is printed
