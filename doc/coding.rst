@@ -584,9 +584,10 @@ error status instead of the decode error.
 Retirement lag and rate shadow
 ------------------------------
 
-Three encoder decisions for block ``k`` use the state at the retirement of block
-``j = k - d(k)``: the trellis rates, the rate controller's QP and the cap check.
-For ``j < 0`` that state is the tile's start (bit position 0, initial contexts).
+Two encoder decisions for block ``k`` use the state at the retirement of block
+``j = k - d(k)``: the trellis rates and the rate controller's QP. For ``j < 0``
+that state is the tile's start (bit position 0, initial contexts). The cap check
+keeps a fixed lag of four blocks (Cap check and tail escape).
 The lag ``d(k)`` depends only on the stored coefficient counts ``N`` of the
 tile's blocks:
 
@@ -610,16 +611,24 @@ and both decode.
 Cap check and tail escape
 -------------------------
 
-Let ``C = 8 (cap - 4)`` be the tile's bit capacity and ``P(j)`` the bit position
-at the retirement of block ``j = k - d(k)``, 0 for ``j < 0``. Before coding block
-``k`` the encoder checks
+Let ``C = 8 (cap - 4)`` be the tile's bit capacity and ``P(k-4)`` the bit position
+at the retirement of block ``k - 4``. For ``k < 4`` that position is 0. Before
+coding block ``k`` the encoder checks
 
 ::
 
-  P(j) + W(j+1) + ... + W(k) + 32 + 8 (K - 1 - k) <= C
+  P(k-4) + W(k-3) + W(k-2) + W(k-1) + W(k) + 32 + 8 (K - 1 - k) <= C
 
 with terms of blocks below 0 left out. When it fails, block ``k`` starts the tail
 escape. The setup budget check guarantees that block 0 can always escape.
+
+The check adds a bound for every block between the retirement it reads and
+block ``k``, and a bound is far above the bits of a small block. With the lag of
+the quantizer's decisions, eight 4x4 blocks would be bounded at once, and tiles
+of 4x4 blocks at the example's bits a sample would escape early in the tile.
+The cap check therefore reads the retirement of block ``k - 4`` whatever
+``d(k)``. It is made where block ``k`` enters the coder, after the quantizer, so
+the wait for block ``k - 4`` holds only the binarizer and the coder.
 
 Rate control
 ------------
@@ -636,9 +645,9 @@ The QP of a block is the previous block's QP, changed only at blocks with
   the QP rises by one at every block with ``j >= 0``, not only at row starts.
 
 The reserve ``R`` is four times the largest ``W`` of blocks ``j - 3`` to ``j``,
-leaving out blocks below 0. With the lag of four blocks these are the bounds
-that the cap check of block ``j`` added to ``P(j - 4)``, so the target follows
-the blocks in flight and not the largest block of the whole tile. Every input of
+leaving out blocks below 0. These are the bounds that the cap check of block
+``j`` added to ``P(j - 4)``, so the target follows the blocks in flight and not
+the largest block of the whole tile. Every input of
 the decision is known when block ``j`` retires. ``R`` is below ``2^26``, and
 ``T`` can be negative. The reserve is no guarantee. A tile that runs at its
 target when larger blocks enter the window can still fail the cap check, and the

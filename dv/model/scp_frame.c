@@ -331,9 +331,10 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
     if (!blk->cbf) blk->ts = 0;
     blk->wbound = scp_opt_ts_bound_all ? scp_wbound_all_groups(blk) : scp_wbound(blk);
 
-    /* Check the cap over the bounds of blocks back + 1 to k */
-    need = before + ESCAPE_BITS + RAW_HEADER_BITS * (int64_t)(count - 1 - k);
-    for (j = back + 1; j <= k; j++) {
+    /* Check the cap from the retirement of block k - 4, over the bounds of blocks k - 3 to k */
+    need = (k >= SCP_CAP_LAG ? (int64_t)tile->blocks_data[k - SCP_CAP_LAG].bitpos : 0) + ESCAPE_BITS +
+           RAW_HEADER_BITS * (int64_t)(count - 1 - k);
+    for (j = k - SCP_CAP_LAG + 1; j <= k; j++) {
       if (j >= 0) need += tile->blocks_data[j].wbound;
     }
     if (scp_opt_cap_check && need > capacity) {

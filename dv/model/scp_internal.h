@@ -205,6 +205,7 @@ uint64_t scp_dec_byte_after_stop(const scp_decoder *dec);
 #define SCP_LAG_MIN 4
 #define SCP_LAG_MAX 8
 #define SCP_LAG_COEFS 128
+#define SCP_CAP_LAG 4
 
 /* Blocks */
 typedef struct {
