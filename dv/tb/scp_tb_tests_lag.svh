@@ -72,23 +72,50 @@
     rate_make(params, desc);
   endtask
 
-  // Need of the cap check at block k under the earlier fixed lag of four blocks
-  function longint fixed_lag_need(int tile, int k);
+  // Need of the cap check at block k had it read the retirement of block k - d(k) and added the
+  // bounds of blocks k - d(k) + 1 to k, a rule that escapes tiles of 4x4 blocks early
+  function longint lag_rule_need(int tile, int k);
     int info[8];
     longint need;
     int blocks;
+    int back;
     blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
+    back = k - scp_model_block_lag(tile, k);
     need = 32 + 8 * longint'(blocks - k - 1);
-    if (k >= 4) begin
-      void'(scp_model_block_info(tile, k - 4, info));
+    if (back >= 0) begin
+      void'(scp_model_block_info(tile, back, info));
       need += longint'(unsigned'(info[B_BITPOS]));
     end
-    for (int j = k - 3; j <= k; j++) begin
+    for (int j = back + 1; j <= k; j++) begin
       if (j < 0) continue;
       void'(scp_model_block_info(tile, j, info));
       need += longint'(info[B_WBOUND]);
     end
     return need;
+  endfunction
+
+  // Coded blocks of a tile that the rule by d(k) would have escaped
+  function int lag_rule_escapes(int tile, int unsigned cap);
+    int info[8];
+    int count;
+    count = 0;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] != 0) break;
+      if (lag_rule_need(tile, b) > 8 * (longint'(cap) - 4)) count++;
+    end
+    return count;
+  endfunction
+
+  // Coded blocks of a tile at the longest lag
+  function int longest_lag_coded(int tile);
+    int info[8];
+    int count;
+    count = 0;
+    for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
+      if (info[B_ESCAPED] != 0) break;
+      if (scp_model_block_lag(tile, b) == int'(LAG_MAX)) count++;
+    end
+    return count;
   endfunction
 
   // Cap decisions of the model against the rule: every coded block fits, the escape does not
@@ -165,8 +192,9 @@
     if (faults != 0) fail($sformatf("%0d block QPs of the stream differ from the model", faults));
   endtask
 
-  // Tiles mostly of 4x4 runs, at a cap where a tile escapes in mid-tile at a block of lag 8 that
-  // the fixed lag of four blocks would still have coded. Each frame takes one quantizer.
+  // Tiles mostly of 4x4 runs, at a cap where a tile escapes in mid-tile at a block of lag 8
+  // after coding blocks of lag 8. The cap check stays at block k - 4, so the frame is also one in
+  // which a check by d(k) would have escaped blocks that are coded. Each frame takes one quantizer.
   task test_lag_cap_edge();
     desc_t desc;
     int unsigned cap;
@@ -174,6 +202,7 @@
     longint unsigned need;
     int escape;
     int escape_tile;
+    int lag_escapes;
     bit found;
     rate_options(1'b1);
     start_tests();
@@ -192,8 +221,8 @@
           for (int t = 0; t < int'(desc_tiles(desc)) && !found; t++) begin
             escape = first_escape(t);
             if (escape < int'(scp_model_tile_result(t, T_BLOCKS)) / 3) continue;
-            if (scp_model_block_lag(t, escape) != int'(LAG_MAX)) continue;
-            if (fixed_lag_need(t, escape) > 8 * (longint'(cap) - 4)) continue;
+            if (scp_model_block_lag(t, escape) != int'(LAG_MAX) || longest_lag_coded(t) == 0) continue;
+            if (lag_rule_escapes(t, cap) == 0) continue;
             found = 1'b1;
             found_cap = cap;
             escape_tile = t;
@@ -201,19 +230,28 @@
         end
       end
       if (!found) begin
-        $fatal(1, "TEST FAILED %s seed %0d: no quantizer %0d frame escapes at lag 8 where the fixed lag codes",
+        $fatal(1, "TEST FAILED %s seed %0d: no quantizer %0d frame escapes at lag 8 after coding blocks of lag 8",
                test_name, seed, quant);
       end
       desc_set_budget(desc, budget_for_cap(desc, found_cap));
       void'(scp_model_expect(desc, 0));
       count_lags(desc);
+      lag_escapes = 0;
+      for (int t = 0; t < int'(desc_tiles(desc)); t++) lag_escapes += lag_rule_escapes(t, found_cap);
       $display("[tb] quantizer %0d, cap %0d bytes: tile %0d escapes at block %0d of lag 8, coded lags%s",
                quant, found_cap, escape_tile, first_escape(escape_tile), lag_counts());
+      $display("[tb] %0d coded blocks would have escaped under a cap check by d(k)", lag_escapes);
       for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
-        $display("[tb] model tile %0d: %0d blocks, first escape %0d, %0d bytes", t,
-                 scp_model_tile_result(t, T_BLOCKS), first_escape(t), scp_model_tile_result(t, T_BYTES));
+        $display("[tb] model tile %0d: %0d blocks, first escape %0d, %0d coded at lag 8, %0d bytes", t,
+                 scp_model_tile_result(t, T_BLOCKS), first_escape(t), longest_lag_coded(t),
+                 scp_model_tile_result(t, T_BYTES));
       end
+
+      // Stimulus of the frame: coded blocks of lag 8 and an escape
+      if (lag_seen[LAG_MAX] == 0) fail("no coded block has lag 8");
+      if (scp_model_result(R_ESCAPED) == 0) fail("no tile escapes");
       if (cap_rule_faults(desc, found_cap) != 0) fail("the model's cap decisions differ from the cap rule");
+      else $display("[tb] model cap decisions follow the check at block k - 4 in every tile");
       if ($test$plusargs("model_only")) check_rate_rule(desc);
       else lag_frame(desc);
     end

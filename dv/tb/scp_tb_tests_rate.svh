@@ -23,6 +23,9 @@
   localparam int unsigned RATE_RANDOM_FRAMES = 10;
   localparam int unsigned SEARCH_SEEDS = 40;
 
+  // Blocks between the retirement that the cap check reads and the block it checks
+  localparam int unsigned CAP_CHECK_LAG = 4;
+
   // Stream header and index offsets
   localparam longint unsigned HDR_CAP = 28;
   localparam longint unsigned HDR_BYTES = 32;
@@ -192,26 +195,25 @@
     return count;
   endfunction
 
-  // Cap check margin, C minus the checked sum, at each coded block and at the escape
+  // Cap check margin, C minus the checked sum, at each coded block and at the escape. The check
+  // reads the retirement of block k - 4 whatever the lag d(k) of the quantizer's decisions.
   function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
                             output longint escape_margin);
     int info[8];
-    int lags[$];
     longint wbound[$];
     longint bitpos[$];
     longint need;
     longint capacity;
     int blocks;
     int back;
-    tile_lags(tile, lags);
     blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
     capacity = 8 * (longint'(cap) - 4);
     smallest_coded = 64'h7FFF_FFFF_FFFF_FFFF;
     escape_margin = -1;
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       wbound.push_back(longint'(info[B_WBOUND]));
-      bitpos.push_back(longint'(info[B_BITPOS]));
-      back = b - lags[b];
+      bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
+      back = b - int'(CAP_CHECK_LAG);
       need = ((back >= 0) ? bitpos[back] : 0) + 32 + 8 * longint'(blocks - b - 1);
       for (int j = back + 1; j <= b; j++) if (j >= 0) need += wbound[j];
       if (info[B_ESCAPED] != 0) begin

@@ -755,6 +755,8 @@ module tb_scp_bin;
   logic perf_eligible;
   ctx_entry_t [1:0] dec_entry;
   shadow_t shadow;
+  logic shadow_merge;
+  logic [LAG_SLOT_W-1:0] shadow_block;
 
   scp_ctx #(
       .DECODER(1'b0)
@@ -781,9 +783,32 @@ module tb_scp_bin;
       .dec_wr_idx_i    ('0),
       .dec_wr_entry_i  ('0),
       .shadow_o        (shadow),
-      .shadow_merge_i  (1'b0),
-      .shadow_block_i  ('0)
+      .shadow_merge_i  (shadow_merge),
+      .shadow_block_i  (shadow_block),
+      .shadow_second_i (1'b0)
   );
+
+  // Merge the rate shadow of every block in order, one a cycle after its retirement. The context
+  // memory holds eight pending blocks, so the merges must keep up with the coder.
+  int shadow_retired;
+  int shadow_merged;
+
+  always @(posedge clk) begin
+    if (!rst_n || tile_start) begin
+      shadow_retired <= 0;
+      shadow_merged  <= 0;
+      shadow_merge   <= 1'b0;
+      shadow_block   <= '0;
+    end else begin
+      shadow_merge <= 1'b0;
+      if (shadow_merged < shadow_retired) begin
+        shadow_merge  <= 1'b1;
+        shadow_block  <= LAG_SLOT_W'(shadow_merged);
+        shadow_merged <= shadow_merged + 1;
+      end
+      if (retire_valid) shadow_retired <= shadow_retired + 1;
+    end
+  end
 
   scp_bace u_bace (
       .clk_i          (clk),
@@ -1482,14 +1507,19 @@ module tb_scp_bin;
     end
   end
 
-  // Room of the cap check by the rule: C - P(j) - W(j+1) - ... - W(k-1) - 32 - 8 (K - 1 - k)
-  // with j = k - d(k), compared with the room that the check held for the bound of block k
+  // Room of the cap check by the rule: C - 32 - 8 (K - 1 - k) - P(k-4) - W(k-3) - W(k-2) - W(k-1),
+  // compared at every check with the room that the design holds for the bound of block k, and its
+  // verdict with W(k) against that room. The lag d(k) of the quantizer is followed for cover only.
   int unsigned cap_stored[$];
   longint unsigned cap_wbound[$];
   longint unsigned cap_position[$];
   int cap_popped;
   int cap_lag;
+  bit cap_escaped;
   int cap_checks;
+  int cap_popped_checks;
+  int cap_deep_checks;
+  int cap_early_checks;
   int cap_lag_seen[5];
 
   function automatic int cap_next_lag(int k, int previous);
@@ -1504,6 +1534,17 @@ module tb_scp_bin;
     return (fit > previous - 1) ? fit : previous - 1;
   endfunction
 
+  function automatic longint cap_room(int k);
+    longint room;
+    room = 8 * longint'(tile_job.dst_bytes) - 8 * SLOT_PREFIX_BYTES - ESCAPE_BITS;
+    room -= RAW_HEADER_BITS * (longint'(tile_job.block_count) - 1 - k);
+    if (k >= 4) room -= longint'(cap_position[k-4]);
+    for (int j = k - 3; j < k; j++) begin
+      if (j >= 0) room -= longint'(cap_wbound[j]);
+    end
+    return room;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n || tile_start) begin
       cap_stored.delete();
@@ -1511,31 +1552,46 @@ module tb_scp_bin;
       cap_position.delete();
       cap_popped = 0;
       cap_lag = 4;
+      cap_escaped = 1'b0;
     end else begin
-      if (u_dut.cap_pop && !escape) begin
-        longint capacity;
-        longint need;
+      // Check the head, block k, once block k - 4 has retired in an earlier cycle
+      if (u_dut.u_block.u_cap.check_valid_o && !cap_escaped && !escape) begin
         longint room;
-        int back;
-        cap_lag = cap_next_lag(cap_popped, cap_lag);
-        back = cap_popped - cap_lag;
-        capacity = 8 * longint'(tile_job.dst_bytes) - 8 * SLOT_PREFIX_BYTES;
-        need = ESCAPE_BITS + RAW_HEADER_BITS * (longint'(tile_job.block_count) - 1 - cap_popped);
-        if (back >= 0) need += longint'(cap_position[back]);
-        for (int j = back + 1; j < cap_popped; j++) begin
-          if (j >= 0) need += longint'(cap_wbound[j]);
-        end
-        room = capacity - need;
+        bit fits;
         cap_checks++;
-        cap_lag_seen[cap_lag-4]++;
-        if (room != longint'(u_dut.u_block.u_cap.room) || cap_lag != int'(u_dut.u_block.u_cap.lag)) begin
+        if (cap_popped >= 4 && cap_position.size() <= cap_popped - 4) begin
           if (errors < 10) begin
-            $display("ERROR: cap check of block %0d: room %0d under lag %0d, expected %0d under lag %0d",
-                     cap_popped, longint'(u_dut.u_block.u_cap.room), u_dut.u_block.u_cap.lag, room,
-                     cap_lag);
+            $display("ERROR: cap check of block %0d with %0d blocks retired, before block %0d",
+                     cap_popped, cap_position.size(), cap_popped - 4);
           end
           errors++;
+        end else if (cap_wbound.size() <= cap_popped) begin
+          if (errors < 10) begin
+            $display("ERROR: cap check of block %0d before its metadata arrived", cap_popped);
+          end
+          errors++;
+        end else begin
+          room = cap_room(cap_popped);
+          fits = longint'(cap_wbound[cap_popped]) <= room;
+          if (room != longint'(u_dut.u_block.u_cap.room) || fits != u_dut.u_block.u_cap.fits_o) begin
+            if (errors < 10) begin
+              $display("ERROR: cap check of block %0d: room %0d, fits %0d, expected room %0d, fits %0d",
+                       cap_popped, longint'(u_dut.u_block.u_cap.room), u_dut.u_block.u_cap.fits_o,
+                       room, fits);
+            end
+            errors++;
+          end
         end
+      end
+
+      // Count the checks that decide, by the quantizer's lag of their block
+      if (u_dut.cap_pop && !cap_escaped && !escape) begin
+        cap_lag = cap_next_lag(cap_popped, cap_lag);
+        cap_popped_checks++;
+        cap_lag_seen[cap_lag-4]++;
+        if (cap_popped >= 8 && cap_lag == 8) cap_deep_checks++;
+        if (cap_popped >= 4 && cap_position.size() <= cap_popped - 3) cap_early_checks++;
+        if (!u_dut.u_block.u_cap.fits_o) cap_escaped = 1'b1;
         cap_popped++;
       end
       if (meta_valid && meta_ready && !meta.no_block) begin
@@ -1581,6 +1637,9 @@ module tb_scp_bin;
     small_runs = 1'b0;
     small_left = 0;
     cap_checks = 0;
+    cap_popped_checks = 0;
+    cap_deep_checks = 0;
+    cap_early_checks = 0;
     cap_lag_seen = '{default: 0};
     ref_ts_en = 1'b0;
     report_blocks = 1'b0;
@@ -1697,10 +1756,13 @@ module tb_scp_bin;
       failed++;
     end
 
-    $display("%0d cap checks, under lags 4 to 8: %0d %0d %0d %0d %0d", cap_checks, cap_lag_seen[0],
-             cap_lag_seen[1], cap_lag_seen[2], cap_lag_seen[3], cap_lag_seen[4]);
-    if (cap_lag_seen[4] == 0 || cap_lag_seen[1] == 0) begin
-      $display("ERROR: the cap check never ran under lags 5 and 8");
+    $display("%0d cycles of cap checks, %0d blocks popped, under quantizer lags 4 to 8: %0d %0d %0d %0d %0d",
+             cap_checks, cap_popped_checks, cap_lag_seen[0], cap_lag_seen[1], cap_lag_seen[2],
+             cap_lag_seen[3], cap_lag_seen[4]);
+    $display("%0d checks at quantizer lag 8 from block 8 on, %0d made before block k - 3 retired",
+             cap_deep_checks, cap_early_checks);
+    if (cap_popped_checks == 0 || cap_deep_checks == 0) begin
+      $display("ERROR: the cap check never ran on a block of quantizer lag 8");
       failed++;
     end
 
