@@ -45,7 +45,8 @@ package scp_pkg;
   localparam int unsigned LAG_W = 4;
   localparam int unsigned LAG_SLOT_W = 3;
   localparam int unsigned LAG_COEFS = 128;
-  localparam int unsigned RETIRE_LAG = LAG_MIN;
+  // The cap check of block k reads the retirement of block k - CAP_LAG whatever d(k)
+  localparam int unsigned CAP_LAG = 4;
   localparam int unsigned WBOUND_W = 24;
 
   // Stream and memory formats (byte offsets and sizes)
