@@ -69,7 +69,9 @@ module scp_rc
   assign decide_slot = decided_q[SlotW-1:0];
 
   // Lag d(k) of the block on offer, stepped as it is taken
+  logic [LAG_W-1:0] lag_next;
   logic [LAG_W-1:0] lag;
+  logic lag_valid_q;
   logic past_lag;
   logic [SlotW-1:0] verdict_slot;
 
@@ -79,8 +81,22 @@ module scp_rc
       .tile_start_i(tile_start_i),
       .stored_i    (block_hdr_i.stored),
       .step_i      (block_take_i),
-      .lag_o       (lag)
+      .lag_o       (lag_next)
   );
+
+  // Register the lag one cycle after the header comes on offer, to keep the lag's sums off the
+  // path from the header to the QP output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_valid_q <= 1'b0;
+      lag <= LAG_W'(LAG_MIN);
+    end else if (tile_start_i || block_take_i) begin
+      lag_valid_q <= 1'b0;
+    end else if (block_valid_i) begin
+      lag_valid_q <= 1'b1;
+      lag <= lag_next;
+    end
+  end
 
   // Find block j(k) = k - d(k), which is past the tile start when k >= d(k)
   assign past_lag = (block_q[CountW-1:LAG_W] != '0) || (block_q[LAG_W-1:0] >= lag);
@@ -224,8 +240,8 @@ module scp_rc
   assign verdict_ready = !ahead[AheadW-1] && (ahead != '0);
   assign live = decide && (ahead == '0);
   assign verdict = live ? verdict_new : verdict_q[verdict_slot];
-  assign result_load = past_lag && block_valid_i && !result_valid_q && !block_take_i &&
-      (live || verdict_ready);
+  assign result_load = lag_valid_q && past_lag && block_valid_i && !result_valid_q &&
+      !block_take_i && (live || verdict_ready);
 
   // The high-water mark counts only when the QP rose at none of blocks j + 1 to
   // k - 1, because a rise shows in P only when its block retires
@@ -259,7 +275,7 @@ module scp_rc
   end
 
   // Hand out the QP of block k
-  assign qp_valid_o = !past_lag || result_valid_q;
+  assign qp_valid_o = lag_valid_q && (!past_lag || result_valid_q);
   assign qp_o = past_lag ? result_qp_q : qp_q;
 
   // Track the tile's blocks, bounds, retirements and decisions
@@ -376,8 +392,9 @@ module scp_rc
   `SCP_ASSERT(verdict_at_take, block_take_i && past_lag |-> (decided_q > check_back))
   // The five-bit distance stands for the full one, and the slot of a verdict
   // is rewritten only once every block that reads it has been taken
-  `SCP_ASSERT(ahead_exact, block_valid_i && past_lag |-> (check_ahead == (CountW + 1)'($signed
-                           (ahead))))
+  `SCP_ASSERT(ahead_exact,
+              lag_valid_q && block_valid_i && past_lag |-> (check_ahead == (CountW + 1)'($signed
+              (ahead))))
   `SCP_ASSERT(verdict_kept, decide |-> (decided_q < block_q))
   // Past the target the QP rises at every block, and below it the high-water
   // mark raises it only after d(k) - 1 blocks without a rise
@@ -405,11 +422,12 @@ module scp_rc
               retire_valid_i && (backlog_q == '0) && threshold_valid_q[retire_slot] |-> decide)
   `SCP_ASSERT(
       qp_after_retire,
-      retire_valid_i && !tile_start_i && (backlog_q == '0) && threshold_valid_q[retire_slot] && past_lag && (check_back == retired_q) && block_valid_i && !block_take_i |=> qp_valid_o)
+      retire_valid_i && !tile_start_i && lag_valid_q && (backlog_q == '0) && threshold_valid_q[retire_slot] && past_lag && (check_back == retired_q) && block_valid_i && !block_take_i |=> qp_valid_o)
   `SCP_ASSERT(
       qp_follows_verdict,
-      past_lag && verdict_ready && block_valid_i && !block_take_i && !tile_start_i |=> qp_valid_o)
+      lag_valid_q && past_lag && verdict_ready && block_valid_i && !block_take_i && !tile_start_i |=> qp_valid_o)
   `SCP_ASSERT_KNOWN(qp_valid_known, block_valid_i ? qp_valid_o : 1'b0)
+  `SCP_ASSERT(lag_registered, lag_valid_q && block_valid_i |-> lag == lag_next)
   `SCP_COVER(qp_rises, block_take_i && (qp_o == qp_q + 1'b1))
   `SCP_COVER(qp_falls, block_take_i && (qp_o == qp_q - 1'b1))
   `SCP_COVER(
