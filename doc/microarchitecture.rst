@@ -321,27 +321,23 @@ Cap check and tail escape
 
 ``scp_bin_cap`` checks the block at the head of ``scp_bin``'s metadata queue
 while the block before it is coded. The queue holds eight blocks, as many as
-the retirement lag lets into flight. The check keeps the sum ``S`` of the
-bounds ``W`` of the blocks taken so far, the raw-header reserve
-``32 + 8 (K - 1 - k)`` and a ring of eight words indexed by the block number
-modulo 8. The word of block ``j`` holds ``S(j)``, the sum up to and including
-``W(j)``, from the moment block ``j`` is taken, and ``Y(j) = P(j) - S(j)``
-from its retirement. The need of block ``k`` is then ``Y(j) + S(k - 1) + W(k)``
-plus the reserve, with ``j = k - d(k)`` and ``Y(j) = 0`` for ``j < 0``. The
-sums are kept modulo ``2^42``. Every room lies between ``-2^37`` and ``2^35``,
-so the wrapped differences give it exactly.
+the retirement lag lets into flight. The check keeps the bit positions of the
+last four retirements, the bounds ``W`` of the last three blocks taken and the
+raw-header reserve ``32 + 8 (K - 1 - k)``. In two register stages it takes the
+position of block ``k - 4``, the reserve and the three bounds off the capacity,
+and in a third it compares ``W(k)`` with the room that is left. The room is
+ready three cycles after the block before is taken. A block that enters an
+empty queue later is compared as it enters, so a block held back by the
+retirement wait loses no cycle to its check.
 
-In two register stages the check takes the reserve, ``S(k - 1)`` and
-``Y(k - d)`` off the capacity for each lag ``d`` from 4 to 8, and in a third it
-compares ``W(k)`` with the five rooms and keeps the result under the head's
-lag. The lag comes from the unit's own ``scp_lag``, which is fed with the
-stored count of the head, or of a block entering an empty queue, and is
-stepped as each block is taken. The rooms are ready three cycles after the
-block before is taken. A block that enters an empty queue later is compared as
-it enters, so a block held back by the retirement wait loses no cycle to its
-check. ``Y`` of block ``k - d(k)`` has been in for three cycles by then
-(assertion ``position_settled``), because the quantizer started block ``k``
-only after that retirement.
+The quantizer can run up to eight blocks ahead of the retirements, so block
+``k`` can reach the head before block ``k - 4`` has retired. The check then
+waits (``position_ready``) and is ready three cycles after that retirement.
+Block ``k - 1`` left the queue only after block ``k - 5`` retired, so the head
+waits for one retirement at most (assertion ``wait_one_retirement``). The wait
+holds only the loop through ``scp_bin`` and ``scp_bace``: a 4x4 block retires
+about 15 cycles after ``scp_bin`` takes it, so four blocks pass it in about 18
+cycles, against the 46 that 1.384 coefficients a cycle allow.
 
 When the check fails, ``scp_bin`` sends a terminate bin of 1 with ``flush`` and
 raises ``escape_o`` for the rest of the tile. ``scp_bace`` takes the flush as a
@@ -440,7 +436,9 @@ Whether the verdict of ``j(k)`` is in follows from the count of verdicts less
 When a block that reads verdict ``j`` is already on offer, the cycle of the
 verdict steps the previous QP by it and the block's ``row_start``, so the QP is
 valid in the cycle after the retire pulse. A block offered later gets its QP
-in the cycle after it is offered. Verdicts are made in block order, one a
+two cycles after it is offered, because the lag of the block on offer is
+registered from its header first, which keeps the lag's sums off the path to
+the QP output. Verdicts are made in block order, one a
 cycle, and a retirement that comes before its thresholds keeps its bit
 position in a ring until they are in.
 
