@@ -76,7 +76,9 @@ def candidates(unit):
                 if in_reset:
                     in_reset = not stripped.startswith("end")
                     continue
-                if "SCP_ASSERT" in stripped or "assert property" in stripped:
+                # Skip assertions and cover points, which hold no design logic
+                if ("SCP_ASSERT" in stripped or "SCP_COVER" in stripped
+                        or "assert property" in stripped or "cover property" in stripped):
                     in_assert = not stripped.endswith(")") and not stripped.endswith(";")
                     continue
                 if in_assert:
