@@ -18,7 +18,14 @@ add rows.
 Rows 45 to 52 cover transform skip. They were drawn with ``--since``, which
 keeps only the lines added since release 1.0, two rows from each of
 ``scp_bin``, ``scp_bacd``, ``scp_tcq`` and ``scp_deq``, each pair one in
-control logic and one in the rest, with seed 2612.
+control logic and one in the rest, with seed 2612. Rows 53 to 57 cover the
+retirement lag of four to eight blocks and the level buffer of
+transform-skip blocks in TCQ frames. They were drawn with seed 29 from the
+lines added since commit ``3ecd794``: two from ``scp_lag``, one from the rate
+shadow of ``scp_ctx`` and two from ``scp_tcq``. Rows 43 (the block counter of
+the rate shadow, now three bits wide) and 49 (the output queue's pass of
+transform-skip groups, which no longer exists) left the table because their
+lines are gone.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units.txt`` with ``scripts/mutants.py run``. Its base is a
