@@ -54,11 +54,12 @@ Dequantizer clip and decoder shapes  ``dec_cases``
 Rate control, high-water rise, QP    ``enc_rate``, ``rate_high_water``, ``rate_qp_max``,
 at 63 and at 0                       ``rate_qp_min``, ``rate_random``, ``rate_example``,
                                      ``rate_on_track``
-Cap check and tail escape            ``rate_escape_first``, ``rate_escape_mid``,
-                                     ``rate_cap_edge``
-Retirement lag of 4 to 8 blocks in   ``lag_cap_edge``, ``lag_rate_mixed``,
-the cap check, rate control and      ``rate_cap_edge``, ``throughput_small``
-trellis, held by its floor
+Cap check at the retirement of       ``rate_escape_first``, ``rate_escape_mid``,
+block ``k - 4`` and tail escape      ``rate_cap_edge``, ``lag_cap_edge``
+Retirement lag of 4 to 8 blocks in   ``lag_rate_mixed``, ``lag_cap_edge``,
+rate control and the trellis, held   ``rate_cap_edge``, ``throughput_small``
+by its floor, and tail escapes at
+lag 8 in runs of 4x4 blocks
 Descriptor ring and its errors       ``ring``, ``desc_errors``
 Setup checks of encode and decode    ``enc_setup``, ``dec_setup``, ``dec_cases``
 Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
@@ -126,8 +127,8 @@ Run it with ``+stall_detail`` to break the quantizer's counted cycles without
 a coefficient down by cause.
 
 Note that the quantizer's counted cycles leave out the cycles in which a
-landed block waits for the retirement of block ``k - 4``, so these figures do
-not show a lane held up by its retirement lag. ``throughput_small`` measures
+landed block waits for the retirement of block ``k - d(k)``, so these figures
+do not show a lane held up by its retirement lag. ``throughput_small`` measures
 that case. It encodes one tile of 1,024 4x4 blocks a lane, once with each
 quantizer, at QP 24 and 10 bits in 4:2:2, with content whose need at QP 24
 meets the example descriptor's bits a sample, rate control on and the memory

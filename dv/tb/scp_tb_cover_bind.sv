@@ -90,7 +90,7 @@ bind scp_bin_cap scp_tb_cover_cap #(
     .fits_i    (fits_o),
     .escaped_i (escaped_q),
     .popped_i  (popped_q),
-    .room_i    (room),
+    .room_i    (room_q),
     .bound_i   (arrive_valid_i ? arrive_wbound_i : head_wbound_i)
 );
 

@@ -1520,6 +1520,7 @@ module tb_scp_bin;
   int cap_popped_checks;
   int cap_deep_checks;
   int cap_early_checks;
+  int cap_most_pending;
   int cap_lag_seen[5];
 
   function automatic int cap_next_lag(int k, int previous);
@@ -1573,15 +1574,22 @@ module tb_scp_bin;
         end else begin
           room = cap_room(cap_popped);
           fits = longint'(cap_wbound[cap_popped]) <= room;
-          if (room != longint'(u_dut.u_block.u_cap.room) || fits != u_dut.u_block.u_cap.fits_o) begin
+          if (room != longint'(u_dut.u_block.u_cap.room_q) || fits != u_dut.u_block.u_cap.fits_o) begin
             if (errors < 10) begin
-              $display("ERROR: cap check of block %0d: room %0d, fits %0d, expected room %0d, fits %0d",
-                       cap_popped, longint'(u_dut.u_block.u_cap.room), u_dut.u_block.u_cap.fits_o,
-                       room, fits);
+              $display(
+                  "ERROR: cap check of block %0d: room %0d, fits %0d, expected room %0d, fits %0d",
+                  cap_popped, longint'(u_dut.u_block.u_cap.room_q), u_dut.u_block.u_cap.fits_o,
+                  room, fits);
             end
             errors++;
           end
         end
+      end
+
+      // Count the blocks started and not yet retired while a head waits
+      if (u_dut.u_block.u_cap.head_valid_i && !cap_escaped &&
+          cap_popped - cap_position.size() > cap_most_pending) begin
+        cap_most_pending = cap_popped - cap_position.size();
       end
 
       // Count the checks that decide, by the quantizer's lag of their block
@@ -1640,6 +1648,7 @@ module tb_scp_bin;
     cap_popped_checks = 0;
     cap_deep_checks = 0;
     cap_early_checks = 0;
+    cap_most_pending = 0;
     cap_lag_seen = '{default: 0};
     ref_ts_en = 1'b0;
     report_blocks = 1'b0;
@@ -1756,11 +1765,13 @@ module tb_scp_bin;
       failed++;
     end
 
-    $display("%0d cycles of cap checks, %0d blocks popped, under quantizer lags 4 to 8: %0d %0d %0d %0d %0d",
-             cap_checks, cap_popped_checks, cap_lag_seen[0], cap_lag_seen[1], cap_lag_seen[2],
-             cap_lag_seen[3], cap_lag_seen[4]);
+    $display(
+        "%0d cycles of cap checks, %0d blocks popped, under quantizer lags 4 to 8: %0d %0d %0d %0d %0d",
+        cap_checks, cap_popped_checks, cap_lag_seen[0], cap_lag_seen[1], cap_lag_seen[2],
+        cap_lag_seen[3], cap_lag_seen[4]);
     $display("%0d checks at quantizer lag 8 from block 8 on, %0d made before block k - 3 retired",
              cap_deep_checks, cap_early_checks);
+    $display("at most %0d blocks started and not retired behind a head", cap_most_pending);
     if (cap_popped_checks == 0 || cap_deep_checks == 0) begin
       $display("ERROR: the cap check never ran on a block of quantizer lag 8");
       failed++;
