@@ -120,26 +120,33 @@ First review
      - high
      - 8K60 with 4x4 blocks costs 28 cycles a block pair against 23.2
        available.
-     - The lag is four blocks, with pools for four small blocks. The lag alone
-       does not cover 4x4 blocks. Measured at the example's bits a sample,
-       each block passes once around the loop from the retirement of block
-       ``k - 4`` through the quantizer, ``scp_sdh``, ``scp_bin`` and
-       ``scp_bace`` to its own retirement, and four blocks in flight meet
-       1.384 coefficients a cycle only if that pass takes at most 46 cycles.
-       The coder is not the limit, at 0.21 to 0.34 context-coded bins a
-       coefficient. ``scp_bin`` sends the tail flag in the cycle it takes a
-       block and marks the block end on its last item, the cap check compares
-       a block as it enters an empty queue, and ``scp_sdh`` items that need no
-       change skip its search stages. The pass then takes 43 to 46 cycles with
-       the uniform and sign-hiding quantizers and 48 to 61 with TCQ.
-     - ``throughput_small`` (the failing case: one tile of 1,024 4x4 blocks a
-       lane at QP 24 and the example's bits a sample, with each lane's rate
-       taken from its first coefficient to its last and held to the 8K60 rate
-       of 1.384 coefficients a cycle, which TCQ misses on every lane and the
-       uniform quantizer on one lane of the large build, see Known issues),
-       ``throughput`` and ``throughput_tcq``
-       (quantizer coefficients a cycle on every lane, whose counted cycles
-       leave out the retirement waits), unit test ``tcq_trellis`` (a tile whose retirements come 400 cycles late, and a check at every block that block ``k`` starts only after block ``k - d(k)`` retired)
+     - The quantizer's decisions for block ``k`` (trellis rates and QP) use
+       the state at the retirement of block ``k - d(k)``, where the lag
+       ``d(k)`` of four to eight blocks keeps 128 coefficients in flight, so
+       runs of 4x4 blocks reach eight blocks. The pools and the block queue of
+       ``scp_bin`` hold eight blocks, the rate shadow eight pending arrays. The
+       cap check keeps the fixed lag of four, because eight bounds of small
+       blocks made tiles at the example's budget escape early (1,207 of 2,048
+       blocks of ``throughput_small``), and waits in ``scp_bin`` for block
+       ``k - 4``, a loop through ``scp_bin`` and ``scp_bace`` alone. Earlier
+       the lag was four blocks for all three decisions, and the loop through
+       the quantizer, ``scp_sdh``, ``scp_bin`` and ``scp_bace`` (43 to 46
+       cycles for four blocks with the uniform quantizer, 48 to 61 with TCQ)
+       had to fit in 46. ``throughput_small`` now gives 1.572 to 1.995
+       coefficients a cycle on the small build (``make regression``, Results).
+     - ``throughput_small`` (one tile of 1,024 4x4 blocks a lane at QP 24 and
+       the example's bits a sample, each lane's rate taken from its first
+       coefficient to its last and held to the 8K60 rate of 1.384
+       coefficients a cycle in all three quantizer modes), ``lag_cap_edge``
+       (tiles of 4x4 runs that reach a lag of eight and escape, with the cap
+       check at block ``k - 4``), ``lag_rate_mixed`` (every lag from four to
+       eight, a lag held by its floor and QP decisions against the rate
+       rule), ``throughput`` and ``throughput_tcq`` (quantizer coefficients a
+       cycle on every lane, whose counted cycles leave out the retirement
+       waits), unit test ``tcq_trellis`` (a tile whose retirements come 400
+       cycles late, and a check at every block that block ``k`` starts only
+       after block ``k - d(k)`` retired), unit test ``bin`` (the cap check's
+       room against block ``k - 4`` at every check)
    * - 11
      - The radix-4 add-compare-select misses the clock
      - medium
