@@ -442,15 +442,15 @@ the QP output. Verdicts are made in block order, one a
 cycle, and a retirement that comes before its thresholds keeps its bit
 position in a ring until they are in.
 
-=============================================== ==============================
-Event                                           Cycle
-=============================================== ==============================
-bound of block ``j`` arrives                    ``b``
-thresholds of block ``j`` in the ring           ``b + 3``
-block ``j`` retires                             ``r``, at least ``b + 1``
-verdict of block ``j``                          the later of ``r`` and ``b + 3``
-QP of a waiting block that reads ``j``         one cycle after the verdict
-=============================================== ==============================
+====================================== ================================
+Event                                  Cycle
+====================================== ================================
+bound of block ``j`` arrives           ``b``
+thresholds of block ``j`` in the ring  ``b + 3``
+block ``j`` retires                    ``r``, at least ``b + 1``
+verdict of block ``j``                 the later of ``r`` and ``b + 3``
+QP of a waiting block that reads ``j`` one cycle after the verdict
+====================================== ================================
 
 In the encoder lane a block retires no sooner than ``b + 3``. A coded block
 waits in the block queue of ``scp_bin`` for the three cycles of the cap check,

@@ -76,7 +76,8 @@ tile) are counted apart. Each lane's tile is the same on both builds, so the
 small build's two lanes give the figures of lanes 0 and 1 below (seed 1,
 commit ``c1ce118``).
 
-==== ===================== ===================== ==============Lane Uniform               Sign hiding           TCQ
+==== ===================== ===================== =====================
+Lane Uniform               Sign hiding           TCQ
 ==== ===================== ===================== =====================
 0    0.324, 3.08, 2.59     0.321, 3.11, 2.61     0.256, 3.91, 3.14
 1    0.315, 3.18, 2.65     0.291, 3.44, 2.83     0.257, 3.89, 3.15
