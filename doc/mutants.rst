@@ -121,9 +121,11 @@ Row   Unit                      Fault                                    Proved 
 39    ``scp_tcq_trellis_acs``   template base loop runs to index 5       same reference as the design
 52    ``scp_deq``               ``<=`` for ``<`` in the transform-skip   equivalent, with the RAM macros
                                 QP floor                                 as black boxes
+54    ``scp_lag``               lag search starts two lags past the      same reference as the design
+                                longest
 ===== ========================= ======================================== ================================
 
-In rows 9, 10, 18, 23 and 39 the extra iteration only writes past the end of an
+In rows 9, 10, 18, 23, 39 and 54 the extra iteration only writes past the end of an
 array, which the language drops, or tests a bit past the end, which reads as x
 and so takes the ``else`` branch. In row 36 the loaded field never reaches a
 port, because the block-end output takes its end choice from the comparison

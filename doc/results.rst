@@ -305,52 +305,51 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 48 ps (1,079,128 cells)   8a7da70
+small build                     0 ps or more 10 ps (1,157,072 cells)   324bb6c
 (``make synth-small``)
-large build, worst part         0 ps or more 23 ps, the top            9487f57
-top, large build                0 ps or more 23 ps (345,627 cells)     9487f57
+large build, worst part         0 ps or more 6 ps, the top             324bb6c
+top, large build                0 ps or more 6 ps (345,615 cells)      324bb6c
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more 53 ps (345,731 cells)     9487f57
+top, large build, lane models   0 ps or more CROSSING                  324bb6c
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 58 ps (356,580 cells)     9487f57
+``scp_enc_lane``, large build   0 ps or more 83 ps (364,853 cells)     324bb6c
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 43 ps (88,881 cells)      9487f57
+``scp_dec_lane``, large build   0 ps or more 7 ps (112,215 cells)      324bb6c
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
-``scp_tcq_trellis_trace`` alone 0 ps or more 6 ps (3,594 cells)        8523074
-``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (31,925 cells)       8523074
-``scp_tcq_trellis`` alone       0 ps or more 40 ps (152,931 cells)     a142b78
-``scp_tcq`` alone               0 ps or more 44 ps (211,694 cells)     fa41937
+``scp_tcq_trellis_trace`` alone 0 ps or more 30 ps                     8c5037d
+``scp_tcq_trellis_out`` alone   0 ps or more 8 ps                      8c5037d
+``scp_tcq_trellis_store`` alone 0 ps or more 245 ps                    8c5037d
+``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (32,243 cells)       324bb6c
+``scp_tcq_trellis`` alone       0 ps or more 22 ps (152,710 cells)     324bb6c
+``scp_tcq`` alone               0 ps or more 60 ps (211,363 cells)     324bb6c
 ``scp_sdh`` alone               0 ps or more 70 ps (15,166 cells)      d1521a8
-``scp_bin`` alone               0 ps or more 11 ps (22,350 cells)      fa41937
+``scp_bin`` alone               0 ps or more 7 ps (25,200 cells)       324bb6c
 ``scp_bacd`` alone              0 ps or more 25 ps (24,728 cells)      fa41937
 ``scp_deq`` alone               0 ps or more 123 ps (14,197 cells)     fa41937
-``scp_ctx`` alone               0 ps or more 30 ps                     c77edb4
-``scp_rc`` alone                0 ps or more 46 ps                     dc51b45
+``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
+``scp_rc`` alone                0 ps or more 48 ps (16,139 cells)      324bb6c
 =============================== ============ ========================= =======
 
-The small build was synthesized from the RTL of commit ``8a7da70``, which
-holds transform skip and the shorter block loop of the small-block change, in
-408 s of CPU time and 7.2 GB. The large build's parts were synthesized from
-the RTL of commit ``9487f57``, before both changes, and have not been
-synthesized since. The figures of units alone name the commit that
-recorded them, and those of commit ``fa41937`` hold both changes. In
-``scp_sdh`` the worst path runs from ``meta_ready_i`` to ``item_ready_o``, a
-port-to-port path that the two changes did not touch. The trellis's parts alone were
-synthesized with the step register at the add-compare-select's inputs and the
-registered survivor writes and block reports, whose RTL the release holds.
+The small build and the large build's parts were synthesized from the RTL of
+commit ``324bb6c``, which holds transform skip, the retirement lag of four to
+eight blocks, the bound of transform-skip blocks over their coded groups and
+the level buffer of transform-skip blocks in TCQ frames. Later commits change
+no RTL. The small build took 579 s of CPU time and 6.6 GB. The figures of
+units alone name the commit that recorded them, and the RTL of each unit is
+unchanged from that commit to ``324bb6c``. The rate controller first missed by
+22 ps alone, on the path from the header on offer through the lag to the QP
+output, and meets since the lag is registered. The rate shadow of eight
+pending arrays grows ``scp_ctx`` from 99,201 to 127,605 cells, about 227,000
+cells over the eight encoder lanes of the large build.
 
-The small build's worst path runs in the add-compare-select of an encoder
-lane (``a_lag_q`` to ``a_second_q``), and the encoder lane alone has its worst
-path there too (``a_step_q`` to ``metric_q``). The large build's top has its
-worst path from the packer's report RAM into its directory offsets
-(``u_pack.u_ctl.dir_off_q``), and with the lane models from a lane's read
-request slice into the DMA's read issue. By ideal clocks and wires counted by
-fan-out alone the small build's worst slack is -451 ps, which is the figure
-before any repair and not the target's measure. Figures move by tens of ps
-between runs after small RTL changes. The crossing run gave 104 ps at commit
-``41bcecd`` and 53 ps at ``9487f57``, where only the encoder lane's model
-changed.
+The small build's worst path runs in the packer, from its tile register into
+its directory offsets (``u_pack.u_ctl.s2_tile_q`` to ``dir_off_q``). The
+large build's top has its worst path from an encoder lane's substream output
+into the packer's lane writer (``sub_o`` to ``len_q``), the encoder lane alone
+in the add-compare-select (``step_q`` to ``a_exit_q``), and the decoder lane
+alone in ``scp_bacd`` (``offset_q`` to ``status_q``). Figures move by tens of
+ps between runs after small RTL changes.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -404,9 +403,17 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives every layout of ``make pnr`` on the RTL of commit ``9487f57``
-(``make pnr-table``), five at a time with one core each on a machine shared
-with other work, so the minutes are only a rough guide. Slacks are in ps.
+The table gives every layout of ``make pnr`` (``make pnr-table``). The ten
+layouts whose RTL changed with the retirement lag, the transform-skip bound and
+the level buffer (``scp_tcq_quant``, ``scp_tcq_trellis_front``,
+``scp_tcq_trellis_trace``, ``scp_tcq_trellis_out``, ``scp_tcq_trellis_store``,
+``scp_sdh``, ``scp_bin``, ``scp_ctx``, ``scp_ctx_dec`` and ``scp_rc``) were
+laid out from the RTL of commit ``324bb6c``, and the other twenty from that of
+commit ``3ecd794``, whose RTL of those parts differs from ``324bb6c`` only in
+constants of the package that they do not use. Every routed netlist is proved
+equal to the RTL of ``324bb6c`` (Equivalence of routed netlists). The layouts
+ran five or three at a time with one core each on a machine shared with other
+work, so the minutes are only a rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
 ``scp_dma_small`` meets with the setup margin of 50 ps in its line of
@@ -417,36 +424,36 @@ unchanged).
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
-scp_regs              scp_regs  whole              12,823      17,286       3,266     8      199      0      25      0      925      69      0        0   4       meets
-scp_sched             scp_sched whole              10,658      20,781       2,478     6      167      0      13      0      314      64      0        0   18      meets
-scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   3       meets
-scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   4       meets
-scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   4       meets
-scp_dma_block_parse   scp_dma   part x17           1,254       1,707        215       0      12       0      10      0      241      23      0        0   3       meets
-scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   4       meets
-scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   3       meets
-scp_dma_small         scp_dma   whole, small build 60,129      95,995       14,604    20     20       0      12      0      298      63      0        0   29      meets
-scp_tcq_ingest        scp_tcq   part x1            8,756       11,233       1,218     0      258      0      13      0      360      45      0        0   9       meets
-scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   6       meets
-scp_tcq_prep          scp_tcq   part x1            9,349       10,355       2,223     0      68       0      17      0      328      51      0        0   8       meets
-scp_tcq_quant         scp_tcq   part x1            32,481      39,308       8,128     0      57       0      10      0      272      34      0        0   15      meets
-scp_tcq_trellis_front scp_tcq   part x1            31,925      45,823       3,638     0      74       0      14      0      846      46      0        0   33      meets
-scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,358     0      112      0      14      0      1095     49      0        0   40      meets
-scp_tcq_trellis_trace scp_tcq   part x1            3,594       4,405        793       0      67       0      22      0      269      54      0        0   3       meets
-scp_tcq_trellis_out   scp_tcq   part x1            8,164       11,987       2,450     0      30       0      16      0      257      50      0        0   4       meets
-scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   4       meets
-scp_tcq_trellis_store scp_tcq   part x1            5,292       14,063       1,320     24     454      0      3       0      1070     61      0        0   10      meets
-scp_sdh               scp_sdh   whole              13,872      18,667       3,179     0      113      0      12      0      298      39      0        0   4       meets
-scp_bin               scp_bin   whole              19,885      26,642       4,549     8      307      0      11      0      416      59      0        0   9       meets
-scp_ctx               scp_ctx   whole              99,201      119,315      27,268    0      304      0      24      0      384      64      0        0   32      meets
-scp_ctx_dec           scp_ctx   whole              72,623      81,123       20,139    0      407      0      24      0      1005     65      0        0   27      meets
-scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   3       meets
-scp_rc                scp_rc    whole              12,328      14,237       1,635     0      62       0      20      0      857      57      0        0   17      meets
-scp_pack_ctl          scp_pack  part x1            33,556      41,018       9,079     3      345      0      8       0      403      67      0        0   16      meets
-scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   10      meets
-scp_pack_small        scp_pack  whole, small build 46,302      56,335       12,415    3      148      0      14      0      392      64      0        0   21      meets
-scp_bacd              scp_bacd  whole              22,360      26,051       3,687     0      85       0      21      0      856      70      0        0   11      meets
-scp_deq               scp_deq   whole              14,138      17,611       3,179     8      116      0      15      0      292      47      0        0   4       meets
+scp_regs              scp_regs  whole              12,673      16,298       3,267     8      146      0      24      0      908      82      0        0   1       meets
+scp_sched             scp_sched whole              10,681      20,352       2,487     6      167      0      17      0      319      58      0        0   1       meets
+scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   1       meets
+scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   1       meets
+scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   1       meets
+scp_dma_block_parse   scp_dma   part x17           1,267       1,711        215       0      40       0      10      0      254      21      0        0   1       meets
+scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   1       meets
+scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   1       meets
+scp_dma_small         scp_dma   whole, small build 60,125      90,274       14,604    20     66       0      13      0      283      56      0        0   5       meets
+scp_tcq_ingest        scp_tcq   part x1            9,082       11,597       1,228     0      175      0      11      0      321      41      0        0   1       meets
+scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   3       meets
+scp_tcq_prep          scp_tcq   part x1            9,396       10,430       2,231     0      86       0      13      0      310      44      0        0   2       meets
+scp_tcq_quant         scp_tcq   part x1            33,047      39,335       8,157     0      27       0      10      0      246      39      0        0   4       meets
+scp_tcq_trellis_front scp_tcq   part x1            32,243      46,599       3,717     0      69       0      7       0      850      36      0        0   13      meets
+scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,358     0      112      0      14      0      1095     49      0        0   11      meets
+scp_tcq_trellis_trace scp_tcq   part x1            3,545       4,384        786       0      245      0      20      0      391      44      0        0   1       meets
+scp_tcq_trellis_out   scp_tcq   part x1            9,388       15,362       2,810     0      66       0      11      0      269      46      0        0   2       meets
+scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
+scp_tcq_trellis_store scp_tcq   part x1            5,367       14,180       1,344     24     526      0      27      0      1082     62      0        0   2       meets
+scp_sdh               scp_sdh   whole              15,166      20,048       3,200     0      134      0      12      0      302      38      0        0   1       meets
+scp_bin               scp_bin   whole              25,200      32,534       5,479     8      150      0      12      0      315      67      0        0   12      meets
+scp_ctx               scp_ctx   whole              127,605     156,920      33,094    0      198      0      27      0      336      72      0        0   18      meets
+scp_ctx_dec           scp_ctx   whole              72,767      82,577       20,139    0      479      0      25      0      1017     68      0        0   15      meets
+scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
+scp_rc                scp_rc    whole              16,139      18,605       2,804     0      38       0      27      0      843      65      0        0   11      meets
+scp_pack_ctl          scp_pack  part x1            33,513      40,942       9,079     3      134      0      7       0      299      66      0        0   4       meets
+scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   2       meets
+scp_pack_small        scp_pack  whole, small build 46,548      57,199       12,415    3      114      0      14      0      298      68      0        0   11      meets
+scp_bacd              scp_bacd  whole              24,728      28,922       4,011     0      100      0      27      0      860      70      0        0   10      meets
+scp_deq               scp_deq   whole              14,197      17,225       3,185     8      143      0      13      0      303      45      0        0   4       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
 The unit table adds each part as many times as the unit holds it and leaves
@@ -456,26 +463,28 @@ summed apart.
 ===================== =========== ============ ========= ========
 unit                  synth cells routed cells registers layouts
 ===================== =========== ============ ========= ========
-scp_regs              12,823      17,286       3,266     1 of 1
-scp_sched             10,658      20,781       2,478     1 of 1
-scp_dma               124,161     209,091      27,737    6 of 6
-scp_dma, small build  60,129      95,995       14,604    1 of 1
-scp_tcq               215,425     281,354      30,344    10 of 10
-scp_sdh               13,872      18,667       3,179     1 of 1
-scp_bin               19,885      26,642       4,549     1 of 1
-scp_ctx               171,824     200,438      47,407    2 of 2
+scp_regs              12,673      16,298       3,267     1 of 1
+scp_sched             10,681      20,352       2,487     1 of 1
+scp_dma               124,382     209,159      27,737    6 of 6
+scp_dma, small build  60,125      90,274       14,604    1 of 1
+scp_tcq               217,932     286,067      30,847    10 of 10
+scp_sdh               15,166      20,048       3,200     1 of 1
+scp_bin               25,200      32,534       5,479     1 of 1
+scp_ctx               200,372     239,497      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
-scp_rc                12,328      14,237       1,635     1 of 1
-scp_pack              184,324     213,826      49,927    2 of 2
-scp_pack, small build 46,302      56,335       12,415    1 of 1
-scp_bacd              22,360      26,051       3,687     1 of 1
-scp_deq               14,138      17,611       3,179     1 of 1
+scp_rc                16,139      18,605       2,804     1 of 1
+scp_pack              184,281     213,750      49,927    2 of 2
+scp_pack, small build 46,548      57,199       12,415    1 of 1
+scp_bacd              24,728      28,922       4,011     1 of 1
+scp_deq               14,197      17,225       3,185     1 of 1
 ===================== =========== ============ ========= ========
 
 The own logic of ``scp_tcq`` and ``scp_tcq_trellis``, synthesized with their
 parts as black boxes at commit ``41bcecd``, is 2,058 cells with 297 registers
 and 93 cells with 14 registers. Commit ``9487f57`` changes only the wiring of
-the group map in ``scp_tcq``.
+the group map in ``scp_tcq``, and the retirement lag adds ``scp_lag`` and a
+four-bit count of unretired blocks to ``scp_tcq``'s own logic, which no layout
+holds.
 
 At commit ``9487f57`` the group map moved out of ``scp_tcq_ingest`` into a
 copy in each of its two readers, which removed the intake's path from its map
@@ -491,48 +500,47 @@ RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
 every layout. The registers are taken as free rather than paired, and the
 proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
 (``EQUIV_BUDGET``), and only a proof passes. The table gives the verdict on
-every routed netlist of the layouts above (RTL of commit ``9487f57``), each
-job on one thread as its layout finished, on a machine loaded past its cores.
-``scp_tcq_trellis_acs`` ran on two threads with a budget of 3,600 s, which it
-needs. ``scp_pack_ctl`` gave no answer within 1,800 s on one thread and was
-proved on two threads with a budget of 3,600 s.
+every routed netlist of the layouts above against the RTL of commit
+``324bb6c``, two or three jobs at a time on one thread each, on a machine
+loaded past its cores. ``scp_tcq_trellis_acs`` ran on two threads with a
+budget of 3,600 s, which it needs.
 
 ========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
 ========================= ============ ========== =======
-``scp_bacd``              26,051       equivalent 468 s
-``scp_bace``              2,595        equivalent 4 s
-``scp_bin``               26,642       equivalent 60 s
-``scp_ctx``               119,315      equivalent 315 s
-``scp_ctx_dec``           81,123       equivalent 64 s
-``scp_deq``               17,611       equivalent 29 s
-``scp_dma_block_parse``   1,707        equivalent 16 s
-``scp_dma_block_writer``  5,975        equivalent 14 s
-``scp_dma_landing``       5,496        equivalent 4 s
-``scp_dma_rd_issue``      21,999       equivalent 33 s
-``scp_dma_rd_slots``      3,829        equivalent 5 s
-``scp_dma_small``         95,995       equivalent 118 s
-``scp_dma_wr``            13,012       equivalent 21 s
-``scp_pack_ctl``          41,018       equivalent 780 s
-``scp_pack_lane_writer``  21,601       equivalent 135 s
-``scp_pack_small``        56,335       equivalent 860 s
-``scp_rc``                14,237       equivalent 256 s
-``scp_regs``              17,286       equivalent 22 s
-``scp_sched``             20,781       equivalent 26 s
-``scp_sdh``               18,667       equivalent 39 s
-``scp_tcq_ingest``        11,233       equivalent 57 s
-``scp_tcq_pool``          23,961       equivalent 28 s
-``scp_tcq_prep``          10,355       equivalent 35 s
-``scp_tcq_quant``         39,308       equivalent 114 s
-``scp_tcq_trellis_acs``   113,463      equivalent 2,666 s
-``scp_tcq_trellis_front`` 45,823       equivalent 751 s
-``scp_tcq_trellis_out``   11,987       equivalent 11 s
-``scp_tcq_trellis_store`` 14,063       equivalent 10 s
-``scp_tcq_trellis_trace`` 4,405        equivalent 6 s
-``scp_tcq_weights``       6,756        equivalent 4 s
+``scp_bacd``              28,922       equivalent 147 s
+``scp_bace``              2,595        equivalent 2 s
+``scp_bin``               32,534       equivalent 45 s
+``scp_ctx``               156,920      equivalent 564 s
+``scp_ctx_dec``           82,577       equivalent 29 s
+``scp_deq``               17,225       equivalent 8 s
+``scp_dma_block_parse``   1,711        equivalent 2 s
+``scp_dma_block_writer``  5,975        equivalent 2 s
+``scp_dma_landing``       5,496        equivalent 1 s
+``scp_dma_rd_issue``      21,999       equivalent 16 s
+``scp_dma_rd_slots``      3,829        equivalent 2 s
+``scp_dma_small``         90,274       equivalent 18 s
+``scp_dma_wr``            13,012       equivalent 10 s
+``scp_pack_ctl``          40,942       equivalent 749 s
+``scp_pack_lane_writer``  21,601       equivalent 13 s
+``scp_pack_small``        57,199       equivalent 829 s
+``scp_rc``                18,605       equivalent 32 s
+``scp_regs``              16,298       equivalent 6 s
+``scp_sched``             20,352       equivalent 3 s
+``scp_sdh``               20,048       equivalent 329 s
+``scp_tcq_ingest``        11,597       equivalent 16 s
+``scp_tcq_pool``          23,961       equivalent 9 s
+``scp_tcq_prep``          10,430       equivalent 5 s
+``scp_tcq_quant``         39,335       equivalent 27 s
+``scp_tcq_trellis_acs``   113,463      equivalent 830 s
+``scp_tcq_trellis_front`` 46,599       equivalent 138 s
+``scp_tcq_trellis_out``   15,362       equivalent 4 s
+``scp_tcq_trellis_store`` 14,180       equivalent 2 s
+``scp_tcq_trellis_trace`` 4,384        equivalent 3 s
+``scp_tcq_weights``       6,756        equivalent 2 s
 ========================= ============ ========== =======
 
-A copy of a routed ``scp_sdh`` with one ``AND2`` cell changed into an ``OR2``
+A copy of a routed ``scp_sdh`` (RTL of commit ``9487f57``) with one ``AND2`` cell changed into an ``OR2``
 was found not equivalent, and the checker named that cell as the cause.
 
 Gate-level simulation
