@@ -17,8 +17,10 @@ input starvation counted against the unit. The ``throughput`` test of
 latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
 quantizer. Each range covers the lanes of a build. The logs are
 ``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
-The figures are from ``make regression`` at commit ``d2961f4``, and
-``make soak`` runs the seeds that miss (Known issues).
+The figures are from ``make regression`` at commit ``8e72299`` and equal
+those at commit ``d2961f4``, before the retirement lag changed, because every
+block of these tiles holds 128 coefficients or more. ``make soak`` runs the
+seeds that miss (Known issues).
 
 ============================================= ======== ============== ==============
 Figure                                        Target   Large build    Small build
@@ -45,7 +47,8 @@ Transform skip
 coding specification (Synthetic test frames), one 64-block tile a lane, with
 an AXI latency of 150 cycles, and prints each unit's rate over its counted
 cycles. The requirements give no target for it. The figures are of seed 1 in
-``make regression`` at commit ``d2961f4``.
+``make regression`` at commit ``8e72299`` and equal those at commit
+``d2961f4``.
 
 ======================================= ============== ==============
 Figure                                  Large build    Small build
@@ -54,6 +57,27 @@ quantizer, coefficients a counted cycle 1.820 to 1.892 1.877 to 1.893
 coder, bins a counted cycle             2.577 to 2.825 2.662 to 2.727
 decoder, bins a counted cycle           2.259 to 2.517 2.410 to 2.424
 ======================================= ============== ==============
+
+``ts_tcq_rate`` codes TCQ tiles of 64 blocks a lane, with trellis blocks alone
+and with trellis and transform-skip blocks alternating, on dense QP-4 content
+and on light content. Transform-skip groups in a TCQ tile are written into the
+trellis's level buffer in block order, so the quantizer goes on while a
+trellis block is traced back. The table gives the quantizer's coefficients a
+counted cycle and, in brackets, a cycle of tile time (seed 1, ``make
+regression``, commit ``8e72299``).
+
+============================ ============================= =============================
+Tiles                        Large build                   Small build
+============================ ============================= =============================
+dense, trellis alone         1.817 to 1.893 (0.16 to 0.19) 1.865 to 1.883 (0.16 to 0.18)
+dense, alternating           1.840 to 1.943 (0.15 to 0.17) 1.881 to 1.926 (0.15)
+light, trellis alone         1.802 to 1.917 (1.52 to 1.76) 1.924 to 1.940 (1.63 to 1.78)
+light, alternating           1.830 to 1.912 (1.04 to 1.29) 1.883 to 1.914 (1.13 to 1.25)
+============================ ============================= =============================
+
+In tile time the coder sets the dense figures, and the binarizer the light
+alternating ones, because it takes one cycle for every pass-1 bin of a coded
+transform-skip group.
 
 Every context-coded bin of a transform-skip block takes one decoder cycle.
 ``ts_dec_bin_rate`` adds 4,096 context-coded bins to a frame, and the
@@ -104,26 +128,37 @@ second, so the coder does not set the figure. Counting every packet that
 4,933 to 7,746 coder cycles for their 16,384 coefficients, 2.12 to 3.32
 coefficients a coder cycle.
 
-The rates of the same runs at commit ``050c251`` are below, each a lane's
-stored coefficients over the cycles from its first coefficient to its last.
-The target is 1.384, and the test fails on any lane below it.
+The rates of the same test in ``make regression`` at commit ``8e72299`` (RTL
+of commit ``324bb6c``, with the retirement lag of four to eight blocks) are
+below, each a lane's stored coefficients over the cycles from its first
+coefficient to its last, beside those of commit ``050c251`` under the fixed
+lag of four blocks. The target is 1.384, and the test fails on any lane below
+it. The escaped blocks are those of the whole frame.
 
-============= ============== ==============
-Quantizer     Large build    Small build
-============= ============== ==============
-uniform       1.383 to 1.812 1.474 to 1.530
-sign hiding   1.386 to 1.757 1.497 to 1.768
-TCQ           1.052 to 1.335 1.141
-============= ============== ==============
+============= ============== ============== ============== ==============
+Quantizer     Large build    Small build    Large, lag 4   Small, lag 4
+============= ============== ============== ============== ==============
+uniform       1.481 to 1.989 1.969 to 1.986 1.383 to 1.812 1.474 to 1.530
+sign hiding   1.466 to 1.967 1.906 to 1.995 1.386 to 1.757 1.497 to 1.768
+TCQ           1.551 to 1.674 1.572 to 1.630 1.052 to 1.335 1.141
+============= ============== ============== ============== ==============
 
-Run with ``+block_trace``, the test prints for each lane the mean cycles of a
-block from one point of the lane to the next. On lane 0 of the large build, a
-block starts in the quantizer 3.6 cycles after block ``k - 4`` retires, and its
-metadata reaches ``scp_bin`` 22.3 cycles later (35.7 with TCQ). ``scp_bin``
-takes it 5.1 cycles after that (4.1 with TCQ), and it retires 14.6 cycles
-after its start in ``scp_bin`` (13.5 with TCQ). The four blocks in flight
-therefore start every 11.37 cycles with the uniform quantizer and every 14.10
-with TCQ, against the 11.56 that 1.384 allows.
+============= =========================== ===========================
+Quantizer     Escaped blocks, large build Escaped blocks, small build
+============= =========================== ===========================
+uniform       65 of 8,192 (0 with lag 4)  0 of 2,048 (0)
+sign hiding   0 of 8,192 (0)              0 of 2,048 (0)
+TCQ           192 of 8,192 (642)          156 of 2,048 (38)
+============= =========================== ===========================
+
+A 4x4 block now starts in the quantizer once block ``k - 8`` has retired, so
+eight blocks (128 coefficients) share one pass around the loop, and the loop
+no longer sets the figure. The QP of block ``k`` follows the bit position of
+block ``k - 8``, so it reacts four blocks later than before, and a tile whose
+bits run ahead can reach the cap check where the earlier QP would have held
+it back. That moves escapes between the modes of this test, as the table
+shows (Known issues). The cap check stays at block ``k - 4``. With it at block
+``k - 8`` too, 1,207 of the small build's 2,048 uniform blocks escaped.
 
 After the encode frame the throughput tests also print the read side's
 figures. The read data channel's busy fraction is its beats over the cycles
@@ -310,7 +345,7 @@ small build                     0 ps or more 10 ps (1,157,072 cells)   324bb6c
 large build, worst part         0 ps or more 6 ps, the top             324bb6c
 top, large build                0 ps or more 6 ps (345,615 cells)      324bb6c
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more CROSSING                  324bb6c
+top, large build, lane models   0 ps or more 15 ps (349,186 cells)     324bb6c
 (``make synth-large-crossing``)
 ``scp_enc_lane``, large build   0 ps or more 83 ps (364,853 cells)     324bb6c
 (``make synth-large-parts``)
@@ -546,24 +581,24 @@ was found not equivalent, and the checker named that cell as the cause.
 Gate-level simulation
 ---------------------
 
-The small build's netlist was made by ``make synth-small`` at commit
-``8a7da70`` (1,079,128 cells, 48 ps to spare by the layout estimate). The test
-plan (Netlist checks) describes the runs, which used the testbench of the same
-commit.
+The small build's netlist was made by ``make synth-small`` from the RTL of
+commit ``324bb6c`` (1,157,072 cells, 10 ps to spare by the layout estimate).
+The test plan (Netlist checks) describes the runs, which used the testbench of
+the same commit.
 
-============================================ ======= ============== ======= ========
-Target                                       Result  Cycles         Time    Memory
-============================================ ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)              passed  19,608         30 s    2.7 GB
-``make gls GLS_TEST=reset_mid GLS_SEED=12``  passed  103,236        291 s   2.9 GB
-``make gls-reset``                           passed  524 checked    3 s     1.6 GB
-============================================ ======= ============== ======= ========
+=============================================== ======= ============== ======= ========
+Target                                          Result  Cycles         Time    Memory
+=============================================== ======= ============== ======= ========
+``make gls`` (``smoke`` seed 1)                 passed  19,608         146 s   2.7 GB
+``make gls GLS_TEST=ts_dec_frames`` (seed 1)    passed  175,722        1,667 s 2.8 GB
+``make gls-reset``                              passed  524 checked    12 s    1.7 GB
+=============================================== ======= ============== ======= ========
 
-``ts_dec_frames`` seed 1 was also started on the netlist with a budget of
-600 s (``make gls GLS_TEST=ts_dec_frames GLS_BUDGET=600``). It was stopped at
-the budget after 8 of its 12 decode frames had matched the model, so it is
-not a pass. Both tests in the table took as many cycles on the netlist as on the RTL of the same
-commit.
+``ts_dec_frames`` decodes twelve frames of transform-skip overlay tiles, each
+against the model, with the transform-skip flag of every written block header.
+Both tests took as many cycles on the netlist as on the RTL. The times are
+those of a machine loaded past its cores. ``reset_mid`` seed 12 last ran on
+the netlist of commit ``8a7da70``.
 
 Coverage
 --------
