@@ -4,22 +4,12 @@ Known issues
 Every feature of the requirements' unit list is built and in both builds.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. The runs listed in
-``dv/tests/known_failing.txt`` are ``throughput_small`` and four soak seeds
-of the throughput tests (Missed targets).
+``dv/tests/known_failing.txt`` are four soak seeds of the throughput tests
+(Missed targets).
 
 Transform skip
 --------------
 
-- Transform skip is built in both builds and its tests pass, but it is not
-  signed off. The large build's synthesis (``make synth-large-parts``) and
-  the layouts and routed-netlist proofs of the parts whose RTL changed
-  (``make pnr``, ``make pnr-equiv``) have not been run. The small build meets
-  2.78 ns with 48 ps to spare (``make synth-small``, commit ``8a7da70``) and
-  its netlist passes ``make gls`` and ``make gls-reset``, but no
-  transform-skip test has run to its end on the netlist (``ts_dec_frames``
-  matched the model in 8 of 12 frames before its 600 s budget ran out). Alone, the changed
-  units meet 2.78 ns by the layout estimate (``make synth-unit``), with 70 ps
-  to spare in ``scp_sdh`` and 11 ps in ``scp_bin`` (Results).
 - In a TCQ frame a transform-skip block that follows a trellis block now
   waits in the trellis's level buffer, so the quantizer goes on while the
   trellis block is traced back. With an always-ready consumer, tiles that
@@ -31,15 +21,11 @@ Transform skip
   1.04 to 1.29. It is set by the binarizer, which takes one cycle for every
   pass-1 bin of a coded transform-skip group, so no content with coded
   transform-skip groups reaches 1.8 coefficients a cycle of tile time.
-- The transform-skip cover points of the testbench's monitors
-  (``scp_tb_cover_ts``, ``scp_tb_cover_parse`` and the transform-skip points
-  of ``scp_tb_cover_dec`` and ``scp_tb_cover_top``) have been measured only
-  on the small build's runs of the transform-skip tests in the CI list, not
-  by ``make regression``. Every one of them is hit there. The walk events
-  are rare: the budget running out at the last position of a group was seen
-  7 times and an inferred last group after empty groups twice, all in
-  ``ts_enc_frames``, ``ts_enc_dec`` and ``ts_throughput`` seed 1, so a change
-  of their content can lose them.
+- Two transform-skip cover points of the testbench's monitors are rare. The
+  budget running out at the last position of a group and an inferred last
+  group after empty groups are hit in ``make regression`` only by a few
+  blocks of ``ts_enc_frames``, ``ts_enc_dec`` and ``ts_throughput``, so a
+  change of their content can lose them.
 - The transform-skip bound over coded groups still counts 7 bits for every
   context-coded bin, so a text block bounds to 4 to 8 times its coded bits.
   On the title cards of ``ts_title_card`` no tile escapes, but the rate
@@ -77,29 +63,16 @@ Missed targets
   The figures of each run are in the results (Throughput). Every frame
   matches the model, and seed 1 of the regression and the small build's seeds
   101 to 105 meet 1.8.
-- ``throughput_small`` fails with the TCQ quantizer. Tiles of 4x4 blocks
-  alone at the example's bits a sample reach 1.052 to 1.335 coefficients a
-  cycle with TCQ on the large build and 1.141 on the small build, against the
-  1.384 at which eight lanes take 8K 4:2:2 at 60 frames a second. The uniform
-  quantizer reaches 1.383 to 1.812 on the large build, so its lane 7 misses by
-  11 cycles of 11,849, and sign hiding reaches 1.386 to 1.757. On the small
-  build both meet, with 1.474 to 1.768 (``make test``, seed 1, commit
-  ``050c251``). The coder does not set these figures. The blocks take 0.21
-  to 0.34 context-coded bins a coefficient, so ``scp_bace`` alone allows 2.50
-  coefficients a cycle or more (Results, Small blocks). The lag of four blocks
-  sets them. Block ``k`` starts in the quantizer only after block ``k - 4``
-  retires, so four blocks share one pass around the loop through the
-  quantizer, ``scp_sdh``, ``scp_bin`` and ``scp_bace``, and 1.384 needs that
-  pass to take at most 46 cycles. It takes 43 to 46 cycles with the uniform
-  quantizer and sign hiding, and 48 to 61 with TCQ, whose trellis adds 13
-  cycles from a block's start to its metadata. Lane 7's uniform tile starts
-  a block every 11.16 cycles from its ninth block on, within the rate, and
-  loses the margin before that and after its last block starts. Every frame
-  matches the model.
-- In the same test the TCQ frame sends 38 of its 2,048 blocks through the
-  tail escape on the small build and 642 of 8,192 on the large build. The cap
-  check keeps 8 bits a raw header in reserve, two thirds of the 12 bits that a
-  4x4 block gets at the example's rate, so rate control has little room.
+- With the retirement lag of four to eight blocks, the QP of a 4x4 block
+  follows the bit position of block ``k - 8`` instead of ``k - 4``, so rate
+  control reacts four blocks later in runs of small blocks. In
+  ``throughput_small``, tiles of 1,024 4x4 blocks at the example's bits a
+  sample, the escaped blocks moved between modes: 65 of 8,192 uniform blocks
+  on the large build (none under the fixed lag), and 192 TCQ blocks on the
+  large build (642 before) and 156 of 2,048 on the small one (38 before). The
+  cap check keeps every tile inside its slot. The example leaves 8 bits a
+  raw header in reserve, two thirds of the 12 bits that a 4x4 block gets, so
+  rate control has little room in these tiles.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
   the synthetic set (``make rd``, commit ``9487f57``). The best design attempt,
@@ -117,18 +90,20 @@ Missed targets
 Sign-off
 --------
 
-The sign-off figures below are of the RTL of commit ``9487f57``, and the
+The sign-off figures below are of the RTL of commit ``324bb6c``, which holds
+transform skip and the retirement lag of four to eight blocks, and the
 results document gives them in full. Every one of the 30 layouts of
-``make pnr`` meets, and every routed netlist is proved equal to its RTL.
+``make pnr`` meets, and every routed netlist is proved equal to that RTL.
 
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
   a lane read request input through the read issue's address adder, which
   gets 60% of the cycle after the input budget. In the design the request
   comes from the top's register slice, and the large build's crossing run
-  meets on this path with 53 ps.
-- The logic of ``scp_tcq``'s own top module (2,058 cells and 297 registers,
-  synthesized with its parts as black boxes) and of ``scp_tcq_trellis``'s
+  meets the clock with 15 ps to spare.
+- The logic of ``scp_tcq``'s own top module (2,058 cells and 297 registers
+  at commit ``41bcecd``, synthesized with its parts as black boxes, and now
+  also its retirement wait with ``scp_lag``) and of ``scp_tcq_trellis``'s
   (93 cells and 14 registers) is not covered by a layout. The logic between
   the parts of ``scp_dma`` and ``scp_pack`` is laid out only at the small
   build's size (``scp_dma_small``, ``scp_pack_small``).
@@ -138,20 +113,22 @@ results document gives them in full. Every one of the 30 layouts of
   registers directly at the 20 ps minimum input delay, and the flow's own
   repair stops at a fifth of the cells.
 - The synthesis margins are thin. By the layout estimate the small build meets
-  2.78 ns with 37 ps to spare (``make synth-small``), the large build's top
-  with 23 ps (``make synth-large-top``), and the trellis's front alone with
-  4 ps (``make synth-unit``). Figures move by tens of ps between runs after
-  small RTL changes.
+  2.78 ns with 10 ps to spare (``make synth-small``), the large build's top
+  with 6 ps and its decoder lane with 7 ps (``make synth-large-parts``), and
+  the trellis's front alone with 4 ps and ``scp_bin`` with 7 ps
+  (``make synth-unit``). Figures move by tens of ps between runs after small
+  RTL changes.
 - The lane boundary is registered only at the read requests and the reports.
   The other lane ports are timed across the boundary by
-  ``make synth-large-crossing`` (53 ps to spare), not by a layout.
+  ``make synth-large-crossing`` (15 ps to spare), not by a layout.
 - Tiling the 128-word register-file arrays from 64x64 files, which removed the
   router faults at the 128x64 file's pin edge, doubles the register files of
   those arrays. Counted from the wrapper's choice, the large build's macro
   area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
   build's by about 9,740 um\ :sup:`2`.
-- Only ``smoke`` seed 1 and ``reset_mid`` seed 12 run on the small build's
-  netlist (``make gls``). The netlist keeps no lane ports, so tests that
+- Only ``smoke`` seed 1 and ``ts_dec_frames`` seed 1 run on the small build's
+  netlist of commit ``324bb6c`` (``make gls``), and ``reset_mid`` seed 12 on
+  the netlist of commit ``8a7da70``. The netlist keeps no lane ports, so tests that
   compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.
   The runs have no delays and use the project's own RAM macro models.
 - ``make gls-reset`` starts from power-up with the AXI inputs idle. A reset in
@@ -199,13 +176,12 @@ coverage data.
 Mutants
 -------
 
-- Rows 9, 10, 18, 23, 36, 38, 39 and 52 survive their tests and are proved
-  equivalent by ``make mutants-equiv``, rows 18 and 52 on the RTL of commit
-  ``fa41937`` and the others on that of commit ``9487f57``, whose units have
-  changed since only through the shared package. CI runs no test for a
-  proved or waived row and only checks that its line still holds the table's
-  old text, so a later change in a unit that holds a proved row needs
-  ``make mutants-equiv`` again, which CI does not run.
+- Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive their tests and are
+  proved equivalent by ``make mutants-equiv`` on the RTL of commit
+  ``324bb6c``. CI runs no test for a proved or waived row and only checks that
+  its line still holds the table's old text, so a later change in a unit that
+  holds a proved row needs ``make mutants-equiv`` again, which CI does not
+  run.
 - Row 20 (``scp_bin``) survives and is waived. A group reaches pass 2 only
   with a level above 3, so its sign count is never 0 or 31, and a proof would
   need that invariant across the group record of ``scp_bin_prep``.
