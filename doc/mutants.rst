@@ -67,7 +67,7 @@ the context memory, the coder, the binarizer, the rate controller and the
 quantizer take. A unit testbench builds in a fraction of the time of the
 top-level testbench, so every row that its unit's testbench kills runs there:
 7 and 8 (``unit:dma``), 19 and 21 (``unit:bin``), 24 to 26 (``unit:bace``), 31
-and 33 (``unit:rc``), and 43 and 44 (``unit:ctx``). Rows 14, 16,
+and 33 (``unit:rc``), and 44 and 55 (``unit:ctx``). Rows 14, 16,
 17, 22 and 35 survive their unit's testbench and keep their top-level tests. Options of the script
 select rows (``--rows``), try another test (``--test``) and keep each row's
 sources and objects for debugging (``--keep``). Each row's build and test logs
