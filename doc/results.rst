@@ -47,13 +47,12 @@ Transform skip
 coding specification (Synthetic test frames), one 64-block tile a lane, with
 an AXI latency of 150 cycles, and prints each unit's rate over its counted
 cycles. The requirements give no target for it. The figures are of seed 1 in
-``make regression`` at commit ``8e72299`` and equal those at commit
-``d2961f4``.
+``make regression`` at commit ``8e72299``.
 
 ======================================= ============== ==============
 Figure                                  Large build    Small build
 ======================================= ============== ==============
-quantizer, coefficients a counted cycle 1.820 to 1.892 1.877 to 1.893
+quantizer, coefficients a counted cycle 1.820 to 1.892 1.875 to 1.893
 coder, bins a counted cycle             2.577 to 2.825 2.662 to 2.727
 decoder, bins a counted cycle           2.259 to 2.517 2.410 to 2.424
 ======================================= ============== ==============
