@@ -651,7 +651,7 @@ Measurement
 Each tile is coded with the integer trellis. Before each block, the model
 copies the coder and context state, and the floating-point trellis and sign
 hiding quantize and code the block from these copies. All three read the same
-rate shadow (the contexts after block ``k - 4`` of the trellis's run), so every
+rate shadow (the contexts after block ``k - d(k)`` of the trellis's run), so every
 quantizer of a block starts from exactly the same state. The tile then goes on
 from the trellis's block.
 
