@@ -1,7 +1,10 @@
 Known issues
 ============
 
-Every feature of the requirements' unit list is built and in both builds.
+Every feature of the requirements' unit list is built and in both builds, as
+are transform skip and the retirement lag of four to eight blocks of the
+later work. Lossless mode with per-tile caps, the second item of the later
+work, is not built, so no descriptor can select it.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. The runs listed in
 ``dv/tests/known_failing.txt`` are four soak seeds of the throughput tests
