@@ -129,9 +129,8 @@ results document gives them in full. Every one of the 30 layouts of
   those arrays. Counted from the wrapper's choice, the large build's macro
   area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
   build's by about 9,740 um\ :sup:`2`.
-- Only ``smoke`` seed 1 and ``ts_dec_frames`` seed 1 run on the small build's
-  netlist of commit ``324bb6c`` (``make gls``), and ``reset_mid`` seed 12 on
-  the netlist of commit ``8a7da70``. The netlist keeps no lane ports, so tests that
+- Only ``smoke`` seed 1, ``ts_dec_frames`` seed 1 and ``reset_mid`` seed 12
+  run on the small build's netlist (``make gls``). The netlist keeps no lane ports, so tests that
   compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.
   The runs have no delays and use the project's own RAM macro models.
 - ``make gls-reset`` starts from power-up with the AXI inputs idle. A reset in

@@ -590,14 +590,14 @@ Target                                          Result  Cycles         Time    M
 =============================================== ======= ============== ======= ========
 ``make gls`` (``smoke`` seed 1)                 passed  19,608         146 s   2.7 GB
 ``make gls GLS_TEST=ts_dec_frames`` (seed 1)    passed  175,722        1,667 s 2.8 GB
+``make gls GLS_TEST=reset_mid GLS_SEED=12``     passed  103,236        344 s   2.8 GB
 ``make gls-reset``                              passed  524 checked    12 s    1.7 GB
 =============================================== ======= ============== ======= ========
 
 ``ts_dec_frames`` decodes twelve frames of transform-skip overlay tiles, each
 against the model, with the transform-skip flag of every written block header.
-Both tests took as many cycles on the netlist as on the RTL. The times are
-those of a machine loaded past its cores. ``reset_mid`` seed 12 last ran on
-the netlist of commit ``8a7da70``.
+Every test took as many cycles on the netlist as on the RTL. The times are
+those of a machine loaded past its cores.
 
 Coverage
 --------
