@@ -196,7 +196,8 @@
   endfunction
 
   // Cap check margin, C minus the checked sum, at each coded block and at the escape. The check
-  // reads the retirement of block k - 4 whatever the lag d(k) of the quantizer's decisions.
+  // reads the retirement of block k - 4 whatever the lag d(k) of the quantizer's decisions. A tile
+  // without an escape gets the largest margin at its escape, so that no test takes it for one.
   function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
                             output longint escape_margin);
     int info[8];
@@ -209,7 +210,7 @@
     blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
     capacity = 8 * (longint'(cap) - 4);
     smallest_coded = 64'h7FFF_FFFF_FFFF_FFFF;
-    escape_margin = -1;
+    escape_margin = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       wbound.push_back(longint'(info[B_WBOUND]));
       bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
@@ -669,19 +670,21 @@
     rate_frame(desc, 1'b1);
   endtask
 
-  // A block whose checked sum equals C is coded, one bit over escapes
+  // A block whose checked sum equals C is coded, one bit over escapes. The two cases are searched
+  // apart, since a cap that gives both in one frame is rare, and each frame found is made again
+  // from its parameters and run.
   task test_rate_cap_edge();
     params_t params;
     desc_t desc;
+    params_t edge_params[2];
+    int unsigned edge_cap[2];
+    bit edge_found[2];
     longint coded_margin;
     longint escape_margin;
-    bit equal_coded;
-    bit over_escaped;
-    bit found;
     rate_options(1'b1);
     start_tests();
-    found = 1'b0;
-    for (int s = 0; s < SEARCH_SEEDS && !found; s++) begin
+    edge_found = '{1'b0, 1'b0};
+    for (int s = 0; s < SEARCH_SEEDS && !(edge_found[0] && edge_found[1]); s++) begin
       base_params(params);
       params[P_QP] = 30;
       params[P_TILE_COLS] = 8;
@@ -692,25 +695,42 @@
       params[P_LH] = 2;
       params[P_QUANT] = s % 2;
       rate_make(params, desc);
-      for (int unsigned cap = smallest_cap(desc); cap <= 1024 && !found; cap += 32) begin
+      for (int unsigned cap = smallest_cap(desc); cap <= 1024 && !(edge_found[0] && edge_found[1]); cap += 32) begin
         desc_set_budget(desc, budget_for_cap(desc, cap));
         void'(scp_model_expect(desc, 0));
-        equal_coded  = 1'b0;
-        over_escaped = 1'b0;
         for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
           cap_margins(t, cap, coded_margin, escape_margin);
-          if (coded_margin == 0) equal_coded = 1'b1;
-          if (escape_margin == -1) over_escaped = 1'b1;
-        end
-        if (equal_coded && over_escaped) begin
-          found = 1'b1;
-          $display("[tb] cap %0d bytes: one tile meets its cap exactly and codes, another is one bit over and escapes",
-                   cap);
+
+          // Exactly full and coded
+          if (!edge_found[0] && coded_margin == 0) begin
+            edge_found[0] = 1'b1;
+            edge_params[0] = params;
+            edge_cap[0] = cap;
+            $display("[tb] search frame %0d, cap %0d bytes: tile %0d codes a block whose sum equals C",
+                     s, cap, t);
+          end
+
+          // One bit over and escaped
+          if (!edge_found[1] && first_escape(t) >= 0 && escape_margin == -1) begin
+            edge_found[1] = 1'b1;
+            edge_params[1] = params;
+            edge_cap[1] = cap;
+            $display("[tb] search frame %0d, cap %0d bytes: tile %0d escapes at block %0d, one bit over C",
+                     s, cap, t, first_escape(t));
+          end
         end
       end
     end
-    if (!found) $fatal(1, "TEST FAILED %s: no frame meets the cap check with equality", test_name);
-    rate_frame(desc, 1'b1);
+    if (!edge_found[0]) $fatal(1, "TEST FAILED %s: no frame meets the cap check with equality", test_name);
+    if (!edge_found[1]) $fatal(1, "TEST FAILED %s: no frame escapes one bit over the cap", test_name);
+    for (int e = 0; e < 2; e++) begin
+      if (e == 1 && edge_params[1] == edge_params[0] && edge_cap[1] == edge_cap[0]) break;
+      $display("[tb] running the %s frame at cap %0d bytes", (e == 0) ? "exactly full" : "one bit over",
+               edge_cap[e]);
+      rate_make(edge_params[e], desc);
+      desc_set_budget(desc, budget_for_cap(desc, edge_cap[e]));
+      rate_frame(desc, 1'b1);
+    end
   endtask
 
   // QP rises between row starts once a tile passes its high-water mark. The search asks for rises
