@@ -339,6 +339,14 @@ holds only the loop through ``scp_bin`` and ``scp_bace``: a 4x4 block retires
 about 15 cycles after ``scp_bin`` takes it, so four blocks pass it in about 18
 cycles, against the 46 that 1.384 coefficients a cycle allow.
 
+In the lane as built the wait never occurs. Every coded block sends at least
+four items to ``scp_bin_emit`` (tail flag, shape, QP change and ``cbf``), and
+the seven registers between ``scp_bin`` and the packet that ``scp_bace`` takes
+from ``scp_ctx`` cannot hold the eight items of blocks ``k - 3`` and ``k - 2``.
+Block ``k - 4`` has therefore retired by the time ``scp_bin`` starts block
+``k - 1``. The wait is kept because a deeper queue in front of the coder would
+need it.
+
 When the check fails, ``scp_bin`` sends a terminate bin of 1 with ``flush`` and
 raises ``escape_o`` for the rest of the tile. ``scp_bace`` takes the flush as a
 tail escape: the flush bytes carry no tile end, and the coder then passes raw

@@ -55,7 +55,8 @@ Rate control, high-water rise, QP    ``enc_rate``, ``rate_high_water``, ``rate_q
 at 63 and at 0                       ``rate_qp_min``, ``rate_random``, ``rate_example``,
                                      ``rate_on_track``
 Cap check at the retirement of       ``rate_escape_first``, ``rate_escape_mid``,
-block ``k - 4`` and tail escape      ``rate_cap_edge``, ``lag_cap_edge``
+block ``k - 4`` and tail escape      ``rate_cap_edge``, ``lag_cap_edge``,
+                                     ``lag_cap_wait``
 Retirement lag of 4 to 8 blocks in   ``lag_rate_mixed``, ``lag_cap_edge``,
 rate control and the trellis, held   ``rate_cap_edge``, ``throughput_small``
 by its floor, and tail escapes at
@@ -136,6 +137,29 @@ as above. A lane's rate is its stored coefficients over the cycles from its
 first coefficient to its last, with every wait included. The test fails when a
 lane is below 1.384 coefficients a cycle, the rate at which eight lanes at
 2.78 ns take 8K 4:2:2 at 60 frames a second (and two lanes 4K).
+
+Cap check
+---------
+
+``rate_cap_edge`` searches frames of 64 tiles of 16 4x4 blocks at caps from the
+smallest that setup accepts up to 1,024 bytes, and works out the cap check of
+every block from the model's bit positions and bounds. It looks for two cases
+apart: a coded block whose checked sum equals ``C``, and an escape whose sum is
+``C + 1``. The frame of each case is encoded and decoded on the design, and the
+test fails when either case is in none of the 40 frames it searches.
+
+``lag_cap_wait`` drives the cap check as close as it comes to waiting for the
+retirement of block ``k - 4``. It encodes one tile a lane of empty 4x4 blocks at
+QP 63, which the binarizer takes in four cycles each, in three sections: with
+a fast memory, with write data held 2,000 of every 2,200 cycles and write
+responses 1,000 cycles late, and with every ready at 5%. The testbench counts,
+in every lane, the cycles in which the cap check waits, the most blocks started
+past the last retirement while a block is at the head, and the cycles in which
+the coder's output holds a packet back. The test fails when the output never
+held the coder or when no lane started three blocks past its last retirement.
+A wait needs the items of two whole blocks between the binarizer and the
+coder, more than their pipeline holds (Microarchitecture, Cap check and tail
+escape), so the wait is listed in ``dv/coverage/known_misses.txt``.
 
 Transform skip
 --------------

@@ -1399,6 +1399,7 @@ class scp_tb_env;
       "ts_title_card": test_ts_title_card();
       "ts_escape": test_ts_escape();
       "lag_cap_edge": test_lag_cap_edge();
+      "lag_cap_wait": test_lag_cap_wait();
       "lag_rate_mixed": test_lag_rate_mixed();
       "ts_tcq_rate": test_ts_tcq_rate();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);

@@ -56,6 +56,11 @@ interface scp_tb_if;
   longint unsigned c_kind_bins[MaxLanes][8];
   longint unsigned c_term_bins[MaxLanes];
   longint unsigned c_packets[MaxLanes];
+  // Cycles in which a lane's cap check waits for the retirement of block k - 4, and the most
+  // blocks it has taken past its last retirement with a block at the head
+  longint unsigned cap_waits[MaxLanes];
+  int unsigned cap_ahead_most[MaxLanes];
+  longint unsigned coder_held[MaxLanes];
   longint unsigned d_aborts_in_flight[MaxLanes];
   int unsigned d_abort_slots[MaxLanes];
   // Read channel and landing figures of the frames run while read_armed is set

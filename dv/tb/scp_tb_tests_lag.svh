@@ -308,3 +308,80 @@
       else lag_frame(desc);
     end
   endtask
+
+  // Memory of each cap wait section: write stretches held and opened, write response delay, ready
+  // percentage, and blocks a tile
+  localparam int CAP_WAIT_SECTIONS = 3;
+  localparam int unsigned CAP_WAIT_HOLD[CAP_WAIT_SECTIONS] = '{0, 2000, 0};
+  localparam int unsigned CAP_WAIT_OPEN[CAP_WAIT_SECTIONS] = '{0, 200, 0};
+  localparam int unsigned CAP_WAIT_DELAY[CAP_WAIT_SECTIONS] = '{0, 1000, 0};
+  localparam int unsigned CAP_WAIT_READY[CAP_WAIT_SECTIONS] = '{100, 100, 5};
+  localparam int unsigned CAP_WAIT_BLOCKS[CAP_WAIT_SECTIONS] = '{256, 2048, 1024};
+
+  // Runs of empty 4x4 blocks, which the binarizer takes in four cycles each, first with the
+  // quantizer alone holding the lanes back and then with the coder's output held off, so that the
+  // cap check of block k comes as near as it can to block k - 4 not yet retired
+  task test_lag_cap_wait();
+    params_t params;
+    desc_t desc;
+    longint unsigned waits;
+    longint unsigned held;
+    longint unsigned held_total;
+    int unsigned ahead;
+    int unsigned ahead_most;
+    start_tests();
+    waits = 0;
+    held_total = 0;
+    ahead_most = 0;
+    for (int section = 0; section < CAP_WAIT_SECTIONS; section++) begin
+      vif.min_latency = 1;
+      vif.max_latency = 8;
+      vif.gap_percent = 0;
+      vif.ready_percent = CAP_WAIT_READY[section];
+      vif.write_hold_cycles = CAP_WAIT_HOLD[section];
+      vif.write_open_cycles = CAP_WAIT_OPEN[section];
+      vif.write_response_delay = CAP_WAIT_DELAY[section];
+      base_params(params);
+      params[P_QUANT] = section % 3;
+      params[P_QP] = 63;
+      params[P_TILE_COLS] = num_lanes;
+      params[P_BLOCKS] = CAP_WAIT_BLOCKS[section];
+      params[P_SHAPE] = SHAPE_FIXED;
+      params[P_LW] = 2;
+      params[P_LH] = 2;
+      params[P_AMPLITUDE] = 1;
+      make_frame(params, 1'b0, desc);
+      $display("[tb] section %0d: quantizer %0d, %0d tiles of %0d empty 4x4 blocks, ready %0d%%, writes held %0d of %0d cycles, responses %0d late",
+               section, params[P_QUANT], num_lanes, params[P_BLOCKS], CAP_WAIT_READY[section],
+               CAP_WAIT_HOLD[section], CAP_WAIT_HOLD[section] + CAP_WAIT_OPEN[section],
+               CAP_WAIT_DELAY[section]);
+      for (int i = 0; i < int'(num_lanes); i++) begin
+        vif.cap_waits[i] = 0;
+        vif.cap_ahead_most[i] = 0;
+        vif.coder_held[i] = 0;
+      end
+      run_frame(desc, 1'b0);
+
+      // Closest approach of every lane
+      ahead = 0;
+      held = 0;
+      for (int i = 0; i < int'(num_lanes); i++) begin
+        waits += vif.cap_waits[i];
+        held += vif.coder_held[i];
+        if (vif.cap_ahead_most[i] > ahead) ahead = vif.cap_ahead_most[i];
+      end
+      held_total += held;
+      if (ahead > ahead_most) ahead_most = ahead;
+      $display("[tb] section %0d: %0d cycles of cap wait, at most %0d blocks taken past the last retirement, coder held %0d cycles",
+               section, waits, ahead, held);
+    end
+    vif.write_hold_cycles = 0;
+    vif.write_open_cycles = 0;
+    vif.write_response_delay = 0;
+    vif.ready_percent = 70;
+
+    // Stimulus of the test: the coder held by its output, the binarizer as far ahead as it goes
+    if (held_total == 0) fail("the coder's output never held a packet back");
+    if (ahead_most < 3) fail($sformatf("the binarizer took at most %0d blocks past the last retirement", ahead_most));
+    if (waits == 0) $display("[tb] no cap check waited for the retirement of block k - 4");
+  endtask

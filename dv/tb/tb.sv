@@ -291,6 +291,25 @@ module tb;
     end
   end
 
+  // Watch each lane's cap check for a head that waits on the retirement of block k - 4, and
+  // count the cycles in which the coder's output holds its packets back
+  for (genvar i = 0; i < NUM_LANES; i++) begin : gen_cap_watch
+    always @(posedge bus.clk) begin
+      if (bus.rst_n && dut.gen_enc_lane[i].u_enc_lane.coder_pkt_valid &&
+          !dut.gen_enc_lane[i].u_enc_lane.coder_pkt_ready) begin
+        bus.coder_held[i]++;
+      end
+      if (bus.rst_n && dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.head_valid_i) begin
+        if (!dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.position_ready) bus.cap_waits[i]++;
+        if (dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.popped_q >
+            dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.retired_q + bus.cap_ahead_most[i]) begin
+          bus.cap_ahead_most[i] = dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.popped_q -
+              dut.gen_enc_lane[i].u_enc_lane.u_bin.u_block.u_cap.retired_q;
+        end
+      end
+    end
+  end
+
   // Trace every block of a tile through the encoder lane, under +block_trace
   localparam int unsigned BlockEvents = 5;
   localparam string BlockEventName[BlockEvents] = '{
