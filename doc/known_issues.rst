@@ -171,6 +171,12 @@ coverage data.
   before transform skip, no longer do. Two encoder reports never met in
   one cycle, because each follows its own slot's length write on the one write
   address channel, and a read request slice never holds a request.
+- The cap check's wait for block ``k - 4`` (``check_waits_retirement``)
+  cannot be reached in the lane, because the registers between ``scp_bin``
+  and the coder hold fewer items than two small blocks send, so block
+  ``k - 4`` has always retired when block ``k`` reaches the check.
+  ``lag_cap_wait`` holds the coder's output back to try it, and the
+  ``bin`` unit testbench never reaches it either.
 - An allocation of a read slot in the cycle its client is flushed
   (``alloc_in_flush``) is reached only by the DMA's unit testbench, and the
   coverage report reads only the top-level suites.
