@@ -144,8 +144,8 @@ results document gives them in full. Every one of the 30 layouts of
 Coverage
 --------
 
-402 of the 410 cover points were hit by ``make regression`` at
-commit ``d2961f4``. The others are listed with their reasons in
+481 of the 490 cover points were hit by ``make regression`` at
+commit ``0d6650a``. The others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 

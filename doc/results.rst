@@ -17,7 +17,7 @@ input starvation counted against the unit. The ``throughput`` test of
 latency of 150 cycles. ``throughput_tcq`` does the same with the TCQ
 quantizer. Each range covers the lanes of a build. The logs are
 ``$BUILD_DIR/logs/large.throughput.1.log`` and ``small.throughput.1.log``.
-The figures are from ``make regression`` at commit ``8e72299`` and equal
+The figures are from ``make regression`` at commit ``0d6650a`` and equal
 those at commit ``d2961f4``, before the retirement lag changed, because every
 block of these tiles holds 128 coefficients or more. ``make soak`` runs the
 seeds that miss (Known issues).
@@ -47,7 +47,7 @@ Transform skip
 coding specification (Synthetic test frames), one 64-block tile a lane, with
 an AXI latency of 150 cycles, and prints each unit's rate over its counted
 cycles. The requirements give no target for it. The figures are of seed 1 in
-``make regression`` at commit ``8e72299``.
+``make regression`` at commit ``0d6650a``.
 
 ======================================= ============== ==============
 Figure                                  Large build    Small build
@@ -63,7 +63,7 @@ and on light content. Transform-skip groups in a TCQ tile are written into the
 trellis's level buffer in block order, so the quantizer goes on while a
 trellis block is traced back. The table gives the quantizer's coefficients a
 counted cycle and, in brackets, a cycle of tile time (seed 1, ``make
-regression``, commit ``8e72299``).
+regression``, commit ``0d6650a``).
 
 ============================ ============================= =============================
 Tiles                        Large build                   Small build
@@ -127,7 +127,7 @@ second, so the coder does not set the figure. Counting every packet that
 4,933 to 7,746 coder cycles for their 16,384 coefficients, 2.12 to 3.32
 coefficients a coder cycle.
 
-The rates of the same test in ``make regression`` at commit ``8e72299`` (RTL
+The rates of the same test in ``make regression`` at commit ``0d6650a`` (RTL
 of commit ``324bb6c``, with the retirement lag of four to eight blocks) are
 below, each a lane's stored coefficients over the cycles from its first
 coefficient to its last, beside those of commit ``050c251`` under the fixed
@@ -603,26 +603,27 @@ Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from
-``make regression`` at commit ``d2961f4``, 172 runs and two known failing
-runs, which write no coverage data. Lines and branches come from the small
-build's runs alone, and the cover points from the small and macro builds.
+``make regression`` at commit ``0d6650a``, 186 runs. Lines and branches come
+from the small build's runs alone, and the cover points from the small and
+macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.08%
-branches             90%      97.41%
-cover points hit     all      402 of 410
+lines                90%      98.13%
+branches             90%      97.51%
+cover points hit     all      481 of 490
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
 (94.94%) and ``scp_bacd`` in branches (94.55%). Lines and branches that are
-elaborated only in the large or macro build are not counted. The eight cover
+elaborated only in the large or macro build are not counted. The nine cover
 points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues. The cover points of
-the transform-skip paths are the 36 of the RTL's own assertion macros
-(``ts_floor``, ``ts_pass``, ``ts_zero_cleared`` and others), and every one is
-hit.
+``dv/coverage/known_misses.txt`` and in the known issues. The transform-skip
+paths are watched by the RTL's own cover points and by the testbench's
+monitors ``scp_tb_cover_ts`` and ``scp_tb_cover_parse`` and the
+transform-skip points of ``scp_tb_cover_dec`` and ``scp_tb_cover_top``, and
+every one is hit.
 
 Mutants
 -------
