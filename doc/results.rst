@@ -209,9 +209,9 @@ is taken in fractional bits. The tables are from commit ``be7d26b``, and
 ``make rd`` at commit ``9487f57`` gave the same four target figures (1.045%
 and 72.1% on the transform set, 0.217% and 80.9% on the synthetic set).
 Since commit ``f8e981f`` the trellis reads the shadow after block
-``k - d(k)``, which changes only the tiles of 4x4 blocks. ``make rd`` then
-gives 1.042% and 72.1% on the transform set (81.1% for the floating-point
-trellis) and 0.215% and 80.9% on the synthetic set (82.1%).
+``k - d(k)``, which changes only the tiles of 4x4 blocks. ``make rd`` at commit
+``0d6650a`` gives 1.042% and 72.1% on the transform set (81.1% for the
+floating-point trellis) and 0.215% and 80.9% on the synthetic set (82.1%).
 
 =============================================== ======== ========= =========
 Figure                                          Target   Transform Synthetic
