@@ -78,7 +78,7 @@ Missed targets
   rate control has little room in these tiles.
 - The trellis's share of blocks at or below sign hiding in cost is 72.1% on
   the transform set, the product's measure, against at least 90%, and 80.9% on
-  the synthetic set (``make rd``, commit ``9487f57``). The best design attempt,
+  the synthetic set (``make rd``, commit ``0d6650a``). The best design attempt,
   a lambda scaled by 284/256 (commit ``dbd022c``), gives 72.6%. The
   floating-point reference trellis itself reaches only 81.2% (82.1% on the
   synthetic set), and the integer trellis's rate estimates make most of the
