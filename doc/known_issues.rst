@@ -87,8 +87,10 @@ Missed targets
 - CI on two cores misses the half-hour aim. It took 3,161 s with 5,883 s of
   CPU time at commit ``5949020``, within the 5,400 s target and the 7,200 s
   that a landing allows, and the CPU time alone needs more than 2,800 s on two
-  cores. On eight cores it took 833 s with 5,633 s of CPU time at commit
-  ``d2961f4``, which holds the transform-skip tests.
+  cores. On eight cores it took 973 s with 6,485 s of CPU time at commit
+  ``0d6650a``, which holds the tests of transform skip and of the retirement
+  lag, so the two-core time now would be longer than the figure above, which
+  was not measured again.
 
 Sign-off
 --------

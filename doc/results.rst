@@ -628,17 +628,16 @@ every one is hit.
 Mutants
 -------
 
-The 49 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
-Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 43 and 44) run against the unit
-testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39 and 52 survive and
-are proved equivalent to the design, and row 20 is waived, so CI runs no test
-for these nine and checks only that their lines hold the table's old text.
-``make mutants-equiv`` proved rows 18 and 52 on the RTL of commit
-``fa41937`` and the other six on that of commit ``9487f57``. The eight rows
-of transform skip (45 to 52) were run once against their tests before CI
-(``scripts/mutants.py run --rows``, RTL of commit ``fa41937``): 45 to 51 are
-killed, and 52 survives and is proved. In the CI run of commit ``d2961f4``, 40 rows
-are killed and nine run no test.
+The 52 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
+Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 44 and 55) run against the unit
+testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive
+and are proved equivalent to the design by ``make mutants-equiv`` on the RTL of
+commit ``324bb6c``, and row 20 is waived, so CI runs no test for these ten and
+checks only that their lines hold the table's old text. Rows 53 to 57 of the
+retirement lag and the level buffer were run once against their tests before
+CI (``scripts/mutants.py run --rows``): 53, 55, 56 and 57 are killed, and 54
+survives and is proved. In the CI run of commit ``0d6650a``, 42 rows are
+killed and ten run no test.
 
 Example frame
 -------------

@@ -567,29 +567,29 @@ timed as a whole with ``time``. The run of commit ``5949020`` was restricted to
 two cores with ``taskset -c 0,1 .ci/run`` while other work ran on the
 machine's other cores. Of its CPU time, the test step took 3,857 s (776 s in
 the two testbench builds and 3,076 s in the runs) and the mutant step 1,755 s,
-with ccache serving a fifth of all compiles. The run of commit ``d2961f4``,
-which adds the transform-skip tests and mutant rows, had all eight cores to
-itself.
+with ccache serving a fifth of all compiles. The run of commit ``0d6650a``,
+which adds the tests of transform skip and of the retirement lag and mutant
+rows 45 to 57, had all eight cores to itself.
 
 ============================ ======== ======== ============
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
 Two cores                    5949020  3,161    5,883
-Eight cores                  d2961f4  833      5,633
+Eight cores                  0d6650a  973      6,485
 ============================ ======== ======== ============
 
 ========== ================================================ ============ ============
 Step       Result                                           Two cores    Eight cores
 ========== ================================================ ============ ============
-lint       passed, Verilator and slang, both builds         808 / 98     189 / 64
+lint       passed, Verilator and slang, both builds         808 / 98     229 / 78
 elab       passed, both builds                              40 / 3       3 / 2
-formal     passed, scheduler and packer proofs              1,117 / 163  225 / 90
-test       82 and then 100 passed, 0 failed, 2 known        2,761 /      829 / 3,791
-           failing                                          3,857
-mutants    43 and then 49 rows, all killed, proved or       3,158 /      596 / 1,682
+formal     passed, scheduler and packer proofs              1,117 / 163  262 / 100
+test       82 and then 108 passed, 0 failed                 2,761 /      968 / 4,438
+                                                            3,857
+mutants    43 and then 52 rows, all killed, proved or       3,158 /      681 / 1,859
            waived                                           1,755
-coverage   passed, 381 of 389 and then 402 of 410 points    3 / 3        4 / 4
-whole run  passed                                           3,161 /      833 / 5,633
+coverage   passed, 381 of 389 and then 481 of 490 points    3 / 3        5 / 5
+whole run  passed                                           3,161 /      973 / 6,485
                                                             5,883
 ========== ================================================ ============ ============
 
