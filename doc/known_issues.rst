@@ -84,13 +84,12 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI on two cores misses the half-hour aim. It took 3,161 s with 5,883 s of
-  CPU time at commit ``5949020``, within the 5,400 s target and the 7,200 s
-  that a landing allows, and the CPU time alone needs more than 2,800 s on two
-  cores. On eight cores it took 973 s with 6,485 s of CPU time at commit
-  ``0d6650a``, which holds the tests of transform skip and of the retirement
-  lag, so the two-core time now would be longer than the figure above, which
-  was not measured again.
+- CI on two cores misses the half-hour aim. It took 4,184 s with 8,357 s of
+  CPU time at commit ``1031eae`` (``taskset -c 0,1 .ci/run``), within the
+  5,400 s target and the 7,200 s that a landing allows. The test step alone
+  took 5,637 s of CPU time and the mutant step 2,520 s, so the CPU time needs
+  more than 4,000 s on two cores. On eight cores CI took 973 s with 6,485 s of
+  CPU time at commit ``0d6650a``.
 
 Sign-off
 --------

@@ -509,17 +509,17 @@ the CI list. The table compares the two lists.
 ======================================== ======================== ========================
 Figure                                   Regression               CI list
 ======================================== ======================== ========================
-Runs                                     138                      84
-CPU time of the runs (s)                 5,750                    2,836
-Lines                                    98.44%                   98.44%
-Branches                                 97.91%                   97.57%
-Lowest unit, lines                       94.66%, ``scp_bin``      94.66%, ``scp_bin``
-Lowest unit, branches                    95.24%, ``scp_bacd``     94.94%, ``scp_bacd``
-Cover points hit                         381 of 389               381 of 389
+Runs                                     186                      108
+CPU time of the runs (s)                 8,234                    3,914
+Lines                                    98.13%                   98.13%
+Branches                                 97.51%                   97.32%
+Lowest unit, lines                       94.94%, ``scp_bin``      94.94%, ``scp_bin``
+Lowest unit, branches                    94.55%, ``scp_bacd``     94.55%, ``scp_bacd``
+Cover points hit                         481 of 490               481 of 490
 ======================================== ======================== ========================
 
-The figures are of ``make regression`` at commit ``5949020``, and those of the
-CI list come from the same data through ``make coverage-report``.
+The regression's figures are of ``make regression`` at commit ``0d6650a``, and
+those of the CI list of the eight-core CI run of the same commit.
 
 Time and CPU time
 ~~~~~~~~~~~~~~~~~
@@ -563,34 +563,34 @@ times the cycles of its clean run, so a shorter test cannot save much, and no
 cheaper build was found that keeps each row's test and verdict.
 
 The tables give two runs from a clean clone with an empty home folder, each
-timed as a whole with ``time``. The run of commit ``5949020`` was restricted to
-two cores with ``taskset -c 0,1 .ci/run`` while other work ran on the
-machine's other cores. Of its CPU time, the test step took 3,857 s (776 s in
-the two testbench builds and 3,076 s in the runs) and the mutant step 1,755 s,
-with ccache serving a fifth of all compiles. The run of commit ``0d6650a``,
-which adds the tests of transform skip and of the retirement lag and mutant
-rows 45 to 57, had all eight cores to itself.
+timed as a whole with ``time``. The run of commit ``1031eae`` was restricted
+to two cores with ``taskset -c 0,1 .ci/run`` while the machine's other cores
+were idle. Of its CPU time, the test step took 5,637 s and the mutant step
+2,520 s. Two compile jobs share each core there, which costs more CPU time
+than on eight cores. The run of commit ``0d6650a``, whose files differ from
+``1031eae`` only in documents, had all eight cores to itself. Both hold the
+tests of transform skip and of the retirement lag and mutant rows 45 to 57.
 
 ============================ ======== ======== ============
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
-Two cores                    5949020  3,161    5,883
+Two cores                    1031eae  4,184    8,357
 Eight cores                  0d6650a  973      6,485
 ============================ ======== ======== ============
 
 ========== ================================================ ============ ============
 Step       Result                                           Two cores    Eight cores
 ========== ================================================ ============ ============
-lint       passed, Verilator and slang, both builds         808 / 98     229 / 78
-elab       passed, both builds                              40 / 3       3 / 2
-formal     passed, scheduler and packer proofs              1,117 / 163  262 / 100
-test       82 and then 108 passed, 0 failed                 2,761 /      968 / 4,438
-                                                            3,857
-mutants    43 and then 52 rows, all killed, proved or       3,158 /      681 / 1,859
-           waived                                           1,755
-coverage   passed, 381 of 389 and then 481 of 490 points    3 / 3        5 / 5
-whole run  passed                                           3,161 /      973 / 6,485
-                                                            5,883
+lint       passed, Verilator and slang, both builds         642 / 80     229 / 78
+elab       passed, both builds                              22 / 2       3 / 2
+formal     passed, scheduler and packer proofs              755 / 111    262 / 100
+test       108 passed, 0 failed                             4,176 /      968 / 4,438
+                                                            5,637
+mutants    52 rows, all killed, proved or waived            3,716 /      681 / 1,859
+                                                            2,520
+coverage   passed, 481 of 490 points                        8 / 8        5 / 5
+whole run  passed                                           4,184 /      973 / 6,485
+                                                            8,357
 ========== ================================================ ============ ============
 
 Each step's cell gives its time and its CPU time in seconds.
