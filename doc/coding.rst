@@ -52,7 +52,7 @@ context, bypass bins are marked ``B`` and terminate bins ``T``.
       qp_delta_sign                B   (1 negative)
       |qp_delta| - 1               B   EG0
     cbf                            ctx CBF + (component != 0)
-    if cbf and ts_on and lw <= 5 and lh <= 5:
+    if cbf and ts_on and not lossless and lw <= 5 and lh <= 5:
       ts_flag                      ctx TS_FLAG + (component != 0)
     if cbf and ts_flag:
       transform-skip groups
@@ -66,8 +66,9 @@ context, bypass bins are marked ``B`` and terminate bins ``T``.
   flush
 
 ``ts_on`` is the frame's transform-skip enable and ``ts_flag`` is 0 wherever it
-is not coded. A frame without the enable has exactly the syntax of a frame
-coded before transform skip existed.
+is not coded, except in a lossless frame (quantizer 3), where it is not coded
+and equals ``cbf``. A frame without the enable that is not lossless has
+exactly the syntax of a frame coded before transform skip existed.
 
 ``qp_delta`` is the block QP minus the previous block's QP. Before block 0 the
 previous QP is the tile's start QP, which is the frame's initial QP. A block QP
@@ -225,11 +226,13 @@ For each group ``g`` from 0 to ``G - 1``:
    flags coded for the position (0 to 4) and ``e`` whether the last of them is
    0.
 4. Pass 3. For every pass-1 position of the group with ``gt1 = 1`` and not
-   ``e``, in ascending ``n``: ``(|q| - 2 - 2 j) >> 1`` with Rice parameter 1 in
-   bypass.
+   ``e``, in ascending ``n``: ``(|q| - 2 - 2 j) >> 1`` with Rice parameter
+   ``mt`` in bypass.
 5. Bypass pass. For every bypass-pass position of the group, in ascending
-   ``n``: ``|q|`` with Rice parameter 1 in bypass, then for ``|q| > 0`` a bypass
-   sign bin (1 negative).
+   ``n``: ``|q|`` with Rice parameter ``mt`` in bypass, then for ``|q| > 0`` a
+   bypass sign bin (1 negative).
+
+``mt`` is 1 except in a lossless frame (Lossless frames).
 
 A pass-1 position with ``gt1 = 1`` has ``|q| = 2 + par + 2 (j - 1)`` when ``e``,
 and ``|q| = 2 + par + 2 j + 2 r`` otherwise, with ``r`` its pass-3 value. Levels
@@ -259,6 +262,32 @@ is 0. Its value 1 leads to ``sig`` at ``n = 0`` of group ``G - 2`` and its value
 0 to ``sig`` at ``n = 0`` of group ``G - 1``, whose template lies wholly in
 uncoded groups in both cases, so both are the same context ``TS_SIG + 3
 (component != 0)``.
+
+Lossless frames
+~~~~~~~~~~~~~~~
+
+In a lossless frame every coded block is a transform-skip block, so no block
+may be wider or taller than 32, and the frame header carries the lossless
+Rice parameter ``k`` (1 to 8). A block coded at QP ``b`` uses
+
+::
+
+  mt = max(1, k - (max(b, 4) - 4) div 6)
+
+in pass 3 and in the bypass pass, the Rice escape included. A block at QP 4
+(or, in a stream not made by this encoder, below 4) uses ``k``, and every
+step of 6 above QP 4, which halves the levels, takes one from it. The
+decoder knows ``b`` before the first bin of the block's groups, so both ends
+derive ``mt`` alike. The block QP change is coded as in any frame, and the
+contexts are those of transform-skip blocks, with no new entries.
+
+A block header in a lossless stream, coded or raw, with ``lw - 2`` or
+``lh - 2`` of 4 is a decode error.
+
+The recommended ``k`` per bit depth below is the one that gives the fewest
+bits over the C model's synthetic lossless tiles (Lossless tiles), measured
+by ``make lossless-k``. Residual-like content of a bit depth ``B`` spreads
+over about ``2^(B - 5)``.
 
 Context map
 ~~~~~~~~~~~
@@ -518,17 +547,22 @@ where they can be coded:
 ::
 
   W = 7 (32 + N / 16 + min(rem0, sum over coded positions of ctx(|q|))) + 40
-      + sum over coded positions of byp(|q|)
+      + sum over coded positions of bypt(|q|)
   ctx(0) = 1;  ctx(1) = 3;  ctx(a) = 5 + min(3, (a - 2) >> 1) for a >= 2
+  bypt(0) = 5 + mt;  bypt(a) = 12 + 2 bitlen(a) for a >= 1
 
 The coded positions are the 16 positions of every group that holds a nonzero
 level. Every coded-group flag counts, coded or inferred, and ``ts_flag`` is one
 of the 32 header bins. ``ctx(a)`` is the number of context-coded bins that a
 level ``a`` takes in passes 1 and 2 (``sig``, then ``sign``, ``gt1`` and
 ``par``, then ``gt3`` to ``gt9``). Every one of them counts against the
-budget, so a block codes at most ``rem0`` of them. ``byp(a)`` covers the bypass
-bins of a position in either pass: the pass-3 remainder, or ``|q|`` and its sign
-once the budget has run out, in the middle of a group too. A group with flag 0
+budget, so a block codes at most ``rem0`` of them. ``bypt(a)`` covers the
+bypass bins of a position in either pass: the pass-3 remainder, or ``|q|`` and
+its sign once the budget has run out, in the middle of a group too. With the
+block's Rice parameter ``mt`` (1 outside lossless frames, so ``bypt`` equals
+``byp`` there) a zero takes ``mt + 1`` bins, and a nonzero value ``v <= a``
+at most ``7 + mt`` below the escape and ``7 + 2 bitlen(a) - mt`` above it,
+its sign included. A group with flag 0
 codes nothing but its flag. A context-coded bin takes at most 7 bits because
 ``rLPS`` is at least 4.
 
@@ -569,6 +603,7 @@ The decoder stops a tile with a decode error at the first of:
   positive sign);
 - ``lw - 2`` or ``lh - 2`` above 4, a raw shape above 24, or a component that is
   3 or, in a 4:0:0 frame, not 0;
+- in a lossless frame, ``lw - 2`` or ``lh - 2`` of 4 in a coded or raw header;
 - a block whose ``8 + 2 N`` bytes exceed the tile's remaining decoded bytes;
 - a bit needed past the tile's bytes;
 - a QP change prefix with 6 ones, 15 ones in the Exp-Golomb part of a Rice
@@ -669,6 +704,12 @@ block retires, ``d`` blocks later. A tile past its target rises at every block. 
 products are exact integers.
 
 The QP stays within 0 to 63.
+
+In a lossless frame every rule above applies with QP 4 as the floor instead
+of 0: the tile starts at the frame's initial QP, which is 4, and a fall never
+takes the QP below 4. A tile that follows its trajectory therefore stays at
+QP 4 and is lossless, and a tile that ran ahead early falls back to QP 4 at
+later row starts. ``C`` is the tile's own cap when the frame has a cap table.
 
 Trellis quantizer
 -----------------

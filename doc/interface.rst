@@ -178,9 +178,10 @@ Word  Name              Content
 ===== ================= ==========================================================
 0     ``CTRL``          [0] direction (0 encode, 1 decode), [1] table bank,
                         [3:2] chroma format (0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4),
-                        [5:4] quantizer (0 uniform, 1 sign hiding, 2 TCQ),
-                        [6] scaling lists on, [7] transform skip on,
-                        [12:8] bit depth, [21:16] initial QP
+                        [5:4] quantizer (0 uniform, 1 sign hiding, 2 TCQ,
+                        3 lossless), [6] scaling lists on, [7] transform
+                        skip on, [12:8] bit depth, [21:16] initial QP,
+                        [27:24] lossless Rice parameter
 1     ``SIZE``          [15:0] width, [31:16] height, in samples
 2     ``TILES``         [7:0] tile columns, [15:8] tile rows
 3     ``BUDGET``        frame budget in bits
@@ -190,7 +191,7 @@ Word  Name              Content
 10-11 ``RECORD_BASE``   completion record address
 12    ``STREAM_SIZE``   stream buffer size in bytes (decode)
 13    ``COEF_SIZE``     coefficient buffer size in bytes (decode)
-14-15                   reserved
+14-15 ``CAP_TABLE``     per-tile cap table address (encode), zero for equal caps
 ===== ================= ==========================================================
 
 A decode descriptor uses only ``CTRL[1:0]``, the four addresses except
@@ -198,15 +199,27 @@ A decode descriptor uses only ``CTRL[1:0]``, the four addresses except
 from the frame header.
 
 Validation of an encode descriptor fails, with a descriptor error, when the
-bit depth is outside 8 to 16, the quantizer field is 3, the initial QP exceeds
-63, width or height is zero, the tile count (columns times rows) is 0 or above
-64, or an address is not a multiple of 32. With transform skip on it also
-fails when the bit depth is 16, because a residual sample of 16-bit video does
-not fit the signed 16-bit storage, or when the content version of the named
-bank's identifier (bits [11:8], see the coding specification) is 0, because
-such a table has no transform-skip contexts. Validation of a decode descriptor
+bit depth is outside 8 to 16, the initial QP exceeds 63, width or height is
+zero, the tile count (columns times rows) is 0 or above 64, or an address,
+``CAP_TABLE`` included, is not a multiple of 32. With transform skip on or the
+lossless quantizer it also fails when the bit depth is 16, because a residual
+sample of 16-bit video does not fit the signed 16-bit storage, or when the
+content version of the named bank's identifier (bits [11:8], see the coding
+specification) is 0, because such a table has no transform-skip contexts. With
+the lossless quantizer it also fails when the initial QP is not 4 or the
+lossless Rice parameter is outside 1 to 8. Validation of a decode descriptor
 fails when an address is not a multiple of 32 or the stream size is below the
 frame header size (2,304 bytes).
+
+A lossless frame (quantizer 3) codes every block as a transform-skip block at
+QP 4, where the decoder gives back exactly the samples of the coefficient
+buffer. It uses the transform-skip syntax whatever ``CTRL[7]`` says. When a
+tile cannot stay inside its slot losslessly, its rate control raises the QP
+of later blocks and the tile is marked lossy in its status (bit 7). The
+scaling-list enable does not change the coding of a lossless frame, although
+the matrices are still read, checked and written to the header. The lossless
+Rice parameter is ignored in other quantizer modes, and ``CAP_TABLE`` is
+ignored by a decode descriptor.
 
 Coefficient buffer
 ------------------
@@ -250,7 +263,9 @@ the Versatile Video Coding (VVC) Standard*, section III-B).
 A block header is bad when a log2 dimension is outside 2 to 6, the component is
 above 2 or is not 0 in a 4:0:0 frame, a flag bit other than bits 0 and 1 is
 set, the stored count differs from the count given by the shape, or flags bit
-1 is set with a log2 dimension of 6 or in a frame without transform skip. A directory entry is
+1 is set with a log2 dimension of 6 or in a frame that is neither lossless
+nor has transform skip on. In a lossless frame a block header is also bad when
+flags bit 1 is clear. A directory entry is
 inconsistent when its block count is reached before its data bytes are used,
 or its data bytes end inside a block.
 
@@ -262,7 +277,9 @@ header it writes carries the row start of the decoded block, and flags bit 1
 set exactly when the block was coded with ``ts_flag = 1`` and has a nonzero
 level. A block with no nonzero level, escaped blocks of the tail escape and a
 transform-skip block whose coded levels are all zero included, is written with
-bit 1 clear, because its residual is zero either way.
+bit 1 clear, because its residual is zero either way. In a lossless frame
+every block header the decoder writes has bit 1 set, zero and escaped blocks
+included, so that the decoded buffer can be encoded losslessly again.
 
 Scaling matrices
 ----------------
@@ -281,7 +298,7 @@ part, the scaling matrices and a 64-entry tile index.
 Offset Size  Field
 ====== ===== ========================================================
 0      4     magic ``0x43504353``
-4      2     version, 1, or 2 with transform skip on
+4      2     version: 1, 2 with transform skip on, 3 lossless
 6      2     header bytes, 2,304
 8      2     width
 10     2     height
@@ -295,10 +312,11 @@ Offset Size  Field
 19     1     tile count
 20     4     table identifier of the bank used
 24     4     frame budget in bits
-28     4     tile cap in bytes
+28     4     tile cap in bytes, 0 with a cap table
 32     4     bytes written, header included
-36     1     transform skip on, 0 or 1
-37     27    zero
+36     1     transform-skip syntax, 1 with version 2 or 3, else 0
+37     1     lossless Rice parameter, 1 to 8 with version 3, else 0
+38     26    zero
 64     192   scaling matrices as above (weights 16 when off)
 256    2048  tile index, 64 entries of 32 bytes, unused entries zero
 ====== ===== ========================================================
@@ -321,7 +339,8 @@ Offset Size  Field
 ====== ===== ========================================================
 
 Tile ``t`` owns a slot of ``cap`` bytes at offset ``2304 + t * cap``, where
-``cap = floor((budget / 8 - 2304) / T)`` rounded down to a multiple of 32. A slot
+``cap = floor((budget / 8 - 2304) / T)`` rounded down to a multiple of 32,
+unless the descriptor names a cap table. A slot
 begins with a 4-byte little-endian tile length and holds the tile's substream
 after it. The tile length plus 4 never exceeds ``cap``. Bytes written is the
 header size plus the sum of ``4 + tile bytes`` over all tiles. Bytes of a slot
@@ -331,21 +350,39 @@ Encode setup fails with a budget error when ``cap`` is below 64 bytes, or when f
 any tile ``8 * (cap - 4) < 32 + 8 * blocks``, that is when the slot cannot hold
 the escape cost and one raw header for every block of the tile.
 
+Per-tile caps
+~~~~~~~~~~~~~
+
+When ``CAP_TABLE`` is not zero, it holds ``T`` little-endian 32-bit words,
+word ``t`` the cap ``cap(t)`` of tile ``t`` in bytes, read once at encode setup
+after the directory. Tile ``t`` then owns ``cap(t)`` bytes at offset
+``2304 + cap(0) + ... + cap(t - 1)``, and its rate control and cap check use
+``cap(t)``. Every quantizer mode takes a cap table. The decoder does not
+change, since the index carries every slot offset. Setup fails with a budget
+error when any ``cap(t)`` is not a multiple of 32, is below 64 bytes or fails
+``8 * (cap(t) - 4) >= 32 + 8 * blocks(t)``, or when ``budget / 8`` (rounded
+down) is below ``2304 + cap(0) + ... + cap(T - 1)``, the sum taken without
+overflow. A read error on the table is a setup read error. Firmware can size
+the caps from the tile bytes of the previous frame's record.
+
 Decode setup checks, in this order, and refuses the frame with a setup check
 error and the first failing code in ``STATUS``:
 
 ======================= ===========================================================
 Code                    Check
 ======================= ===========================================================
-1 magic                 magic, version 1 or 2, and header bytes as above
-2 field range           chroma, bit depth 8 to 16, quantizer 0 to 2, QP 0 to 63,
+1 magic                 magic, version 1, 2 or 3, and header bytes as above
+2 field range           chroma, bit depth 8 to 16, quantizer 0 to 3, QP 0 to 63,
                         tile count 1 to 64 and equal to columns times rows,
                         every first and final QP 0 to 63, every decoded byte
-                        count a multiple of 8, transform skip on equal to the
-                        version minus 1, and off at bit depth 16
+                        count a multiple of 8, the transform-skip byte 1
+                        exactly with version 2 or 3 and then a bit depth
+                        below 16, quantizer 3 exactly with version 3, and
+                        with version 3 an initial QP of 4 and a Rice
+                        parameter of 1 to 8, else a Rice byte of 0
 3 table identifier      the header's identifier equals that of the named bank,
-                        and with version 2 its content version (bits [11:8])
-                        is not 0
+                        and with version 2 or 3 its content version (bits
+                        [11:8]) is not 0
 4 slot range            every slot offset, plus 4, plus its tile bytes, is at most
                         the stream size, and slot offsets are at least 2,304
 5 coefficient size      ``16 T`` plus the sum of decoded bytes, in 40 bits, is at
@@ -385,9 +422,15 @@ Status
 
 Tile status bits: [0] read error, [1] bad block header, [2] inconsistent
 directory entry, [3] decode error, [4] cap overflow, [5] tail escape used,
-[6] write error. The decoder sets bit [5] when it meets a tail escape. A
-tile's final QP is the QP of its last block coded before any escape, or its
-start QP when it has none.
+[6] write error, [7] lossy tile. The decoder sets bit [5] when it meets a
+tail escape. A tile's final QP is the QP of its last block coded before any
+escape, or its start QP when it has none.
+
+Bit [7] is set only in a lossless frame, on a tile in which a block was coded
+with a QP above 4 or the tail escape was used. The encoder sets it from the
+blocks it codes, and the decoder from the block QPs and the tail flag it
+decodes. It is a status, not an error. A tile ended early by an input error or
+a decode error is not exact past its last good block, whatever bit [7] says.
 
 Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 [3] setup check error, [4] write error, [5] some tile has an error bit ([0] to
@@ -395,7 +438,7 @@ Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 
 A frame of either direction completes with ``IRQ_STATUS[0]``, and also
 ``IRQ_STATUS[1]`` when its frame status has any bit other than [13] (tail
-escape) set. A write error without a tile to blame sets frame status bit [4]
+escape) and [15] (lossy tile) set. A write error without a tile to blame sets frame status bit [4]
 only.
 
 Errors

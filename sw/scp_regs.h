@@ -74,6 +74,8 @@
 #define SCP_DESC_RECORD_BASE_HI    11u
 #define SCP_DESC_STREAM_SIZE       12u
 #define SCP_DESC_COEF_SIZE         13u
+#define SCP_DESC_CAP_TABLE_LO      14u
+#define SCP_DESC_CAP_TABLE_HI      15u
 
 /* CTRL fields */
 #define SCP_CTRL_DECODE            (1u << 0)
@@ -84,6 +86,7 @@
 #define SCP_CTRL_TS_EN             (1u << 7)
 #define SCP_CTRL_BIT_DEPTH(d)      (((d) & 0x1Fu) << 8)
 #define SCP_CTRL_INIT_QP(q)        (((q) & 0x3Fu) << 16)
+#define SCP_CTRL_RICE(k)           (((k) & 0xFu) << 24)
 
 #define SCP_CHROMA_400             0u
 #define SCP_CHROMA_420             1u
@@ -93,6 +96,12 @@
 #define SCP_QUANT_UNIFORM          0u
 #define SCP_QUANT_SDH              1u
 #define SCP_QUANT_TCQ              2u
+#define SCP_QUANT_LOSSLESS         3u
+
+/* Lossless frames */
+#define SCP_LOSSLESS_QP            4u
+#define SCP_RICE_MIN               1u
+#define SCP_RICE_MAX               8u
 
 /* SIZE and TILES fields */
 #define SCP_SIZE(width, height)    (((width) & 0xFFFFu) | (((height) & 0xFFFFu) << 16))
@@ -110,6 +119,7 @@
 #define SCP_TS_CAP_OVERFLOW        (1u << 4)
 #define SCP_TS_ESCAPED             (1u << 5)
 #define SCP_TS_WRITE_ERR           (1u << 6)
+#define SCP_TS_LOSSY               (1u << 7)
 
 /* Frame status bits, the high byte is the OR of every tile status */
 #define SCP_FS_DESC_ERR            (1u << 0)
@@ -156,6 +166,7 @@
 #define SCP_HDR_MAGIC_VALUE        0x43504353u
 #define SCP_HDR_VERSION_VALUE      1u
 #define SCP_HDR_VERSION_TS_VALUE   2u
+#define SCP_HDR_VERSION_LOSSLESS_VALUE 3u
 #define SCP_HDR_MAGIC              0u
 #define SCP_HDR_VERSION            4u
 #define SCP_HDR_HEADER_BYTES       6u
@@ -174,6 +185,7 @@
 #define SCP_HDR_CAP                28u
 #define SCP_HDR_BYTES_WRITTEN      32u
 #define SCP_HDR_TS_EN              36u
+#define SCP_HDR_RICE               37u
 #define SCP_HDR_SCALING            64u
 #define SCP_HDR_INDEX              256u
 
@@ -192,6 +204,7 @@
 #define SCP_SLOT_PREFIX_BYTES      4u
 #define SCP_CAP_ALIGN              32u
 #define SCP_CAP_MIN                64u
+#define SCP_CAP_TABLE_ENTRY_BYTES  4u
 
 /* Completion record */
 #define SCP_REC_BYTES              544u

@@ -64,7 +64,10 @@ package scp_pkg;
   localparam logic [31:0] STREAM_MAGIC = 32'h4350_4353;
   localparam logic [15:0] STREAM_VERSION = 16'h0001;
   localparam logic [15:0] STREAM_VERSION_TS = 16'h0002;
+  localparam logic [15:0] STREAM_VERSION_LOSSLESS = 16'h0003;
   localparam int unsigned HDR_TS_BYTE = 36;
+  localparam int unsigned HDR_RICE_BYTE = 37;
+  localparam int unsigned CAP_TABLE_ENTRY_BYTES = 4;
   localparam logic [31:0] BLOCK_ID = 32'h5343_0100;
 
   // Tail escape and reserve, in bits
@@ -130,6 +133,12 @@ package scp_pkg;
   localparam int unsigned TS_MAX_LOG2 = 5;
   localparam int unsigned TS_QP_FLOOR = 4;
 
+  // Lossless frames: QP floor and start, and the range of the Rice parameter k
+  localparam int unsigned LOSSLESS_QP = 4;
+  localparam int unsigned RICE_W = 4;
+  localparam int unsigned RICE_MIN = 1;
+  localparam int unsigned RICE_MAX = 8;
+
   typedef enum logic [1:0] {
     CHROMA_400 = 2'd0,
     CHROMA_420 = 2'd1,
@@ -141,7 +150,7 @@ package scp_pkg;
     QUANT_UNIFORM = 2'd0,
     QUANT_SDH     = 2'd1,
     QUANT_TCQ     = 2'd2,
-    QUANT_RSVD    = 2'd3
+    QUANT_LOSSLESS = 2'd3
   } quant_e;
 
   typedef enum logic [1:0] {
@@ -164,6 +173,7 @@ package scp_pkg;
   localparam int unsigned TS_CAP_OVERFLOW = 4;
   localparam int unsigned TS_ESCAPED = 5;
   localparam int unsigned TS_WRITE_ERR = 6;
+  localparam int unsigned TS_LOSSY = 7;
   typedef logic [7:0] tile_status_t;
 
   // Frame status bits (low byte); the high byte is the OR of tile status
@@ -199,7 +209,9 @@ package scp_pkg;
 
   // Descriptor word 0
   typedef struct packed {
-    logic [9:0]       rsvd31;
+    logic [3:0]       rsvd31;
+    logic [RICE_W-1:0] rice;
+    logic [1:0]       rsvd23;
     logic [QP_W-1:0]  init_qp;
     logic [2:0]       rsvd15;
     logic [4:0]       bit_depth;
@@ -221,6 +233,8 @@ package scp_pkg;
     logic                  ts_en;
     logic [4:0]            bit_depth;
     logic [QP_W-1:0]       init_qp;
+    logic [RICE_W-1:0]     rice;
+    addr_t                 cap_table;
     logic [15:0]           width;
     logic [15:0]           height;
     logic [7:0]            tile_cols;

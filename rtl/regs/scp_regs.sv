@@ -107,6 +107,7 @@ module scp_regs
   logic frame_start_q;
   logic desc_ok;
   logic ts_ok;
+  logic lossless_ok;
   logic [15:0] grid;
   logic [31:0] complete_q;
   frame_status_t last_status_q;
@@ -300,6 +301,10 @@ module scp_regs
   assign ts_ok = (cfg_q.bit_depth != 5'd16) &&
       (cfg_q.table_id[TABLE_VERSION_LSB+:TABLE_VERSION_W] != '0);
 
+  // Lossless adds its start QP and the Rice parameter range
+  assign lossless_ok = ts_ok && (cfg_q.init_qp == QP_W'(LOSSLESS_QP)) &&
+      (cfg_q.rice >= RICE_W'(RICE_MIN)) && (cfg_q.rice <= RICE_W'(RICE_MAX));
+
   // Latch and check the descriptor
   always_comb begin
     grid = 16'(cfg_q.tile_cols) * 16'(cfg_q.tile_rows);
@@ -308,11 +313,12 @@ module scp_regs
           (cfg_q.record_base[4:0] == '0) && (cfg_q.stream_size >= 32'(STREAM_HDR_BYTES));
     end else begin
       desc_ok = (cfg_q.bit_depth >= 5'd8) && (cfg_q.bit_depth <= 5'd16) &&
-          (cfg_q.quant != QUANT_RSVD) &&
+          ((cfg_q.quant != QUANT_LOSSLESS) || lossless_ok) &&
           (cfg_q.width != '0) && (cfg_q.height != '0) && (grid != '0) &&
           (grid <= 16'(MAX_TILES)) && (cfg_q.coef_base[4:0] == '0) &&
           (cfg_q.stream_base[4:0] == '0) && (cfg_q.scaling_base[4:0] == '0) &&
-          (cfg_q.record_base[4:0] == '0) && (!cfg_q.ts_en || ts_ok);
+          (cfg_q.record_base[4:0] == '0) && (cfg_q.cap_table[4:0] == '0) &&
+          (!cfg_q.ts_en || ts_ok);
     end
   end
 
@@ -351,6 +357,8 @@ module scp_regs
               cfg_q.ts_en <= take_ctrl.ts_en;
               cfg_q.bit_depth <= take_ctrl.bit_depth;
               cfg_q.init_qp <= take_ctrl.init_qp;
+              cfg_q.rice <= take_ctrl.rice;
+              cfg_q.cap_table <= {take_words[15][7:0], take_words[14]};
               cfg_q.width <= take_words[1][15:0];
               cfg_q.height <= take_words[1][31:16];
               cfg_q.tile_cols <= take_words[2][7:0];
