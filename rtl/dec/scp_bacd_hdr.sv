@@ -560,7 +560,7 @@ module scp_bacd_hdr
                            cfg_i.init_qp, cfg_i.width, cfg_i.height, cfg_i.tile_cols,
                            cfg_i.tile_rows, cfg_i.tile_count, cfg_i.budget_bits, cfg_i.coef_base,
                            cfg_i.stream_base, cfg_i.scaling_base, cfg_i.record_base,
-                           cfg_i.stream_size, cfg_i.coef_size, cfg_i.table_id, cfg_i.desc_index,
+                           cfg_i.stream_size, cfg_i.coef_size, cfg_i.table_id, cfg_i.desc_index, cfg_i.rice, cfg_i.cap_table,
                            peek_i[15-RANGE_W:0]};
 
   `SCP_ASSERT(shape_legal, state_i == StQpFlag |-> lw_q <= 3'd6 && lh_q <= 3'd6)

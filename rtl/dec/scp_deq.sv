@@ -270,7 +270,7 @@ module scp_deq
                         cfg_i.height, cfg_i.tile_cols, cfg_i.tile_rows, cfg_i.tile_count,
                         cfg_i.budget_bits, cfg_i.coef_base, cfg_i.stream_base, cfg_i.scaling_base,
                         cfg_i.record_base, cfg_i.stream_size, cfg_i.coef_size, cfg_i.table_id,
-                        cfg_i.desc_index, tile_addr_i[2:0], in_hdr_i.zero, in_hdr_i.hdr.row_start,
+                        cfg_i.desc_index, cfg_i.rice, cfg_i.cap_table, tile_addr_i[2:0], in_hdr_i.zero, in_hdr_i.hdr.row_start,
                         in_hdr_i.hdr.stored};
 
   `SCP_ASSERT(

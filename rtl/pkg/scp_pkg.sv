@@ -609,6 +609,28 @@ package scp_pkg;
     return (log2w <= 3'(TS_MAX_LOG2)) && (log2h <= 3'(TS_MAX_LOG2));
   endfunction
 
+  // Rice parameter of transform-skip passes 3 and bypass: 1 in lossy frames, and in a
+  // lossless frame max(1, k - (max(qp, 4) - 4) div 6)
+  function automatic logic [RICE_W-1:0] ts_rice(input logic lossless,
+                                                input logic [RICE_W-1:0] rice,
+                                                input logic [QP_W-1:0] qp);
+    logic [3:0] steps;
+    if (!lossless) begin
+      return RICE_W'(1);
+    end
+    if (qp < QP_W'(LOSSLESS_QP + 6)) steps = 4'd0;
+    else if (qp < QP_W'(LOSSLESS_QP + 12)) steps = 4'd1;
+    else if (qp < QP_W'(LOSSLESS_QP + 18)) steps = 4'd2;
+    else if (qp < QP_W'(LOSSLESS_QP + 24)) steps = 4'd3;
+    else if (qp < QP_W'(LOSSLESS_QP + 30)) steps = 4'd4;
+    else if (qp < QP_W'(LOSSLESS_QP + 36)) steps = 4'd5;
+    else if (qp < QP_W'(LOSSLESS_QP + 42)) steps = 4'd6;
+    else if (qp < QP_W'(LOSSLESS_QP + 48)) steps = 4'd7;
+    else if (qp < QP_W'(LOSSLESS_QP + 54)) steps = 4'd8;
+    else steps = 4'd9;
+    return (rice > RICE_W'(steps + 4'd1)) ? RICE_W'(rice - RICE_W'(steps)) : RICE_W'(1);
+  endfunction
+
   function automatic logic comp_legal(input chroma_e chroma, input logic [7:0] comp);
     return (chroma == CHROMA_400) ? (comp == 8'd0) : (comp <= 8'd2);
   endfunction
