@@ -6,7 +6,7 @@ CFLAGS ?= -O2 -g -std=c99 -Wall -Wextra
 CPPFLAGS += -I../../sw
 CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
-	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c
+	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c scp_lossless.c
 
 .PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure clean
 

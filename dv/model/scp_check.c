@@ -263,6 +263,18 @@ long long scp_model_result(int what) {
       return (long long)scp_last.bypass_bins;
     case SCP_R_TS_BLOCKS:
       return scp_last.ts_blocks;
+    case SCP_R_LOSSY_TILES: {
+      int t;
+      int lossy = 0;
+      for (t = 0; t < scp_last.tiles && t < SCP_MAX_TILES; t++) lossy += (scp_last.tile[t].status & TS_LOSSY) != 0;
+      return lossy;
+    }
+    case SCP_R_EXACT_TILES:
+      return scp_last.exact_tiles;
+    case SCP_R_RICE:
+      return scp_last.rice;
+    case SCP_R_CAP_TABLE:
+      return !scp_last.dir && scp_last.cap_table != 0;
     default:
       return -1;
   }
@@ -299,6 +311,12 @@ long long scp_model_tile_result(int tile, int what) {
       return t->coded_coefs;
     case SCP_T_TERM_BINS:
       return (long long)t->term_bins;
+    case SCP_T_CAP:
+      return t->cap;
+    case SCP_T_SLOT:
+      return (long long)t->slot_offset;
+    case SCP_T_MAX_QP:
+      return t->max_qp;
     default:
       if (what >= SCP_T_KIND_BINS && what < SCP_T_KIND_BINS + SCP_KINDS) {
         return (long long)t->kind_bins[what - SCP_T_KIND_BINS];

@@ -65,6 +65,7 @@ int scp_syntax_kind(int ctx);
 #define TS_CAP_OVERFLOW 0x10
 #define TS_ESCAPED 0x20
 #define TS_WRITE_ERR 0x40
+#define TS_LOSSY 0x80
 
 /* Frame status bits */
 #define FS_DESC_ERR 0x01
@@ -77,7 +78,14 @@ int scp_syntax_kind(int ctx);
 /* Signed integer for the rate controller's products, which need 72 bits */
 __extension__ typedef __int128 scp_wide;
 
-enum { QUANT_UNIFORM = 0, QUANT_SDH = 1, QUANT_TCQ = 2 };
+enum { QUANT_UNIFORM = 0, QUANT_SDH = 1, QUANT_TCQ = 2, QUANT_LOSSLESS = 3 };
+
+/* Lossless frames */
+#define SCP_LL_QP 4
+#define SCP_RICE_MIN 1
+#define SCP_RICE_MAX 8
+/* Rice parameter of a lossless block at QP qp, or 1 with k 0 (outside lossless frames) */
+int scp_ll_rice(int k, int qp);
 
 /* Memory, without marking bytes as written by the design */
 uint8_t scp_mem_get8(uint64_t addr);
@@ -230,6 +238,8 @@ typedef struct {
   uint32_t coded_bypass_bins;
   int pass3_scan;
   int pass3_mid_group;
+  /* Rice parameter of pass 3 and the bypass pass of a transform-skip block, 0 taken as 1 */
+  int mt;
   uint8_t shadow[SCP_SHADOW_ENTRIES];
   int16_t coef[SCP_MAX_STORED];
   int32_t level[SCP_MAX_STORED];
@@ -315,6 +325,8 @@ typedef struct {
   int prev_qp;
   int steer;
   int ts_on;
+  /* Lossless Rice parameter k, 0 outside lossless frames */
+  int rice;
 } scp_syntax;
 
 void scp_encode_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk);
@@ -349,6 +361,8 @@ typedef struct {
   uint64_t term_bins;
   uint64_t kind_bins[SCP_KINDS];
   uint32_t coded_coefs;
+  uint32_t cap;
+  int max_qp;
   scp_block *blocks_data;
 } scp_tile;
 
@@ -389,6 +403,12 @@ typedef struct {
   uint32_t ts_blocks;
   uint32_t longest_carry_run;
   uint32_t qp_seed;
+  int rice;
+  uint64_t cap_table;
+  int lossless;
+  int exact_tiles;
+  /* Tile 0 block coded with a 64 dimension in its header, for a corrupt lossless stream */
+  int force_64_block;
   scp_tile tile[SCP_MAX_TILES];
 } scp_frame;
 

@@ -73,7 +73,7 @@ enum scp_param {
   SCP_P_SEED = 0,         /* xorshift seed, 0 is replaced by 1 */
   SCP_P_CHROMA = 1,       /* 0 4:0:0, 1 4:2:0, 2 4:2:2, 3 4:4:4 */
   SCP_P_BIT_DEPTH = 2,    /* 8 to 16 */
-  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ */
+  SCP_P_QUANT = 3,        /* 0 uniform, 1 sign hiding, 2 TCQ, 3 lossless */
   SCP_P_SCALING = 4,      /* scaling lists on */
   SCP_P_QP = 5,           /* initial QP */
   SCP_P_TILE_COLS = 6,
@@ -106,7 +106,41 @@ enum scp_param {
   SCP_P_TS_SHARE = 33,    /* overlay tiles: percent of transform-skip blocks, 0 gives 50 */
   SCP_P_TS_LW = 34,       /* overlay tiles: log2 width of every transform-skip block, 0 draws it */
   SCP_P_TS_LH = 35,       /* overlay tiles: log2 height of every transform-skip block, 0 draws it */
-  SCP_P_TS_CONTENT = 36   /* overlay tiles: enum scp_ts_content */
+  SCP_P_TS_CONTENT = 36,  /* overlay tiles: enum scp_ts_content */
+  SCP_P_RICE = 37,        /* lossless Rice parameter k, 0 picks the recommended one, -1 writes 0 */
+  SCP_P_CAP_MODE = 38,    /* enum scp_cap_mode */
+  SCP_P_CAP_LO = 39,      /* cap table address, 0 picks a default */
+  SCP_P_CAP_HI = 40,
+  SCP_P_LL_CONTENT = 41,  /* enum scp_ll_content, lossless frames */
+  SCP_P_BUDGET_SHARE = 42 /* with SCP_P_BUDGET 0: budget in percent of the lossless bits */
+};
+
+/*
+ * With SCP_P_QUANT 3 the descriptor carries CTRL[5:4] = 3, the initial QP is
+ * 4 unless SCP_P_QP names another nonzero value (a refused descriptor), and
+ * the Rice parameter is SCP_P_RICE, written as given for 9 to 15.
+ */
+
+/* Per-tile cap tables of an encode */
+enum scp_cap_mode {
+  SCP_CAP_NONE = 0,       /* no table, words 14-15 zero */
+  SCP_CAP_SIZED = 1,      /* caps from each tile's bytes, scaled to the budget */
+  SCP_CAP_RANDOM = 2,     /* random caps that pass every setup check */
+  SCP_CAP_BAD_ALIGN = 3,  /* cap(T/2) raised by 4 bytes: budget error */
+  SCP_CAP_BAD_SUM = 4,    /* sum 32 bytes past the budget: budget error */
+  SCP_CAP_BAD_SMALL = 5,  /* one cap below the per-tile check or 64: budget error */
+  SCP_CAP_EQUAL = 6       /* every tile the equal-share cap */
+};
+
+/* Content of lossless frames */
+enum scp_ll_content {
+  SCP_LL_RESIDUAL = 0,    /* residual-like samples spread over about 2^(B-5) */
+  SCP_LL_OVERLAY = 1,     /* flat, edge, box and glyph blocks, every block flagged */
+  SCP_LL_FULL = 2,        /* every sample +/-(2^B - 1), checkerboard signs */
+  SCP_LL_UNEVEN = 3,      /* upper half of the tiles about 3 bits a sample, lower half about 9 */
+  SCP_LL_BURST = 4,       /* blocks 0 to 5 of every tile ten times the spread of the rest */
+  SCP_LL_NEAR512 = 5,     /* levels near 512 */
+  SCP_LL_MIXED = 6        /* each tile draws residual, overlay or burst */
 };
 
 enum scp_shape {
@@ -144,7 +178,10 @@ enum scp_case {
   SCP_CASE_TS_64 = 11,    /* transform skip on, a flagged block with a 64 dimension in tile 0 */
   SCP_CASE_TS_OFF = 12,   /* transform skip off, a flagged block in tile 0 */
   SCP_CASE_TS_FULL = 13,  /* bit depth 15, overlay edges between 32767 and -32768 in every block */
-  SCP_CASE_TITLE_CARD = 14 /* sparse transform-skip title card, budget of one bit a sample */
+  SCP_CASE_TITLE_CARD = 14, /* sparse transform-skip title card, budget of one bit a sample */
+  SCP_CASE_LL_UNFLAGGED = 15,  /* lossless, an unflagged block in the middle of tile 0 */
+  SCP_CASE_LL_64 = 16,         /* lossless, a flagged block with a 64 dimension in tile 0 */
+  SCP_CASE_LL_64_UNFLAGGED = 17 /* lossless, the same block with the flag clear */
 };
 
 enum scp_corrupt {
@@ -161,7 +198,11 @@ enum scp_corrupt {
   SCP_CORRUPT_TS_BYTE = 10,   /* header byte 36 toggled, check code 2 */
   SCP_CORRUPT_TS_VERSION = 11,/* header version 3, check code 1 */
   SCP_CORRUPT_TS_DEPTH = 12,  /* bit depth 16 in a header with transform skip, check code 2 */
-  SCP_CORRUPT_TS_TABLE = 13   /* content version 0 in the header and in the model's bank identifier */
+  SCP_CORRUPT_TS_TABLE = 13,  /* content version 0 in the header and in the model's bank identifier */
+  SCP_CORRUPT_LL_RICE = 14,   /* Rice byte 0 or 9 in a version 3 header, check code 2 */
+  SCP_CORRUPT_LL_QP = 15,     /* initial QP 5 in a version 3 header, check code 2 */
+  SCP_CORRUPT_LL_VERSION = 16,/* quantizer 3 with version 2, check code 2 */
+  SCP_CORRUPT_LL_64 = 17      /* tile 0 recoded with a 64 dimension in one coded header */
 };
 
 /* Frame generation
@@ -214,7 +255,11 @@ enum scp_result {
   SCP_R_BINS = 8,          /* bins coded or decoded, all tiles */
   SCP_R_CTX_BINS = 9,      /* context-coded bins, all tiles */
   SCP_R_BYPASS_BINS = 10,  /* bypass bins, all tiles */
-  SCP_R_TS_BLOCKS = 11     /* blocks coded or decoded with ts_flag 1, all tiles */
+  SCP_R_TS_BLOCKS = 11,    /* blocks coded or decoded with ts_flag 1, all tiles */
+  SCP_R_LOSSY_TILES = 12,  /* tiles with status bit 7 */
+  SCP_R_EXACT_TILES = 13,  /* tiles the last scp_model_check_lossless compared */
+  SCP_R_RICE = 14,         /* lossless Rice parameter of the last frame */
+  SCP_R_CAP_TABLE = 15     /* 1 when the last encode read a cap table */
 };
 long long scp_model_result(int what);
 
@@ -232,7 +277,10 @@ enum scp_tile_result {
   SCP_T_COEFS = 10,        /* stored coefficients of the blocks read (encode) */
   SCP_T_CODED_COEFS = 11,  /* the same, less blocks of the tail escape */
   SCP_T_TERM_BINS = 12,    /* terminate bins */
-  SCP_T_KIND_BINS = 13     /* context-coded bins of 13 + kind: header flags, cbf, last prefix,
+  SCP_T_CAP = 14,          /* cap of the tile's slot in bytes */
+  SCP_T_SLOT = 15,         /* slot offset */
+  SCP_T_MAX_QP = 16,       /* largest block QP coded */
+  SCP_T_KIND_BINS = 24     /* context-coded bins of 24 + kind: header flags, cbf, last prefix,
                               coded-group flag, sig, gt1, par, gt3, transform skip */
 };
 long long scp_model_tile_result(int tile, int what);
@@ -376,6 +424,33 @@ int scp_model_lane_block(const int cfg[8], const int weights[64], const int coef
 void scp_model_lane_set_ts(int on);
 int scp_model_lane_ts_block(const int cfg[8], const int samples[1024], int levels[1024],
                             int shadow[208]);
+
+/* Lossless frames
+ *
+ * scp_model_recommended_rice gives the coding specification's recommended k
+ * for a bit depth (8 to 15, else -1).
+ *
+ * scp_model_make_decode_of builds a decode descriptor over the stream that an
+ * encode descriptor wrote, whoever wrote it: the stream at the encode's stream
+ * base with the encode's budget as its size, the record and the output buffer
+ * at fresh addresses (SCP_P_COEF_LO/HI override the output), the output
+ * cleared and every mark of the frame cleared.
+ *
+ * scp_model_make_reencode builds an encode descriptor over the output of a
+ * decode descriptor, with the decoded frame header's settings (quantizer,
+ * Rice parameter, tiles and budget, which SCP_P_BUDGET overrides), a cap
+ * table from SCP_P_CAP_MODE, and the stream and record at fresh addresses.
+ *
+ * scp_model_check_lossless compares the decoder output of dec_desc with the
+ * encoder input of enc_desc, sample for sample and header for header (the
+ * decoder's headers carry flags bit 1), in every tile that the model's run of
+ * enc_desc marks neither lossy nor in error. It prints the first differences
+ * and returns their count. All three return -1 when they cannot run.
+ */
+int scp_model_recommended_rice(int bit_depth);
+int scp_model_make_decode_of(const int enc_desc[16], const int params[SCP_PARAM_SLOTS], int desc[16]);
+int scp_model_make_reencode(const int dec_desc[16], const int params[SCP_PARAM_SLOTS], int desc[16]);
+int scp_model_check_lossless(const int enc_desc[16], const int dec_desc[16]);
 
 /* Options */
 enum scp_option {

@@ -199,4 +199,21 @@ import "DPI-C" function int scp_model_lane_ts_block(
   output int shadow[208]
 );
 
+// Lossless frames
+import "DPI-C" function int scp_model_recommended_rice(input int bit_depth);
+import "DPI-C" function int scp_model_make_decode_of(
+  input  int enc_desc[16],
+  input  int params  [48],
+  output int desc    [16]
+);
+import "DPI-C" function int scp_model_make_reencode(
+  input  int dec_desc[16],
+  input  int params  [48],
+  output int desc    [16]
+);
+import "DPI-C" function int scp_model_check_lossless(
+  input int enc_desc[16],
+  input int dec_desc[16]
+);
+
 `endif

@@ -172,7 +172,7 @@ package scp_tb_pkg;
   localparam int T_COEFS = 10;
   localparam int T_CODED_COEFS = 11;
   localparam int T_TERM_BINS = 12;
-  localparam int T_KIND_BINS = 13;
+  localparam int T_KIND_BINS = 24;
 
   // Model block information slots
   localparam int B_LW = 0;
