@@ -209,7 +209,7 @@ static int check_frame(const int desc[16], int ring_index, int dir) {
     region[1] = scp_last.coef_size;
   } else {
     region[0] = scp_last.stream_base;
-    region[1] = SCP_HEADER_BYTES + (uint64_t)(scp_last.tiles > 0 ? scp_last.tiles : 0) * scp_last.cap;
+    region[1] = scp_frame_stream_bytes(&scp_last);
   }
   mismatches = compare_image(what, &image, region, 2);
   if (scp_opt_verbose) {
@@ -254,7 +254,7 @@ long long scp_model_result(int what) {
     case SCP_R_ESCAPED:
       return scp_last.escaped;
     case SCP_R_CAP:
-      return scp_last.cap;
+      return scp_last.cap_table ? 0 : scp_last.cap;
     case SCP_R_BINS:
       return (long long)scp_last.bins;
     case SCP_R_CTX_BINS:

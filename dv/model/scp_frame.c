@@ -47,6 +47,9 @@ void scp_frame_from_desc(scp_frame *frame, const int desc[16], int ring_index) {
   frame->record_base = desc_addr(desc, 10);
   frame->stream_size = (uint32_t)desc[12];
   frame->coef_size = (uint32_t)desc[13];
+  frame->rice = (int)((ctrl >> 24) & 15);
+  frame->cap_table = desc_addr(desc, 14);
+  frame->lossless = frame->quant == QUANT_LOSSLESS;
   frame->ring_index = ring_index & 7;
 }
 
@@ -55,10 +58,10 @@ static void finish_status(scp_frame *frame) {
   for (t = 0; t < frame->tiles && t < SCP_MAX_TILES; t++) {
     uint32_t status = frame->tile[t].status;
     frame->frame_status |= status << 8;
-    if (status & ~(uint32_t)TS_ESCAPED) frame->frame_status |= FS_TILE_ERR;
+    if (status & ~(uint32_t)(TS_ESCAPED | TS_LOSSY)) frame->frame_status |= FS_TILE_ERR;
   }
   frame->irq = 1;
-  if (frame->frame_status & ~(uint32_t)(TS_ESCAPED << 8)) frame->irq |= 2;
+  if (frame->frame_status & ~(uint32_t)((TS_ESCAPED | TS_LOSSY) << 8)) frame->irq |= 2;
 }
 
 static void add_record(scp_frame *frame, scp_image *image, int tile_entries) {
@@ -107,14 +110,15 @@ static void setup_failed(scp_frame *frame, scp_image *image, uint32_t status) {
 
 /* Encoder tile */
 
-static int header_bad(const uint8_t *raw, int chroma, int ts_on) {
+static int header_bad(const uint8_t *raw, int chroma, int ts_on, int lossless) {
   int lw = raw[0];
   int lh = raw[1];
   int stored;
   if (lw < 2 || lw > 6 || lh < 2 || lh > 6) return 1;
   if (raw[2] > 2 || (chroma == 0 && raw[2] != 0)) return 1;
   if (raw[3] & 0xFC) return 1;
-  if ((raw[3] & 2) && (!ts_on || lw > SCP_TS_MAX_LOG2 || lh > SCP_TS_MAX_LOG2)) return 1;
+  if ((raw[3] & 2) && (!(ts_on || lossless) || lw > SCP_TS_MAX_LOG2 || lh > SCP_TS_MAX_LOG2)) return 1;
+  if (lossless && !(raw[3] & 2)) return 1;
   stored = 1 << ((lw > 5 ? 5 : lw) + (lh > 5 ? 5 : lh));
   return (int)scp_get_le(raw + 4, 2) != stored;
 }
@@ -146,6 +150,11 @@ int scp_retire_lag(const scp_block *blocks, int k, int prev_lag) {
 /* QP of block k from the QP of block k - 1 and the state at the retirement of block j = k - d(k) */
 int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
                   int64_t coef_count) {
+  return scp_rate_step_floor(qp, row_start, recent, bits, target, done, coef_count, 0);
+}
+
+int scp_rate_step_floor(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
+                        int64_t coef_count, int floor) {
   int up = 0;
   int down = 0;
 
@@ -169,7 +178,7 @@ int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t targe
   /* Rise past the target, and above the high-water mark unless one of blocks j + 1 to k - 1 rose */
   if (bits > target || (!recent && spent * 8 > mark)) up = 1;
   if (up && qp < 63) return qp + 1;
-  if (!up && down && qp > 0) return qp - 1;
+  if (!up && down && qp > floor) return qp - 1;
   return qp;
 }
 
@@ -193,6 +202,16 @@ static void count_dec_block(scp_block *blk, const scp_decoder *dec, const scp_de
   blk->coded_bypass_bins = (uint32_t)(dec->bypass_bins - before->bypass_bins);
 }
 
+/* A block header with a width of 64 and cbf 0, which a lossless stream must not hold */
+static void encode_forced_64(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
+  scp_block forced = *blk;
+  forced.lw = 6;
+  forced.cbf = 0;
+  forced.ts = 0;
+  scp_encode_block(syn, enc, &forced);
+  blk->bitpos = forced.bitpos;
+}
+
 static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   scp_tile *tile = &frame->tile[t];
   uint64_t entry = frame->coef_base + 16 * (uint64_t)t;
@@ -200,7 +219,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   uint64_t remain = scp_mem_get32(entry + 4);
   int64_t count = scp_mem_get32(entry + 8);
   uint64_t coef_count = scp_mem_get32(entry + 12);
-  int64_t capacity = 8 * ((int64_t)frame->cap - 4);
+  int64_t capacity = 8 * ((int64_t)tile->cap - 4);
   scp_encoder enc;
   scp_syntax syn;
   scp_block *blk;
@@ -231,7 +250,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       tile->status |= TS_READ_ERR;
       break;
     }
-    if (header_bad(raw, frame->chroma, frame->ts_on)) {
+    if (header_bad(raw, frame->chroma, frame->ts_on, frame->lossless)) {
       tile->status |= TS_BAD_HEADER;
       break;
     }
@@ -264,11 +283,13 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
   syn.ts_on = frame->ts_on;
+  syn.rice = frame->lossless ? frame->rice : 0;
   for (k = 0; k < SCP_LAG_MAX; k++) memcpy(shadow[k], syn.ctx, sizeof(syn.ctx));
   enc.stats = scp_ctx_stats;
   enc.trace_base = syn.ctx;
   tile->first_qp = frame->init_qp;
   tile->final_qp = frame->init_qp;
+  tile->max_qp = frame->init_qp;
 
   for (k = 0; k < good; k++) {
     int64_t before;
@@ -305,8 +326,8 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       for (j = back + 1; j < k; j++) {
         if (tile->blocks_data[j].qp > tile->blocks_data[j - 1].qp) recent = 1;
       }
-      qp = scp_rate_step(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - reserve, done,
-                         (int64_t)coef_count);
+      qp = scp_rate_step_floor(qp, blk->row_start, recent, before, capacity - ESCAPE_BITS - reserve, done,
+                               (int64_t)coef_count, frame->lossless ? SCP_LL_QP : 0);
     }
     /* Random QP walk for decoder tests, which the encoder never makes */
     if (frame->qp_seed) qp = (int)(scp_rng_next(&qp_rng) % 64);
@@ -329,6 +350,7 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       scp_quantize(qparams, blk);
     }
     if (!blk->cbf) blk->ts = 0;
+    blk->mt = scp_ll_rice(syn.rice, blk->qp);
     blk->wbound = scp_opt_ts_bound_all ? scp_wbound_all_groups(blk) : scp_wbound(blk);
 
     /* Check the cap from the retirement of block k - 4, over the bounds of blocks k - 3 to k */
@@ -348,12 +370,19 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       }
       tile->escaped = (uint32_t)(good - k);
       tile->status |= TS_ESCAPED;
+      if (frame->lossless) tile->status |= TS_LOSSY;
       break;
     }
 
     count_block_start(blk, &enc);
-    scp_encode_block(&syn, &enc, blk);
+    if (frame->force_64_block && t == 0 && k == frame->force_64_block - 1) {
+      encode_forced_64(&syn, &enc, blk);
+    } else {
+      scp_encode_block(&syn, &enc, blk);
+    }
     count_block_end(blk, &enc);
+    if (blk->qp > tile->max_qp) tile->max_qp = blk->qp;
+    if (frame->lossless && blk->qp > SCP_LL_QP) tile->status |= TS_LOSSY;
     memcpy(shadow[k & (SCP_LAG_MAX - 1)], syn.ctx, sizeof(syn.ctx));
     tile->final_qp = blk->qp;
     tile->ts_blocks += (uint32_t)blk->ts;
@@ -374,12 +403,11 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
   tile->sub_bytes = enc.out.bytes;
   tile->sub = enc.out.data;
   /* Clip at the cap, which the cap check keeps out of reach */
-  if (4 + (uint64_t)tile->sub_bytes > frame->cap) {
+  if (4 + (uint64_t)tile->sub_bytes > tile->cap) {
     tile->status |= TS_CAP_OVERFLOW;
-    tile->sub_bytes = frame->cap - 4;
+    tile->sub_bytes = tile->cap - 4;
   }
   tile->bytes = (uint32_t)tile->sub_bytes;
-  tile->slot_offset = SCP_HEADER_BYTES + (uint64_t)t * frame->cap;
   tile->bins = enc.bins;
   tile->ctx_bins = enc.ctx_bins;
   tile->bypass_bins = enc.bypass_bins;
@@ -402,7 +430,7 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
 
   if (!header) abort();
   scp_put_le(header + 0, 0x43504353u, 4);
-  scp_put_le(header + 4, frame->ts_on ? 2 : 1, 2);
+  scp_put_le(header + 4, frame->lossless ? 3 : frame->ts_on ? 2 : 1, 2);
   scp_put_le(header + 6, SCP_HEADER_BYTES, 2);
   scp_put_le(header + 8, (uint64_t)frame->width, 2);
   scp_put_le(header + 10, (uint64_t)frame->height, 2);
@@ -416,9 +444,10 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
   header[19] = (uint8_t)frame->tiles;
   scp_put_le(header + 20, frame->table_id, 4);
   scp_put_le(header + 24, frame->budget, 4);
-  scp_put_le(header + 28, frame->cap, 4);
+  scp_put_le(header + 28, frame->cap_table ? 0 : frame->cap, 4);
   scp_put_le(header + 32, frame->bytes_written, 4);
-  header[36] = (uint8_t)frame->ts_on;
+  header[36] = (uint8_t)(frame->ts_on || frame->lossless);
+  header[37] = (uint8_t)(frame->lossless ? frame->rice : 0);
   memcpy(header + 64, frame->weight, 192);
   for (t = 0; t < frame->tiles; t++) {
     const scp_tile *tile = &frame->tile[t];
@@ -436,6 +465,32 @@ static void add_stream_header(scp_frame *frame, scp_image *image) {
   free(header);
 }
 
+/*
+ * Read the cap table and check every cap and their sum. The table's content is unknown after a
+ * read error, so its checks are left out then.
+ */
+static uint32_t read_cap_table(scp_frame *frame) {
+  uint64_t sum = SCP_HEADER_BYTES;
+  int t;
+
+  if (scp_fault_hits(frame->cap_table, 4 * (uint64_t)frame->tiles, 0)) return FS_SETUP_READ_ERR;
+  for (t = 0; t < frame->tiles; t++) {
+    uint32_t cap = scp_mem_get32(frame->cap_table + 4 * (uint64_t)t);
+    frame->tile[t].cap = cap;
+    sum += cap;
+    if ((cap & 31) || cap < MIN_CAP) return FS_BUDGET_ERR;
+  }
+  return frame->budget / 8 < sum ? FS_BUDGET_ERR : 0;
+}
+
+uint64_t scp_frame_stream_bytes(const scp_frame *frame) {
+  uint64_t bytes = SCP_HEADER_BYTES;
+  int t;
+  if (!frame->cap_table) return SCP_HEADER_BYTES + (uint64_t)(frame->tiles > 0 ? frame->tiles : 0) * frame->cap;
+  for (t = 0; t < frame->tiles && t < SCP_MAX_TILES; t++) bytes += frame->tile[t].cap;
+  return bytes;
+}
+
 int scp_encode_frame(scp_frame *frame, scp_image *image) {
   scp_qparams qparams;
   uint32_t status = 0;
@@ -448,17 +503,24 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
   frame->table_id = scp_table_ids[frame->bank];
 
   /* Validate the descriptor */
-  if (frame->bit_depth < 8 || frame->bit_depth > 16 || frame->quant == 3 || frame->width == 0 ||
-      frame->height == 0 ||
+  if (frame->bit_depth < 8 || frame->bit_depth > 16 || frame->width == 0 || frame->height == 0 ||
       frame->tiles == 0 || frame->tiles > SCP_MAX_TILES || (frame->coef_base & 31) ||
-      (frame->stream_base & 31) || (frame->scaling_base & 31) || (frame->record_base & 31)) {
+      (frame->stream_base & 31) || (frame->scaling_base & 31) || (frame->record_base & 31) ||
+      (frame->cap_table & 31)) {
     frame->frame_status = FS_DESC_ERR;
     frame->irq = 4;
     return (int)frame->frame_status;
   }
 
-  /* Refuse transform skip on 16-bit video and on a table without its contexts */
-  if (frame->ts_on && (frame->bit_depth == 16 || SCP_TABLE_VERSION(frame->table_id) == 0)) {
+  /* Refuse transform skip and lossless on 16-bit video and on a table without its contexts */
+  if ((frame->ts_on || frame->lossless) &&
+      (frame->bit_depth == 16 || SCP_TABLE_VERSION(frame->table_id) == 0)) {
+    frame->frame_status = FS_DESC_ERR;
+    frame->irq = 4;
+    return (int)frame->frame_status;
+  }
+  if (frame->lossless &&
+      (frame->init_qp != SCP_LL_QP || frame->rice < SCP_RICE_MIN || frame->rice > SCP_RICE_MAX)) {
     frame->frame_status = FS_DESC_ERR;
     frame->irq = 4;
     return (int)frame->frame_status;
@@ -477,10 +539,15 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
   frame->cap = bytes < SCP_HEADER_BYTES
                    ? 0
                    : (uint32_t)(((bytes - SCP_HEADER_BYTES) / (uint64_t)frame->tiles) & ~31ull);
-  if (frame->cap < MIN_CAP) status |= FS_BUDGET_ERR;
-  for (t = 0; t < frame->tiles && !(status & FS_BUDGET_ERR); t++) {
+  if (frame->cap_table) {
+    status |= read_cap_table(frame);
+  } else {
+    if (frame->cap < MIN_CAP) status |= FS_BUDGET_ERR;
+    for (t = 0; t < frame->tiles; t++) frame->tile[t].cap = frame->cap;
+  }
+  for (t = 0; t < frame->tiles && !(status & (FS_BUDGET_ERR | FS_SETUP_READ_ERR)); t++) {
     uint64_t blocks = scp_mem_get32(frame->coef_base + 16 * (uint64_t)t + 8);
-    if (8 * ((int64_t)frame->cap - 4) < (int64_t)(ESCAPE_BITS + RAW_HEADER_BITS * blocks)) {
+    if (8 * ((int64_t)frame->tile[t].cap - 4) < (int64_t)(ESCAPE_BITS + RAW_HEADER_BITS * blocks)) {
       status |= FS_BUDGET_ERR;
     }
   }
@@ -494,6 +561,12 @@ int scp_encode_frame(scp_frame *frame, scp_image *image) {
   if (status) {
     setup_failed(frame, image, status);
     return (int)frame->frame_status;
+  }
+
+  /* Place the slots at the prefix sums of the caps */
+  frame->tile[0].slot_offset = SCP_HEADER_BYTES;
+  for (t = 1; t < frame->tiles; t++) {
+    frame->tile[t].slot_offset = frame->tile[t - 1].slot_offset + frame->tile[t - 1].cap;
   }
 
   /* Code every tile */
@@ -547,12 +620,12 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
 
   uint64_t version = scp_get_le(header + 4, 2);
 
-  if (scp_get_le(header, 4) != 0x43504353u || version < 1 || version > 2 ||
+  if (scp_get_le(header, 4) != 0x43504353u || version < 1 || version > 3 ||
       scp_get_le(header + 6, 2) != SCP_HEADER_BYTES) {
     return 1;
   }
 
-  if (header[12] > 3 || header[13] < 8 || header[13] > 16 || header[14] > 2 || header[16] > 63 ||
+  if (header[12] > 3 || header[13] < 8 || header[13] > 16 || header[14] > 3 || header[16] > 63 ||
       tiles < 1 || tiles > SCP_MAX_TILES || tiles != header[17] * header[18]) {
     return 2;
   }
@@ -561,10 +634,15 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
     if (entry[16] > 63 || entry[17] > 63) return 2;
     if (scp_get_le(entry + 12, 4) & 7) return 2;
   }
-  if (header[36] != version - 1 || (header[36] && header[13] == 16)) return 2;
+  if (header[36] != (version >= 2) || (header[36] && header[13] == 16)) return 2;
+  if ((header[14] == QUANT_LOSSLESS) != (version == 3)) return 2;
+  if (version == 3 ? header[16] != SCP_LL_QP || header[37] < SCP_RICE_MIN || header[37] > SCP_RICE_MAX
+                   : header[37] != 0) {
+    return 2;
+  }
 
   if ((uint32_t)scp_get_le(header + 20, 4) != scp_table_ids[frame->bank]) return 3;
-  if (version == 2 && SCP_TABLE_VERSION(scp_table_ids[frame->bank]) == 0) return 3;
+  if (version >= 2 && SCP_TABLE_VERSION(scp_table_ids[frame->bank]) == 0) return 3;
 
   for (t = 0; t < tiles; t++) {
     const uint8_t *entry = header + 256 + 32 * t;
@@ -589,16 +667,16 @@ static int header_check(scp_frame *frame, const uint8_t *header) {
   return 0;
 }
 
-static void write_block(uint8_t *out, const scp_block *blk) {
+static void write_block(uint8_t *out, const scp_block *blk, int lossless) {
   int i;
-  int nonzero = 0;
-  /* A transform-skip block without a nonzero level is written with the flag clear */
+  int nonzero = lossless;
+  /* A transform-skip block without a nonzero level is written with the flag clear, except in a lossless frame */
   for (i = 0; i < blk->stored; i++) nonzero |= blk->level[i] != 0;
   memset(out, 0, 8);
   out[0] = (uint8_t)blk->lw;
   out[1] = (uint8_t)blk->lh;
   out[2] = (uint8_t)blk->comp;
-  out[3] = (uint8_t)(blk->row_start | (blk->ts && nonzero) << 1);
+  out[3] = (uint8_t)(blk->row_start | ((blk->ts || lossless) && nonzero) << 1);
   scp_put_le(out + 4, (uint64_t)blk->stored, 2);
   for (i = 0; i < blk->stored; i++) scp_put_le(out + 8 + 2 * i, (uint16_t)blk->out[i], 2);
 }
@@ -629,6 +707,8 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   syn.chroma = frame->chroma;
   syn.prev_qp = frame->init_qp;
   syn.ts_on = frame->ts_on;
+  syn.rice = frame->lossless ? frame->rice : 0;
+  tile->max_qp = frame->init_qp;
 
   scp_dec_start_mem(&dec, frame->stream_base + slot + 4, sub_bytes);
   if (dec.error) error = 1;
@@ -660,6 +740,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
       uint64_t position = scp_dec_byte_after_stop(&dec);
       int j;
       tile->status |= TS_ESCAPED;
+      if (frame->lossless) tile->status |= TS_LOSSY;
       for (j = k; j < count; j++) {
         uint8_t raw;
         int shape;
@@ -671,7 +752,8 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
         raw = (uint8_t)scp_dec_byte(&dec, position++);
         shape = raw & 31;
         comp = (raw >> 5) & 3;
-        if (shape > 24 || comp == 3 || (frame->chroma == 0 && comp != 0)) {
+        if (shape > 24 || comp == 3 || (frame->chroma == 0 && comp != 0) ||
+            (frame->lossless && (shape / 5 == 4 || shape % 5 == 4))) {
           error = 1;
           break;
         }
@@ -693,7 +775,7 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
           out = realloc(out, out_capacity);
           if (!out) abort();
         }
-        write_block(out + tile->decoded_bytes, blk);
+        write_block(out + tile->decoded_bytes, blk, frame->lossless);
         tile->decoded_bytes += (uint32_t)block_bytes;
         tile->coef_count += (uint32_t)blk->stored;
         tile->block_count++;
@@ -710,10 +792,12 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
       out = realloc(out, out_capacity);
       if (!out) abort();
     }
-    write_block(out + tile->decoded_bytes, blk);
+    write_block(out + tile->decoded_bytes, blk, frame->lossless);
     tile->decoded_bytes += (uint32_t)block_bytes;
     tile->coef_count += (uint32_t)blk->stored;
     tile->final_qp = blk->qp;
+    if (blk->qp > tile->max_qp) tile->max_qp = blk->qp;
+    if (frame->lossless && blk->qp > SCP_LL_QP) tile->status |= TS_LOSSY;
     tile->ts_blocks += (uint32_t)blk->ts;
     tile->block_count++;
   }
@@ -779,6 +863,8 @@ int scp_decode_frame(scp_frame *frame, scp_image *image) {
   frame->quant = header[14];
   frame->scaling = header[15] != 0;
   frame->ts_on = header[36];
+  frame->lossless = frame->quant == QUANT_LOSSLESS;
+  frame->rice = header[37];
   frame->init_qp = header[16];
   frame->tile_cols = header[17];
   frame->tile_rows = header[18];

@@ -437,7 +437,11 @@ void scp_frame_from_desc(scp_frame *frame, const int desc[16], int ring_index);
 int scp_encode_frame(scp_frame *frame, scp_image *image);
 int scp_rate_step(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
                   int64_t coef_count);
+int scp_rate_step_floor(int qp, int row_start, int recent, int64_t bits, int64_t target, int64_t done,
+                        int64_t coef_count, int floor);
 int scp_decode_frame(scp_frame *frame, scp_image *image);
+/* Stream bytes of an encode frame's header and slots */
+uint64_t scp_frame_stream_bytes(const scp_frame *frame);
 
 /* Model state */
 extern uint32_t scp_tables[2][SCP_TABLE_ENTRIES];

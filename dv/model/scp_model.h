@@ -196,7 +196,7 @@ enum scp_corrupt {
   SCP_CORRUPT_MAGIC = 8,
   SCP_CORRUPT_WEIGHT = 9,     /* a zero weight in the header with scaling on */
   SCP_CORRUPT_TS_BYTE = 10,   /* header byte 36 toggled, check code 2 */
-  SCP_CORRUPT_TS_VERSION = 11,/* header version 3, check code 1 */
+  SCP_CORRUPT_TS_VERSION = 11,/* header version 4, check code 1 */
   SCP_CORRUPT_TS_DEPTH = 12,  /* bit depth 16 in a header with transform skip, check code 2 */
   SCP_CORRUPT_TS_TABLE = 13,  /* content version 0 in the header and in the model's bank identifier */
   SCP_CORRUPT_LL_RICE = 14,   /* Rice byte 0 or 9 in a version 3 header, check code 2 */

@@ -236,7 +236,7 @@ static uint32_t ts_wbound(const scp_block *blk) {
     if (!coded) continue;
     for (n = 0; n < 16; n++) {
       context_bins += ts_context_bins(level[n]);
-      bypass += bypass_bound(level[n]);
+      bypass += level[n] ? bypass_bound(level[n]) : (uint32_t)(5 + (blk->mt > 1 ? blk->mt : 1));
     }
   }
   if (context_bins > rem0) context_bins = rem0;

@@ -430,6 +430,7 @@ static void encode_residual(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
 static void encode_ts_residual(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
   ts_residual *res = calloc(1, sizeof(ts_residual));
   scp_context *ctx = syn->ctx;
+  int rice = scp_ll_rice(syn->rice, blk->qp);
   int any_group = 0;
   int rem0;
   int g;
@@ -522,13 +523,13 @@ static void encode_ts_residual(scp_syntax *syn, scp_encoder *enc, scp_block *blk
     for (i = 0; i < pass1_count; i++) {
       int32_t magnitude = abs(blk->level[index[pass1[i]]]);
       if (magnitude < 2 || ended[i]) continue;
-      encode_rice(enc, (uint32_t)((magnitude - 2 - 2 * flags[i]) >> 1), 1);
+      encode_rice(enc, (uint32_t)((magnitude - 2 - 2 * flags[i]) >> 1), rice);
     }
 
     /* Code the levels past the budget */
     for (i = 0; i < bypass_count; i++) {
       int32_t level = blk->level[index[bypass[i]]];
-      encode_rice(enc, (uint32_t)abs(level), 1);
+      encode_rice(enc, (uint32_t)abs(level), rice);
       if (level) scp_enc_bypass(enc, level < 0);
       res->level[index[bypass[i]]] = level;
     }
@@ -558,7 +559,10 @@ void scp_encode_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk) {
   blk->ctx_bins = 0;
   blk->pass3_scan = -1;
   blk->pass3_mid_group = 0;
-  if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
+  if (syn->rice) {
+    blk->ts = blk->cbf;
+    blk->mt = scp_ll_rice(syn->rice, blk->qp);
+  } else if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
     scp_enc_ctx(enc, &syn->ctx[CTX_TS_FLAG + chroma], blk->ts);
   }
   if (blk->cbf && blk->ts) {
@@ -785,6 +789,7 @@ done:
 static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk) {
   ts_residual *res = calloc(1, sizeof(ts_residual));
   scp_context *ctx = syn->ctx;
+  int rice = scp_ll_rice(syn->rice, blk->qp);
   int any_group = 0;
   int rem0;
   int g;
@@ -877,7 +882,7 @@ static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk)
     for (i = 0; i < pass1_count; i++) {
       uint64_t value;
       if (magnitude[pass1[i]] < 2 || ended[i]) continue;
-      if (decode_rice(dec, 1, &value)) goto done;
+      if (decode_rice(dec, rice, &value)) goto done;
       if (value > SCP_LEVEL_MIN_NEG) goto done;
       magnitude[pass1[i]] += 2 * (uint32_t)value;
     }
@@ -886,7 +891,7 @@ static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk)
     for (i = 0; i < bypass_count; i++) {
       uint64_t value;
       n = bypass[i];
-      if (decode_rice(dec, 1, &value)) goto done;
+      if (decode_rice(dec, rice, &value)) goto done;
       if (value > SCP_LEVEL_MIN_NEG) goto done;
       magnitude[n] = (uint32_t)value;
       if (value) negative[n] = scp_dec_bypass(dec);
@@ -926,6 +931,7 @@ int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t
   lh2 = (int)scp_dec_bypass_bits(dec, 3);
   comp = (int)scp_dec_bypass_bits(dec, 2);
   if (dec->error || lw2 > 4 || lh2 > 4) return -1;
+  if (syn->rice && (lw2 == 4 || lh2 == 4)) return -1;
   if (comp == 3 || (syn->chroma == 0 && comp != 0)) return -1;
 
   memset(blk, 0, sizeof(*blk));
@@ -951,7 +957,10 @@ int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t
   chroma = comp != 0;
   blk->cbf = scp_dec_ctx(dec, &syn->ctx[CTX_CBF + chroma]);
   if (dec->error) return -1;
-  if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
+  if (syn->rice) {
+    blk->ts = blk->cbf;
+    blk->mt = scp_ll_rice(syn->rice, blk->qp);
+  } else if (blk->cbf && syn->ts_on && blk->lw <= SCP_TS_MAX_LOG2 && blk->lh <= SCP_TS_MAX_LOG2) {
     blk->ts = scp_dec_ctx(dec, &syn->ctx[CTX_TS_FLAG + chroma]);
     if (dec->error) return -1;
   }

@@ -11,6 +11,7 @@
 #define DEFAULT_STREAM_BASE 0x0200000000ull
 #define DEFAULT_SCALING_BASE 0x0300000000ull
 #define DEFAULT_RECORD_BASE 0x0300001000ull
+#define DEFAULT_CAP_TABLE 0x0300002000ull
 #define DENSE_AMPLITUDE 4095
 #define BUDGET_MAX 0xFFFFFFE0u
 
@@ -20,6 +21,7 @@ typedef struct {
   uint64_t stream_base;
   uint64_t scaling_base;
   uint64_t record_base;
+  uint64_t cap_table;
   uint64_t coef_bytes;
   uint64_t largest_coefs;
   int tiles;
@@ -103,33 +105,64 @@ static void plan_case(frame_plan *plan) {
       p[SCP_P_TS] = p[SCP_P_CASE] == SCP_CASE_TS_64;
       if (p[SCP_P_TS] && p[SCP_P_BIT_DEPTH] == 16) p[SCP_P_BIT_DEPTH] = 15;
       break;
+    case SCP_CASE_LL_UNFLAGGED:
+    case SCP_CASE_LL_64:
+    case SCP_CASE_LL_64_UNFLAGGED:
+      if (p[SCP_P_BLOCKS] < 2) p[SCP_P_BLOCKS] = 2;
+      p[SCP_P_QUANT] = QUANT_LOSSLESS;
+      break;
     default:
       break;
   }
-  if (p[SCP_P_SHAPE] == SCP_SHAPE_DENSE) {
+  switch (p[SCP_P_CORRUPT]) {
+    case SCP_CORRUPT_LL_RICE:
+    case SCP_CORRUPT_LL_QP:
+    case SCP_CORRUPT_LL_VERSION:
+    case SCP_CORRUPT_LL_64:
+      if (p[SCP_P_BLOCKS] < 1) p[SCP_P_BLOCKS] = 1;
+      p[SCP_P_QUANT] = QUANT_LOSSLESS;
+      break;
+    default:
+      break;
+  }
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_DENSE && p[SCP_P_QUANT] != QUANT_LOSSLESS) {
     p[SCP_P_BIT_DEPTH] = 10;
     p[SCP_P_QP] = 4;
     p[SCP_P_CHROMA] = 2;
     p[SCP_P_QUANT] = QUANT_UNIFORM;
   }
-  if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE && p[SCP_P_QUANT] != QUANT_LOSSLESS) {
     p[SCP_P_BIT_DEPTH] = 10;
     p[SCP_P_QP] = 4;
     p[SCP_P_CHROMA] = 2;
     p[SCP_P_QUANT] = QUANT_UNIFORM;
     p[SCP_P_TS] = 1;
   }
+
+  /* Lossless frames start at QP 4 and carry k, unless a refused descriptor is asked for */
+  if (p[SCP_P_QUANT] == QUANT_LOSSLESS) {
+    if (p[SCP_P_QP] == 0) p[SCP_P_QP] = SCP_LL_QP;
+    if (p[SCP_P_RICE] == 0) {
+      int depth = p[SCP_P_BIT_DEPTH] > 15 ? 15 : p[SCP_P_BIT_DEPTH];
+      p[SCP_P_RICE] = scp_model_recommended_rice(depth);
+    }
+  }
 }
 
 static int params_valid(const int *p) {
   if (p[SCP_P_CHROMA] < 0 || p[SCP_P_CHROMA] > 3) return 0;
   if (p[SCP_P_BIT_DEPTH] < 8 || p[SCP_P_BIT_DEPTH] > 16) return 0;
-  if (p[SCP_P_QUANT] < 0 || p[SCP_P_QUANT] > 2) return 0;
+  if (p[SCP_P_QUANT] < 0 || p[SCP_P_QUANT] > 3) return 0;
+  if (p[SCP_P_RICE] < -1 || p[SCP_P_RICE] > 15) return 0;
+  if (p[SCP_P_CAP_MODE] < SCP_CAP_NONE || p[SCP_P_CAP_MODE] > SCP_CAP_EQUAL) return 0;
+  if (p[SCP_P_LL_CONTENT] < SCP_LL_RESIDUAL || p[SCP_P_LL_CONTENT] > SCP_LL_MIXED) return 0;
+  if (p[SCP_P_BUDGET_SHARE] < 0) return 0;
   if (p[SCP_P_QP] < 0 || p[SCP_P_QP] > 63) return 0;
   if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
   if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_LAG) return 0;
+  if (p[SCP_P_QUANT] == QUANT_LOSSLESS && p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) return 0;
   if (p[SCP_P_TS] < 0 || p[SCP_P_TS] > 1) return 0;
   if (p[SCP_P_TS_SHARE] < 0 || p[SCP_P_TS_SHARE] > 100) return 0;
   if (p[SCP_P_TS_LW] && (p[SCP_P_TS_LW] < 2 || p[SCP_P_TS_LW] > SCP_TS_MAX_LOG2)) return 0;
@@ -315,8 +348,7 @@ static int32_t draw_level(scp_rng *rng, int amplitude) {
   return (scp_rng_next(rng) & 1) ? -level : level;
 }
 
-static void draw_overlay_samples(const int *p, scp_rng *rng, scp_block *blk) {
-  int amplitude = amplitude_of(p);
+static void draw_overlay_samples(const int *p, int amplitude, scp_rng *rng, scp_block *blk) {
   int ws = 1 << blk->lws;
   int hs = 1 << blk->lhs;
   int kind = p[SCP_P_TS_CONTENT] ? p[SCP_P_TS_CONTENT] : 1 + (int)(scp_rng_next(rng) % 4);
@@ -449,6 +481,88 @@ static void draw_title_samples(scp_rng *rng, int text, scp_block *blk) {
   }
 }
 
+/* Lossless tiles */
+
+/* Spread of residual-like samples: about 3 and 9 bits a sample for the two halves of uneven tiles */
+#define LL_UNEVEN_LOW 2
+#define LL_UNEVEN_HIGH 160
+#define LL_BURST_BLOCKS 6
+#define LL_BURST_GAIN 10
+#define LL_NEAR512_LOW 448
+#define LL_NEAR512_SPAN 129
+
+static int ll_limit(int bit_depth) {
+  return (1 << (bit_depth > 15 ? 15 : bit_depth)) - 1;
+}
+
+static void ll_shape(const int *p, scp_rng *rng, int *run_left, int *run_kind, int *lw, int *lh) {
+  int large = 0;
+  if (p[SCP_P_SHAPE] == SCP_SHAPE_RANDOM || p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
+    *lw = 2 + (int)(scp_rng_next(rng) % 4);
+    *lh = 2 + (int)(scp_rng_next(rng) % 4);
+  } else if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE || p[SCP_P_SHAPE] == SCP_SHAPE_DENSE) {
+    draw_ts_dense_shape(rng, lw, lh);
+  } else if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
+    draw_run_shape(rng, run_left, &large, lw, lh);
+  } else if (p[SCP_P_SHAPE] == SCP_SHAPE_LAG) {
+    draw_lag_shape(rng, run_left, run_kind, lw, lh);
+  } else {
+    draw_shape(p, rng, lw, lh);
+  }
+  if (*lw > SCP_TS_MAX_LOG2) *lw = SCP_TS_MAX_LOG2;
+  if (*lh > SCP_TS_MAX_LOG2) *lh = SCP_TS_MAX_LOG2;
+}
+
+/* Residual-like samples, the smaller of two draws over 0 to 2 spread, which peaks at zero */
+static void ll_residual(scp_rng *rng, int spread, int limit, scp_block *blk) {
+  uint32_t span;
+  int i;
+  if (2 * spread > limit) spread = limit / 2;
+  span = 2 * (uint32_t)spread + 1;
+  for (i = 0; i < blk->stored; i++) {
+    uint32_t u = scp_rng_next(rng) % span;
+    uint32_t v = scp_rng_next(rng) % span;
+    int32_t magnitude = (int32_t)(u < v ? u : v);
+    blk->coef[i] = (int16_t)((scp_rng_next(rng) & 1) ? -magnitude : magnitude);
+  }
+}
+
+static void ll_samples(const int *p, int kind, int t, int k, int tiles, scp_rng *rng, scp_block *blk) {
+  int depth = p[SCP_P_BIT_DEPTH] > 15 ? 15 : p[SCP_P_BIT_DEPTH];
+  int limit = ll_limit(depth);
+  int spread = 1 << (depth - 5);
+  int ws = 1 << blk->lws;
+  int i;
+
+  switch (kind) {
+    case SCP_LL_OVERLAY:
+      draw_overlay_samples(p, p[SCP_P_AMPLITUDE] ? p[SCP_P_AMPLITUDE] : limit, rng, blk);
+      break;
+    case SCP_LL_FULL:
+      for (i = 0; i < blk->stored; i++) {
+        int odd = ((i & (ws - 1)) + (i >> blk->lws)) & 1;
+        blk->coef[i] = (int16_t)(odd ? -limit : limit);
+      }
+      break;
+    case SCP_LL_UNEVEN:
+      ll_residual(rng, t < tiles / 2 ? LL_UNEVEN_LOW : LL_UNEVEN_HIGH, limit, blk);
+      break;
+    case SCP_LL_BURST:
+      ll_residual(rng, k < LL_BURST_BLOCKS ? LL_BURST_GAIN * spread : spread, limit, blk);
+      break;
+    case SCP_LL_NEAR512:
+      for (i = 0; i < blk->stored; i++) {
+        int32_t magnitude = LL_NEAR512_LOW + (int32_t)(scp_rng_next(rng) % LL_NEAR512_SPAN);
+        if (magnitude > limit) magnitude = limit;
+        blk->coef[i] = (int16_t)((scp_rng_next(rng) & 1) ? -magnitude : magnitude);
+      }
+      break;
+    default:
+      ll_residual(rng, spread, limit, blk);
+      break;
+  }
+}
+
 static uint32_t worst_bits(const scp_block *blk) {
   int rem0 = (7 * blk->stored) >> 2;
   int groups = blk->stored >> 4;
@@ -503,12 +617,15 @@ static uint64_t write_frame(frame_plan *plan) {
     uint64_t start;
     uint64_t coefs = 0;
     uint64_t bits = 64;
+    uint64_t reserve = 0;
     uint8_t entry[16];
     int k;
     int run_left;
     int run_large;
     int text_left = 0;
     int run_kind;
+    int lossless = p[SCP_P_QUANT] == QUANT_LOSSLESS;
+    int ll_kind = p[SCP_P_LL_CONTENT];
 
     if (steer) {
       scp_bitbuf_free(&steer->enc.out);
@@ -526,6 +643,12 @@ static uint64_t write_frame(frame_plan *plan) {
     run_left = 0;
     run_large = t & 1;
     run_kind = 3;
+
+    /* Draw the tile's content kind of a mixed lossless frame */
+    if (lossless && ll_kind == SCP_LL_MIXED) {
+      static const int mixed_kind[3] = {SCP_LL_RESIDUAL, SCP_LL_OVERLAY, SCP_LL_BURST};
+      ll_kind = mixed_kind[scp_rng_next(&rng) % 3];
+    }
     for (k = 0; k < p[SCP_P_BLOCKS]; k++) {
       uint8_t header[8];
       uint8_t values[2 * SCP_MAX_STORED];
@@ -536,8 +659,15 @@ static uint64_t write_frame(frame_plan *plan) {
       int flagged = (p[SCP_P_CASE] == SCP_CASE_TS_64 || p[SCP_P_CASE] == SCP_CASE_TS_OFF) && t == 0 &&
                     k == p[SCP_P_BLOCKS] / 2;
 
+      int ll_flagged = lossless && t == 0 && k == p[SCP_P_BLOCKS] / 2 &&
+                       (p[SCP_P_CASE] == SCP_CASE_LL_UNFLAGGED || p[SCP_P_CASE] == SCP_CASE_LL_64 ||
+                        p[SCP_P_CASE] == SCP_CASE_LL_64_UNFLAGGED);
+
       memset(blk, 0, sizeof(*blk));
-      if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
+      if (lossless) {
+        ll_shape(p, &rng, &run_left, &run_kind, &lw, &lh);
+        ts = 1;
+      } else if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
         draw_title_shape(&rng, k, &text_left, &lw, &lh, &text);
         ts = 1;
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_RUNS) {
@@ -555,6 +685,7 @@ static uint64_t write_frame(frame_plan *plan) {
 
       /* Flag one block of tile 0 against the header rules, by a 64 dimension or by a frame without the enable */
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_64) lw = 6;
+      if (ll_flagged && p[SCP_P_CASE] != SCP_CASE_LL_UNFLAGGED) lw = 6;
       if (flagged && p[SCP_P_CASE] == SCP_CASE_TS_OFF) {
         if (lw > SCP_TS_MAX_LOG2) lw = SCP_TS_MAX_LOG2;
         if (lh > SCP_TS_MAX_LOG2) lh = SCP_TS_MAX_LOG2;
@@ -562,20 +693,23 @@ static uint64_t write_frame(frame_plan *plan) {
       scp_block_shape(blk, lw, lh);
       blk->comp = p[SCP_P_CHROMA] == 0 ? 0 : (int[]){0, 0, 1, 2}[k & 3];
       blk->row_start = k == 0 || (p[SCP_P_ROW_EVERY] > 0 && k % p[SCP_P_ROW_EVERY] == 0);
-      if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
+      if (lossless) {
+        ll_samples(p, ll_kind, t, k, plan->tiles, &rng, blk);
+      } else if (p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
         draw_title_samples(&rng, text, blk);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_TS_DENSE) {
         draw_ts_dense_samples(p, &rng, blk);
       } else if (p[SCP_P_SHAPE] == SCP_SHAPE_OVERLAY) {
         if (ts) {
-          draw_overlay_samples(p, &rng, blk);
+          draw_overlay_samples(p, amplitude_of(p), &rng, blk);
         } else {
           draw_overlay_coefs(p, &rng, blk);
         }
       } else {
         draw_coefs(p, &rng, &aux, k, blk);
       }
-      blk->ts = (ts && p[SCP_P_TS]) || flagged;
+      blk->ts = (ts && (p[SCP_P_TS] || lossless)) || flagged;
+      if (ll_flagged) blk->ts = p[SCP_P_CASE] == SCP_CASE_LL_64;
       if (steer) {
         /* Let the coder pick signs and pass-3 levels, then store them as coefficients */
         blk->qp = p[SCP_P_QP];
@@ -597,7 +731,10 @@ static uint64_t write_frame(frame_plan *plan) {
       data += 8 + 2 * (uint64_t)blk->stored;
       coefs += (uint64_t)blk->stored;
       bits += worst_bits(blk);
+      if (lossless && 4 * (uint64_t)worst_bits(blk) > reserve) reserve = 4 * (uint64_t)worst_bits(blk);
     }
+    /* Keep a lossless tile clear of the rate control's reserve, so that it stays at QP 4 */
+    bits += reserve;
 
     scp_put_le(entry + 0, start, 4);
     scp_put_le(entry + 4, data - start - (p[SCP_P_CASE] == SCP_CASE_DIR_SHORT && t == 0 ? 8 : 0), 4);
@@ -622,7 +759,7 @@ static void fill_desc(const frame_plan *plan, uint32_t budget, int desc[16]) {
   memset(desc, 0, 16 * sizeof(int));
   desc[0] = (p[SCP_P_BANK] & 1) << 1 | (p[SCP_P_CHROMA] & 3) << 2 | (p[SCP_P_QUANT] & 3) << 4 |
             (p[SCP_P_SCALING] ? 1 : 0) << 6 | (p[SCP_P_TS] & 1) << 7 | (p[SCP_P_BIT_DEPTH] & 31) << 8 |
-            (p[SCP_P_QP] & 63) << 16;
+            (p[SCP_P_QP] & 63) << 16 | (p[SCP_P_RICE] > 0 ? p[SCP_P_RICE] & 15 : 0) << 24;
   desc[1] = (width & 0xFFFF) | (height & 0xFFFF) << 16;
   desc[2] = (p[SCP_P_TILE_COLS] & 0xFF) | (p[SCP_P_TILE_ROWS] & 0xFF) << 8;
   desc[3] = (int)budget;
@@ -630,6 +767,7 @@ static void fill_desc(const frame_plan *plan, uint32_t budget, int desc[16]) {
   put_addr(desc, 6, plan->stream_base);
   put_addr(desc, 8, plan->scaling_base);
   put_addr(desc, 10, plan->record_base);
+  put_addr(desc, 14, plan->cap_table);
 }
 
 static uint32_t budget_for_cap(uint64_t cap, int tiles) {
@@ -637,26 +775,122 @@ static uint32_t budget_for_cap(uint64_t cap, int tiles) {
   return budget > BUDGET_MAX ? BUDGET_MAX : (uint32_t)budget;
 }
 
-/* Largest substream of a frame coded with a generous budget */
-static uint64_t largest_tile(const frame_plan *plan, uint64_t generous) {
+/* Tile bytes and block counts of a frame coded with a budget, without a cap table; returns the largest */
+static uint64_t tile_bytes(const frame_plan *plan, uint32_t budget, uint64_t bytes[SCP_MAX_TILES],
+                           uint64_t blocks[SCP_MAX_TILES]) {
   int desc[16];
   scp_image image;
   scp_frame *frame = calloc(1, sizeof(scp_frame));
+  frame_plan equal = *plan;
   uint64_t largest = 0;
   int t;
 
   if (!frame) abort();
-  fill_desc(plan, budget_for_cap(generous, plan->tiles), desc);
+  equal.cap_table = 0;
+  fill_desc(&equal, budget, desc);
   scp_frame_from_desc(frame, desc, 0);
   scp_image_init(&image);
   scp_encode_frame(frame, &image);
-  for (t = 0; t < frame->tiles; t++) {
+  for (t = 0; t < plan->tiles; t++) {
+    if (bytes) bytes[t] = frame->tile[t].bytes;
+    if (blocks) blocks[t] = scp_mem_get32(plan->coef_base + 16 * (uint64_t)t + 8);
     if (frame->tile[t].bytes > largest) largest = frame->tile[t].bytes;
   }
   scp_image_free(&image);
   scp_frame_free(frame);
   free(frame);
   return largest;
+}
+
+static uint64_t largest_tile(const frame_plan *plan, uint64_t generous) {
+  return tile_bytes(plan, budget_for_cap(generous, plan->tiles), NULL, NULL);
+}
+
+/* Smallest cap that passes the per-tile check, 8 (cap - 4) >= 32 + 8 blocks */
+static uint64_t least_cap(uint64_t blocks) {
+  uint64_t cap = 8 + blocks;
+  if (cap < 64) cap = 64;
+  return (cap + 31) & ~31ull;
+}
+
+/* Write the cap table of the plan's cap mode for a budget, or return -1 when no table fits it */
+static int write_cap_table(frame_plan *plan, uint32_t budget, uint64_t generous_budget, uint64_t fallback) {
+  int mode = plan->p[SCP_P_CAP_MODE];
+  uint64_t avail = budget / 8 > SCP_HEADER_BYTES ? budget / 8 - SCP_HEADER_BYTES : 0;
+  uint64_t equal = (avail / (uint64_t)plan->tiles) & ~31ull;
+  uint64_t cap[SCP_MAX_TILES];
+  uint64_t bytes[SCP_MAX_TILES];
+  uint64_t blocks[SCP_MAX_TILES];
+  uint64_t sum = 0;
+  uint8_t table[4 * SCP_MAX_TILES];
+  int tiles = plan->tiles;
+  int t;
+
+  plan->cap_table = 0;
+  if (mode == SCP_CAP_NONE) return 0;
+  for (t = 0; t < tiles; t++) cap[t] = equal;
+
+  if (mode == SCP_CAP_SIZED) {
+    /* Scale 4 + b(t) to the budget, keeping every cap at or above its least value */
+    uint64_t total = 0;
+    tile_bytes(plan, (uint32_t)generous_budget, bytes, blocks);
+    for (t = 0; t < tiles; t++) total += 4 + bytes[t];
+    sum = 0;
+    for (t = 0; t < tiles; t++) {
+      cap[t] = (uint64_t)(((scp_wide)avail * (4 + bytes[t]) / total)) & ~31ull;
+      if (cap[t] < least_cap(blocks[t])) cap[t] = least_cap(blocks[t]);
+      sum += cap[t];
+    }
+
+    /* Take 32 bytes at a time from the largest caps while the sum exceeds the budget */
+    while (sum > avail) {
+      int largest = -1;
+      for (t = 0; t < tiles; t++) {
+        if (cap[t] > least_cap(blocks[t]) && (largest < 0 || cap[t] > cap[largest])) largest = t;
+      }
+      if (largest < 0) return -1;
+      cap[largest] -= 32;
+      sum -= 32;
+    }
+  } else if (mode == SCP_CAP_RANDOM) {
+    scp_rng rng;
+    uint64_t weight[SCP_MAX_TILES];
+    uint64_t weights = 0;
+    uint64_t spare;
+    scp_rng_seed(&rng, (uint32_t)plan->p[SCP_P_SEED] ^ 0x5CA1AB1Eu);
+    for (t = 0; t < tiles; t++) {
+      blocks[t] = scp_mem_get32(plan->coef_base + 16 * (uint64_t)t + 8);
+      cap[t] = least_cap(blocks[t]);
+      sum += cap[t];
+      weight[t] = 1 + scp_rng_next(&rng) % 100;
+      weights += weight[t];
+    }
+    if (sum > avail) return -1;
+    spare = (avail - sum) / 32;
+    for (t = 0; t < tiles; t++) cap[t] += 32 * (spare * weight[t] / weights);
+  } else if (mode == SCP_CAP_BAD_ALIGN) {
+    cap[tiles / 2] += 4;
+  } else if (mode == SCP_CAP_BAD_SUM) {
+    for (t = 0; t < tiles; t++) sum += cap[t];
+    cap[tiles - 1] += ((avail + 31) & ~31ull) - sum + 32;
+  } else if (mode == SCP_CAP_BAD_SMALL) {
+    cap[tiles / 2] = 32;
+  }
+
+  plan->cap_table = param_addr(plan->p, SCP_P_CAP_LO, fallback);
+  for (t = 0; t < tiles; t++) scp_put_le(table + 4 * t, cap[t] > 0xFFFFFFFFull ? 0xFFFFFFFFull : cap[t], 4);
+  scp_mem_put(plan->cap_table, table, 4 * (size_t)tiles);
+  return 0;
+}
+
+/* Bits of the frame coded with a generous budget: header, and every slot's prefix and substream */
+static uint64_t frame_bits(const frame_plan *plan, uint64_t generous) {
+  uint64_t bytes[SCP_MAX_TILES];
+  uint64_t total = SCP_HEADER_BYTES;
+  int t;
+  tile_bytes(plan, budget_for_cap(generous, plan->tiles), bytes, NULL);
+  for (t = 0; t < plan->tiles; t++) total += 4 + bytes[t];
+  return 8 * total;
 }
 
 /* Build the input frame and return its budget */
@@ -678,6 +912,9 @@ static int build_input(const int params[SCP_PARAM_SLOTS], frame_plan *plan, uint
   generous = write_frame(plan);
   if (plan->p[SCP_P_BUDGET]) {
     *budget = (uint32_t)plan->p[SCP_P_BUDGET];
+  } else if (plan->p[SCP_P_BUDGET_SHARE]) {
+    uint64_t share = frame_bits(plan, generous) * (uint64_t)plan->p[SCP_P_BUDGET_SHARE] / 100;
+    *budget = share > BUDGET_MAX ? BUDGET_MAX : (uint32_t)(share & ~7ull);
   } else if (plan->p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) {
     /* One bit a sample of the largest tile */
     *budget = budget_for_cap((plan->largest_coefs / 8 + 31) & ~31ull, plan->tiles);
@@ -691,7 +928,7 @@ static int build_input(const int params[SCP_PARAM_SLOTS], frame_plan *plan, uint
   } else {
     *budget = budget_for_cap(generous, plan->tiles);
   }
-  return 0;
+  return write_cap_table(plan, *budget, budget_for_cap(generous, plan->tiles), DEFAULT_CAP_TABLE);
 }
 
 static void clear_frame_marks(const frame_plan *plan, uint64_t stream_bytes) {
@@ -706,7 +943,7 @@ int scp_model_make_encode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
 
   if (build_input(params, &plan, &budget)) return -1;
   fill_desc(&plan, budget, desc);
-  clear_frame_marks(&plan, SCP_HEADER_BYTES + (uint64_t)plan.tiles * (budget / 8 / plan.tiles));
+  clear_frame_marks(&plan, budget / 8 > SCP_HEADER_BYTES ? budget / 8 : SCP_HEADER_BYTES);
   return 0;
 }
 
@@ -797,7 +1034,7 @@ static void corrupt(const frame_plan *plan, const scp_frame *frame, int desc[16]
       scp_mem_put8(stream + 36, scp_mem_get8(stream + 36) ^ 1);
       break;
     case SCP_CORRUPT_TS_VERSION:
-      scp_mem_put8(stream + 4, 3);
+      scp_mem_put8(stream + 4, 4);
       break;
     case SCP_CORRUPT_TS_DEPTH:
       scp_mem_put8(stream + 13, 16);
@@ -811,6 +1048,15 @@ static void corrupt(const frame_plan *plan, const scp_frame *frame, int desc[16]
       scp_table_ids[plan->p[SCP_P_BANK] & 1] = id;
       break;
     }
+    case SCP_CORRUPT_LL_RICE:
+      scp_mem_put8(stream + 37, (scp_rng_next(&rng) & 1) ? 9 : 0);
+      break;
+    case SCP_CORRUPT_LL_QP:
+      scp_mem_put8(stream + 16, 5);
+      break;
+    case SCP_CORRUPT_LL_VERSION:
+      scp_mem_put8(stream + 4, 2);
+      break;
     default:
       break;
   }
@@ -833,6 +1079,7 @@ int scp_model_make_decode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
   fill_desc(&plan, budget, desc);
   scp_frame_from_desc(frame, desc, 0);
   if (plan.p[SCP_P_QP_MODE] == 1) frame->qp_seed = (uint32_t)plan.p[SCP_P_SEED] | 1u;
+  if (plan.p[SCP_P_CORRUPT] == SCP_CORRUPT_LL_64) frame->force_64_block = plan.p[SCP_P_BLOCKS] / 2 + 1;
   scp_image_init(&image);
   scp_encode_frame(frame, &image);
   if (!image.count || (frame->frame_status & 0xFF)) {
@@ -859,7 +1106,7 @@ int scp_model_make_decode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
   put_addr(desc, 4, plan.coef_base);
   put_addr(desc, 6, plan.stream_base);
   put_addr(desc, 10, plan.record_base);
-  desc[12] = (int)(SCP_HEADER_BYTES + (uint64_t)plan.tiles * frame->cap);
+  desc[12] = (int)scp_frame_stream_bytes(frame);
   desc[13] = plan.p[SCP_P_COEF_SIZE] ? plan.p[SCP_P_COEF_SIZE] : (int)coef_size;
 
   corrupt(&plan, frame, desc);
@@ -869,5 +1116,141 @@ int scp_model_make_decode(const int params[SCP_PARAM_SLOTS], int desc[16]) {
   scp_image_free(&image);
   scp_frame_free(frame);
   free(frame);
+  return 0;
+}
+
+/* Lossless frames over buffers that an earlier frame wrote */
+
+#define FRESH_SLOTS 32
+#define FRESH_COEF_BASE 0x8000000000ull
+#define FRESH_STREAM_BASE 0xA000000000ull
+#define FRESH_OTHER_BASE 0xC000000000ull
+#define FRESH_SPAN 0x100000000ull
+
+static unsigned fresh_count;
+
+/* Coefficient buffer, stream, and a page for record, scaling matrices and cap table, apart from the defaults */
+static void fresh_addresses(uint64_t *coef, uint64_t *stream, uint64_t *other) {
+  unsigned slot = fresh_count++ % FRESH_SLOTS;
+  *coef = FRESH_COEF_BASE + slot * FRESH_SPAN;
+  *stream = FRESH_STREAM_BASE + slot * FRESH_SPAN;
+  *other = FRESH_OTHER_BASE + slot * 0x10000ull;
+}
+
+static uint64_t desc_address(const int desc[16], int word) {
+  return (uint64_t)(uint32_t)desc[word] | ((uint64_t)(desc[word + 1] & 0xFF) << 32);
+}
+
+static void clear_bytes(uint64_t addr, uint64_t bytes) {
+  uint8_t zero[4096];
+  memset(zero, 0, sizeof(zero));
+  while (bytes) {
+    size_t step = bytes > sizeof(zero) ? sizeof(zero) : (size_t)bytes;
+    scp_mem_put(addr, zero, step);
+    addr += step;
+    bytes -= step;
+  }
+}
+
+int scp_model_make_decode_of(const int enc_desc[16], const int params[SCP_PARAM_SLOTS], int desc[16]) {
+  uint64_t stream = desc_address(enc_desc, 6);
+  uint64_t input = desc_address(enc_desc, 4);
+  uint32_t stream_size = (uint32_t)enc_desc[3] / 8;
+  int tiles = (enc_desc[2] & 0xFF) * ((enc_desc[2] >> 8) & 0xFF);
+  int header_tiles = scp_mem_get8(stream + 19);
+  uint64_t coef_size = 0;
+  uint64_t coef;
+  uint64_t unused;
+  uint64_t other;
+  int t;
+
+  if (enc_desc[0] & 1) return -1;
+  scp_tables_ensure();
+  fresh_addresses(&coef, &unused, &other);
+  coef = param_addr(params, SCP_P_COEF_LO, coef);
+
+  /* Size the output from the stream's index, or from the input when the index is unusable */
+  if (header_tiles >= 1 && header_tiles <= SCP_MAX_TILES) {
+    coef_size = 16 * (uint64_t)header_tiles;
+    for (t = 0; t < header_tiles; t++) coef_size += scp_mem_get32(stream + 256 + 32 * (uint64_t)t + 12);
+  } else if (tiles >= 1 && tiles <= SCP_MAX_TILES) {
+    coef_size = 16 * (uint64_t)tiles;
+    for (t = 0; t < tiles; t++) coef_size += scp_mem_get32(input + 16 * (uint64_t)t + 4);
+  }
+  if (params[SCP_P_COEF_SIZE]) coef_size = (uint32_t)params[SCP_P_COEF_SIZE];
+  if (coef_size > 0xFFFFFFFFull) return -1;
+
+  memset(desc, 0, 16 * sizeof(int));
+  desc[0] = 1 | (enc_desc[0] & 2);
+  put_addr(desc, 4, coef);
+  put_addr(desc, 6, stream);
+  put_addr(desc, 10, other);
+  desc[12] = (int)stream_size;
+  desc[13] = (int)coef_size;
+
+  clear_bytes(coef, coef_size);
+  scp_mem_clear_marks(coef, coef_size + 4096);
+  scp_mem_clear_marks(other, SCP_RECORD_BYTES);
+  return 0;
+}
+
+int scp_model_make_reencode(const int dec_desc[16], const int params[SCP_PARAM_SLOTS], int desc[16]) {
+  uint64_t stream = desc_address(dec_desc, 6);
+  uint8_t header[SCP_HEADER_BYTES];
+  frame_plan plan;
+  uint64_t unused;
+  uint64_t other;
+  uint32_t budget;
+  int *p = plan.p;
+  int t;
+
+  if (!(dec_desc[0] & 1)) return -1;
+  scp_tables_ensure();
+  scp_mem_get(stream, header, sizeof(header));
+  if (scp_get_le(header, 4) != 0x43504353u || header[19] < 1 || header[19] > SCP_MAX_TILES) return -1;
+
+  /* Take the frame's settings from its header */
+  memset(&plan, 0, sizeof(plan));
+  memcpy(p, params, sizeof(plan.p));
+  p[SCP_P_BANK] = (dec_desc[0] >> 1) & 1;
+  p[SCP_P_CHROMA] = header[12];
+  p[SCP_P_BIT_DEPTH] = header[13];
+  p[SCP_P_QUANT] = header[14];
+  p[SCP_P_SCALING] = header[15] != 0;
+  p[SCP_P_QP] = header[16];
+  p[SCP_P_TILE_COLS] = header[17];
+  p[SCP_P_TILE_ROWS] = header[18];
+  p[SCP_P_WIDTH] = (int)scp_get_le(header + 8, 2);
+  p[SCP_P_HEIGHT] = (int)scp_get_le(header + 10, 2);
+  p[SCP_P_TS] = scp_get_le(header + 4, 2) == 2;
+  p[SCP_P_RICE] = header[37];
+  plan.tiles = header[19];
+  budget = params[SCP_P_BUDGET] ? (uint32_t)params[SCP_P_BUDGET] : (uint32_t)scp_get_le(header + 24, 4);
+
+  fresh_addresses(&unused, &plan.stream_base, &other);
+  plan.coef_base = desc_address(dec_desc, 4);
+  plan.stream_base = param_addr(p, SCP_P_STREAM_LO, plan.stream_base);
+  plan.record_base = param_addr(p, SCP_P_RECORD_LO, other);
+  plan.scaling_base = param_addr(p, SCP_P_SCALING_LO, other + 0x1000);
+  scp_mem_put(plan.scaling_base, header + 64, 192);
+
+  if (p[SCP_P_CAP_MODE] != SCP_CAP_NONE) {
+    if (write_cap_table(&plan, budget, BUDGET_MAX, other + 0x2000)) return -1;
+  } else if (!scp_get_le(header + 28, 4)) {
+    /* Keep the slots of a frame that had a cap table, the last one taking the rest of the budget */
+    uint8_t table[4 * SCP_MAX_TILES];
+    for (t = 0; t < plan.tiles; t++) {
+      uint64_t slot = scp_get_le(header + 256 + 32 * t, 4);
+      uint64_t next = t + 1 < plan.tiles ? scp_get_le(header + 256 + 32 * (t + 1), 4)
+                                         : ((uint64_t)budget / 8 - slot) / 32 * 32 + slot;
+      scp_put_le(table + 4 * t, next - slot, 4);
+    }
+    plan.cap_table = param_addr(p, SCP_P_CAP_LO, other + 0x2000);
+    scp_mem_put(plan.cap_table, table, 4 * (size_t)plan.tiles);
+  }
+
+  fill_desc(&plan, budget, desc);
+  scp_mem_clear_marks(plan.stream_base, budget / 8 > SCP_HEADER_BYTES ? budget / 8 : SCP_HEADER_BYTES);
+  scp_mem_clear_marks(plan.record_base, SCP_RECORD_BYTES);
   return 0;
 }
