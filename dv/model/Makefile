@@ -8,7 +8,7 @@ CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c scp_lossless.c
 
-.PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure clean
+.PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure lossless-k clean
 
 all: $(BUILD)/libscp_model.a
 
@@ -54,6 +54,13 @@ $(BUILD)/rd_measure: $(BUILD)/rd_measure.o $(BUILD)/libscp_model.a
 RD_FLAGS ?=
 rd: $(BUILD)/rd_measure
 	$(BUILD)/rd_measure $(RD_FLAGS) ../tests/cases/rd.txt
+
+$(BUILD)/lossless_k: $(BUILD)/lossless_k.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# Bits of the synthetic lossless tiles for every k, and the recommended k per bit depth
+lossless-k: $(BUILD)/lossless_k
+	$(BUILD)/lossless_k
 
 $(BUILD)/trellis_check: $(BUILD)/trellis_check.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm

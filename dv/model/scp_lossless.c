@@ -14,9 +14,12 @@ int scp_ll_rice(int k, int qp) {
   return mt > 1 ? mt : 1;
 }
 
+/* Measured by make lossless-k */
+static const int recommended_rice[8] = {2, 3, 4, 5, 6, 7, 8, 8};
+
 int scp_model_recommended_rice(int bit_depth) {
-  (void)bit_depth;
-  return -1;
+  if (bit_depth < 8 || bit_depth > 15) return -1;
+  return recommended_rice[bit_depth - 8];
 }
 
 static uint64_t address_of(const int desc[16], int word) {
