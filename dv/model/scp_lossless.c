@@ -100,6 +100,8 @@ int scp_model_check_lossless(const int enc_desc[16], const int dec_desc[16]) {
     }
   }
   scp_last.exact_tiles = exact;
-  printf("scp_model: lossless check, %d tiles compared, %d lossy, %ld mismatches\n", exact, lossy, mismatches);
+  if (mismatches || scp_opt_verbose) {
+    printf("scp_model: lossless check, %d tiles compared, %d lossy, %ld mismatches\n", exact, lossy, mismatches);
+  }
   return mismatches > 0x7FFFFFFF ? 0x7FFFFFFF : (int)mismatches;
 }

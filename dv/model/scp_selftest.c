@@ -2371,6 +2371,576 @@ static void test_ts_corruption(void) {
          decodes, errors, silent);
 }
 
+
+/* Lossless frames */
+
+static void ll_params(int p[SCP_PARAM_SLOTS], int seed, int content) {
+  base_params(p, seed);
+  p[SCP_P_QUANT] = QUANT_LOSSLESS;
+  p[SCP_P_QP] = 0;
+  p[SCP_P_LL_CONTENT] = content;
+  p[SCP_P_ROW_EVERY] = 4;
+  p[SCP_P_BLOCKS] = 16;
+}
+
+/* Run the model on a descriptor and leave its writes in memory, as the design would */
+static uint32_t ll_run(const int desc[16]) {
+  scp_image image;
+  scp_image_init(&image);
+  scp_frame_from_desc(&scp_last, desc, 0);
+  if (desc[0] & 1) {
+    scp_decode_frame(&scp_last, &image);
+  } else {
+    scp_encode_frame(&scp_last, &image);
+  }
+  scp_image_store(&image);
+  scp_image_free(&image);
+  return scp_last.frame_status;
+}
+
+static uint64_t ll_addr(const int desc[16], int word) {
+  return (uint64_t)(uint32_t)desc[word] | ((uint64_t)(desc[word + 1] & 0xFF) << 32);
+}
+
+static void test_ll_levels(void) {
+  int cfg[8];
+  int samples[1024];
+  int levels[1024];
+  int back[1024];
+  int bad = 0;
+  int depth;
+
+  printf("lossless levels equal samples at QP 4, bit depths 8 to 15\n");
+  for (depth = 8; depth <= 15; depth++) {
+    int limit = (1 << depth) - 1;
+    int round;
+    for (round = 0; round < 16; round++) {
+      int n;
+      int i;
+      memset(cfg, 0, sizeof(cfg));
+      cfg[SCP_U_LW] = 2 + round % 4;
+      cfg[SCP_U_LH] = 2 + (round / 4) % 4;
+      cfg[SCP_U_QP] = 4;
+      cfg[SCP_U_BIT_DEPTH] = depth;
+      cfg[SCP_U_QUANT] = QUANT_LOSSLESS;
+      cfg[SCP_U_COMP] = round % 3;
+      n = 1 << (cfg[SCP_U_LW] + cfg[SCP_U_LH]);
+      for (i = 0; i < n; i++) {
+        int pick = (int)draw(4);
+        samples[i] = pick == 0 ? limit : pick == 1 ? -limit : (int)draw(2 * (uint32_t)limit + 1) - limit;
+      }
+      samples[0] = limit;
+      samples[1] = -limit;
+      EXPECT(scp_model_ts_quantize(cfg, samples, levels) == n, "ts_quantize refused %dx%d", 1 << cfg[SCP_U_LW],
+             1 << cfg[SCP_U_LH]);
+      scp_model_ts_dequantize(cfg, levels, back);
+      for (i = 0; i < n; i++) bad += levels[i] != samples[i] || back[i] != samples[i];
+    }
+  }
+  EXPECT(bad == 0, "%d samples differ from their level or reconstruction at QP 4", bad);
+}
+
+/* Encode, decode over a fresh buffer and compare; returns the lossy tiles */
+static int ll_round_trip(const int p[SCP_PARAM_SLOTS], long *blocks, long *exact, long *floor_breaks) {
+  int zero[SCP_PARAM_SLOTS];
+  int enc_desc[16];
+  int dec_desc[16];
+  uint32_t enc_status[SCP_MAX_TILES];
+  uint8_t header[64];
+  uint64_t out;
+  int tiles;
+  int lossy = 0;
+  int t;
+
+  memset(zero, 0, sizeof(zero));
+  if (scp_model_make_encode(p, enc_desc)) {
+    EXPECT(0, "make_encode refused seed %d", p[SCP_P_SEED]);
+    return 0;
+  }
+  EXPECT((ll_run(enc_desc) & 0xFF) == 0, "lossless encode status 0x%x, seed %d", scp_last.frame_status,
+         p[SCP_P_SEED]);
+  tiles = scp_last.tiles;
+  scp_mem_get(scp_last.stream_base, header, sizeof(header));
+  EXPECT(scp_get_le(header + 4, 2) == 3 && header[14] == 3 && header[36] == 1 && header[37] == scp_last.rice &&
+             header[16] == 4,
+         "lossless header version %u, quantizer %u, bytes 36 and 37 %u %u", (unsigned)scp_get_le(header + 4, 2),
+         header[14], header[36], header[37]);
+  for (t = 0; t < tiles; t++) {
+    const scp_tile *tile = &scp_last.tile[t];
+    int k;
+    enc_status[t] = tile->status;
+    lossy += (tile->status & TS_LOSSY) != 0;
+    for (k = 0; k < tile->block_count; k++) {
+      const scp_block *blk = &tile->blocks_data[k];
+      *blocks += 1;
+      if (!blk->escaped && blk->qp < SCP_LL_QP) *floor_breaks += 1;
+      if (!blk->escaped && blk->cbf) {
+        EXPECT(blk->ts && blk->mt == scp_ll_rice(scp_last.rice, blk->qp), "tile %d block %d ts %d mt %d at QP %d",
+               t, k, blk->ts, blk->mt, blk->qp);
+      }
+    }
+    EXPECT(!(tile->status & TS_ESCAPED) || (tile->status & TS_LOSSY), "escaped tile %d not lossy", t);
+  }
+
+  EXPECT(scp_model_make_decode_of(enc_desc, zero, dec_desc) == 0, "make_decode_of refused");
+  ll_run(dec_desc);
+  for (t = 0; t < tiles; t++) {
+    EXPECT(scp_last.tile[t].status == enc_status[t], "seed %d tile %d: decode status 0x%x, encode 0x%x",
+           p[SCP_P_SEED], t, scp_last.tile[t].status, enc_status[t]);
+  }
+
+  /* Every block the decoder wrote carries the transform-skip flag, zero and escaped ones too */
+  out = ll_addr(dec_desc, 4);
+  for (t = 0; t < tiles; t++) {
+    uint64_t at = out + scp_mem_get32(out + 16 * (uint64_t)t);
+    uint32_t count = scp_mem_get32(out + 16 * (uint64_t)t + 8);
+    uint32_t k;
+    int unflagged = 0;
+    for (k = 0; k < count; k++) {
+      unflagged += !(scp_mem_get8(at + 3) & 2);
+      at += 8 + 2 * (uint64_t)scp_mem_get8(at + 4) + 512 * (uint64_t)scp_mem_get8(at + 5);
+    }
+    EXPECT(unflagged == 0, "seed %d tile %d: %d decoded blocks without flags bit 1", p[SCP_P_SEED], t, unflagged);
+  }
+
+  EXPECT(scp_model_check_lossless(enc_desc, dec_desc) == 0, "lossless mismatch, seed %d", p[SCP_P_SEED]);
+  EXPECT(scp_model_result(SCP_R_EXACT_TILES) == tiles - lossy && scp_model_result(SCP_R_LOSSY_TILES) == lossy,
+         "seed %d: %lld exact and %lld lossy tiles of %d, %d lossy", p[SCP_P_SEED],
+         scp_model_result(SCP_R_EXACT_TILES), scp_model_result(SCP_R_LOSSY_TILES), tiles, lossy);
+  *exact += scp_model_result(SCP_R_EXACT_TILES);
+  return lossy;
+}
+
+static void test_ll_frames(void) {
+  int p[SCP_PARAM_SLOTS];
+  long blocks = 0;
+  long exact = 0;
+  long floor_breaks = 0;
+  long lossy = 0;
+  int content;
+  int round;
+
+  printf("lossless frames of every content, bit depth, k and shape mix, encoded and decoded\n");
+  for (content = SCP_LL_RESIDUAL; content <= SCP_LL_MIXED; content++) {
+    for (round = 0; round < 24; round++) {
+      ll_params(p, 50000 + 100 * content + round, content);
+      p[SCP_P_BIT_DEPTH] = 8 + round % 8;
+      p[SCP_P_CHROMA] = (int)draw(4);
+      p[SCP_P_RICE] = draw(3) ? 0 : 1 + (int)draw(8);
+      p[SCP_P_SCALING] = (int)draw(2);
+      p[SCP_P_BANK] = (int)draw(2);
+      p[SCP_P_TILE_COLS] = 1 + (int)draw(3);
+      p[SCP_P_TILE_ROWS] = 1 + (int)draw(2);
+      p[SCP_P_BLOCKS] = 4 + (int)draw(20);
+      p[SCP_P_ROW_EVERY] = (int)draw(5);
+      p[SCP_P_SHAPE] = (int[]){SCP_SHAPE_RANDOM, SCP_SHAPE_FIXED, SCP_SHAPE_RUNS, SCP_SHAPE_LAG,
+                               SCP_SHAPE_TS_DENSE, SCP_SHAPE_DENSE}[round % 6];
+      p[SCP_P_LW] = 2 + (int)draw(5);
+      p[SCP_P_LH] = 2 + (int)draw(5);
+      if (round % 4 == 3) p[SCP_P_BUDGET_SHARE] = 100 + (int)draw(100);
+      if (round % 8 == 5) p[SCP_P_CAP_MODE] = SCP_CAP_RANDOM;
+      lossy += ll_round_trip(p, &blocks, &exact, &floor_breaks);
+    }
+  }
+  printf("  %ld blocks, %ld tiles compared exactly, %ld lossy tiles\n", blocks, exact, lossy);
+  EXPECT(exact > 0 && lossy > 0, "%ld exact and %ld lossy tiles", exact, lossy);
+  EXPECT(floor_breaks == 0, "%ld lossless blocks coded below QP 4", floor_breaks);
+}
+
+/* Coded bits of every block of the last encode against its bound W */
+static double ll_worst_ratio(long *over) {
+  double worst = 0;
+  int t;
+  for (t = 0; t < scp_last.tiles; t++) {
+    const scp_tile *tile = &scp_last.tile[t];
+    uint64_t before = 0;
+    int k;
+    for (k = 0; k < tile->block_count && !tile->blocks_data[k].escaped; k++) {
+      const scp_block *blk = &tile->blocks_data[k];
+      double ratio = (double)(blk->bitpos - before) / blk->wbound;
+      if (blk->bitpos - before > blk->wbound) *over += 1;
+      if (ratio > worst) worst = ratio;
+      before = blk->bitpos;
+    }
+  }
+  return worst;
+}
+
+static void test_ll_bound(void) {
+  static const int contents[3] = {SCP_LL_FULL, SCP_LL_NEAR512, SCP_LL_RESIDUAL};
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  double worst = 0;
+  long over = 0;
+  int depth;
+  int k;
+  int c;
+
+  printf("lossless bound against coded bits, k 1 to 8, full-scale and large levels\n");
+  for (depth = 8; depth <= 15; depth++) {
+    for (k = 1; k <= 8; k++) {
+      for (c = 0; c < 3; c++) {
+        double ratio;
+        ll_params(p, 51000 + 64 * depth + 8 * k + c, contents[c]);
+        p[SCP_P_BIT_DEPTH] = depth;
+        p[SCP_P_RICE] = k;
+        p[SCP_P_TILE_COLS] = 1;
+        p[SCP_P_TILE_ROWS] = 1;
+        p[SCP_P_BLOCKS] = 12;
+        if (c == 2) p[SCP_P_BUDGET_SHARE] = 70;
+        EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+        scp_model_expect(desc, 0);
+        ratio = ll_worst_ratio(&over);
+        if (ratio > worst) worst = ratio;
+      }
+    }
+  }
+  printf("  largest bits/W of a lossless block %.3f\n", worst);
+  EXPECT(over == 0, "%ld lossless blocks above their bound", over);
+}
+
+/* A decoded lossless frame encoded again gives the same stream */
+static void test_ll_reencode(void) {
+  int p[SCP_PARAM_SLOTS];
+  int zero[SCP_PARAM_SLOTS];
+  int round;
+  long same = 0;
+
+  printf("decoded lossless frames encoded again\n");
+  memset(zero, 0, sizeof(zero));
+  for (round = 0; round < 28; round++) {
+    int enc_desc[16];
+    int dec_desc[16];
+    int again[16];
+    uint64_t first;
+    uint64_t second;
+    uint64_t bytes;
+    uint64_t i;
+    long differ = 0;
+
+    ll_params(p, 52000 + round, round % 7);
+    p[SCP_P_BIT_DEPTH] = 8 + (int)draw(8);
+    p[SCP_P_CHROMA] = (int)draw(4);
+    p[SCP_P_BLOCKS] = 6 + (int)draw(12);
+    if (round & 1) p[SCP_P_CAP_MODE] = SCP_CAP_SIZED;
+    EXPECT(scp_model_make_encode(p, enc_desc) == 0, "make_encode refused");
+    ll_run(enc_desc);
+    if (scp_model_result(SCP_R_LOSSY_TILES)) {
+      EXPECT(0, "seed %d went lossy", p[SCP_P_SEED]);
+      continue;
+    }
+    bytes = scp_last.bytes_written;
+    first = scp_last.stream_base;
+    EXPECT(scp_model_make_decode_of(enc_desc, zero, dec_desc) == 0, "make_decode_of refused");
+    ll_run(dec_desc);
+    EXPECT(scp_model_make_reencode(dec_desc, zero, again) == 0, "make_reencode refused");
+    ll_run(again);
+    second = scp_last.stream_base;
+    EXPECT(scp_last.bytes_written == bytes && scp_model_result(SCP_R_LOSSY_TILES) == 0,
+           "seed %d: %u bytes again, %llu first", p[SCP_P_SEED], scp_last.bytes_written, (unsigned long long)bytes);
+
+    /* Compare the header, then every slot up to its tile's length */
+    for (i = 0; i < SCP_HEADER_BYTES; i++) differ += scp_mem_get8(first + i) != scp_mem_get8(second + i);
+    for (i = 0; i < (uint64_t)scp_last.tiles; i++) {
+      uint64_t slot = scp_last.tile[i].slot_offset;
+      uint64_t j;
+      for (j = 0; j < 4 + (uint64_t)scp_last.tile[i].bytes; j++) {
+        differ += scp_mem_get8(first + slot + j) != scp_mem_get8(second + slot + j);
+      }
+    }
+    EXPECT(differ == 0, "seed %d: %ld stream bytes differ after a second encode", p[SCP_P_SEED], differ);
+    same += differ == 0;
+  }
+  printf("  %ld of 28 streams the same\n", same);
+}
+
+static void test_ll_caps(void) {
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  int plain[16];
+  int mode;
+  int t;
+
+  printf("cap tables: sized, random, equal and refused\n");
+  for (mode = SCP_CAP_SIZED; mode <= SCP_CAP_EQUAL; mode++) {
+    int quant;
+    for (quant = 0; quant <= 3; quant++) {
+      uint64_t table;
+      uint64_t slot = SCP_HEADER_BYTES;
+      uint64_t sum = 0;
+      uint32_t status;
+      ll_params(p, 53000 + 4 * mode + quant, SCP_LL_RESIDUAL);
+      p[SCP_P_QUANT] = quant;
+      p[SCP_P_QP] = quant == 3 ? 0 : 20;
+      p[SCP_P_TILE_COLS] = 3;
+      p[SCP_P_TILE_ROWS] = 2;
+      p[SCP_P_CAP_MODE] = mode;
+      EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused, cap mode %d", mode);
+      table = ll_addr(desc, 14);
+      status = (uint32_t)scp_model_expect(desc, 0);
+      EXPECT(table && !(table & 31) && scp_model_result(SCP_R_CAP_TABLE) == 1, "cap table at 0x%llx",
+             (unsigned long long)table);
+      if (mode == SCP_CAP_BAD_ALIGN || mode == SCP_CAP_BAD_SUM || mode == SCP_CAP_BAD_SMALL) {
+        EXPECT(status == FS_BUDGET_ERR && scp_model_result(SCP_R_RECORD) == 1, "cap mode %d: status 0x%x", mode,
+               status);
+        continue;
+      }
+      EXPECT((status & 0xFF) == 0, "cap mode %d quantizer %d: status 0x%x", mode, quant, status);
+      for (t = 0; t < 6; t++) {
+        uint32_t cap = scp_mem_get32(table + 4 * (uint64_t)t);
+        EXPECT(scp_model_tile_result(t, SCP_T_CAP) == cap && scp_model_tile_result(t, SCP_T_SLOT) == (long long)slot &&
+                   !(cap & 31) && cap >= 64,
+               "cap mode %d tile %d: cap %lld slot %lld, table %u at %llu", mode, t,
+               scp_model_tile_result(t, SCP_T_CAP), scp_model_tile_result(t, SCP_T_SLOT), cap,
+               (unsigned long long)slot);
+        slot += cap;
+        sum += cap;
+      }
+      EXPECT(SCP_HEADER_BYTES + sum <= (uint32_t)desc[3] / 8, "cap mode %d: caps sum to %llu", mode,
+             (unsigned long long)sum);
+      EXPECT(scp_model_result(SCP_R_CAP) == 0, "header cap %lld with a table", scp_model_result(SCP_R_CAP));
+    }
+  }
+
+  /* Equal caps from a table give the stream without one, but for header byte 28 */
+  {
+    uint64_t a;
+    uint64_t b;
+    uint64_t i;
+    long differ = 0;
+    ll_params(p, 53100, SCP_LL_OVERLAY);
+    EXPECT(scp_model_make_encode(p, plain) == 0, "make_encode refused");
+    ll_run(plain);
+    a = scp_last.stream_base;
+    p[SCP_P_CAP_MODE] = SCP_CAP_EQUAL;
+    p[SCP_P_STREAM_LO] = 0x40000000;
+    p[SCP_P_STREAM_HI] = 4;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    ll_run(desc);
+    b = scp_last.stream_base;
+    for (i = 0; i < SCP_HEADER_BYTES; i++) {
+      if (i < 28 || i >= 32) differ += scp_mem_get8(a + i) != scp_mem_get8(b + i);
+    }
+    for (t = 0; t < scp_last.tiles; t++) {
+      uint64_t slot = scp_last.tile[t].slot_offset;
+      for (i = 0; i < 4 + (uint64_t)scp_last.tile[t].bytes; i++) {
+        differ += scp_mem_get8(a + slot + i) != scp_mem_get8(b + slot + i);
+      }
+    }
+    EXPECT(differ == 0 && scp_mem_get32(b + 28) == 0 && scp_mem_get32(a + 28) != 0,
+           "equal table: %ld bytes differ, header caps %u and %u", differ, scp_mem_get32(a + 28),
+           scp_mem_get32(b + 28));
+  }
+
+  /* An unaligned table address is a descriptor error, a read error on it a setup read error */
+  ll_params(p, 53200, SCP_LL_RESIDUAL);
+  p[SCP_P_CAP_MODE] = SCP_CAP_RANDOM;
+  p[SCP_P_CAP_LO] = 0x00100010;
+  p[SCP_P_CAP_HI] = 3;
+  EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+  EXPECT(scp_model_expect(desc, 0) == FS_DESC_ERR && scp_model_result(SCP_R_RECORD) == 0,
+         "unaligned cap table: status 0x%llx", scp_model_result(SCP_R_FRAME_STATUS));
+  p[SCP_P_CAP_LO] = 0x00100000;
+  EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+  scp_model_add_fault(ll_addr(desc, 14) + 4, ll_addr(desc, 14) + 7, 1, 0);
+  EXPECT(scp_model_expect(desc, 0) == FS_SETUP_READ_ERR && scp_model_result(SCP_R_IRQ) == 3,
+         "cap table read error: status 0x%llx", scp_model_result(SCP_R_FRAME_STATUS));
+  scp_model_clear_faults();
+  EXPECT(scp_model_expect(desc, 0) == 0, "cap table after the fault: status 0x%llx",
+         scp_model_result(SCP_R_FRAME_STATUS));
+}
+
+static void test_ll_refusals(void) {
+  static const int corrupts[4] = {SCP_CORRUPT_LL_RICE, SCP_CORRUPT_LL_QP, SCP_CORRUPT_LL_VERSION,
+                                  SCP_CORRUPT_TS_VERSION};
+  static const int codes[4] = {2, 2, 2, 1};
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  uint32_t id;
+  int i;
+
+  printf("lossless descriptors, headers, block headers and corrupt streams\n");
+
+  /* Refused descriptors: bit depth 16, QP 5, k 0 and 9, a table of content version 0 */
+  for (i = 0; i < 5; i++) {
+    ll_params(p, 54000 + i, SCP_LL_RESIDUAL);
+    if (i == 0) p[SCP_P_BIT_DEPTH] = 16;
+    if (i == 1) p[SCP_P_QP] = 5;
+    if (i == 2) p[SCP_P_RICE] = -1;
+    if (i == 3) p[SCP_P_RICE] = 9;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    id = scp_model_table_id(0);
+    if (i == 4) scp_model_set_table_id(0, id & ~0xF00u);
+    EXPECT(scp_model_expect(desc, 0) == FS_DESC_ERR && scp_model_result(SCP_R_IRQ) == 4,
+           "refusal %d: status 0x%llx", i, scp_model_result(SCP_R_FRAME_STATUS));
+    scp_model_set_table_id(0, id);
+  }
+
+  /* The recommended k goes into the descriptor */
+  ll_params(p, 54010, SCP_LL_RESIDUAL);
+  p[SCP_P_BIT_DEPTH] = 12;
+  EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+  EXPECT(((desc[0] >> 24) & 15) == scp_model_recommended_rice(12) && ((desc[0] >> 16) & 63) == 4 &&
+             ((desc[0] >> 4) & 3) == 3,
+         "descriptor 0x%08x", (unsigned)desc[0]);
+  scp_model_expect(desc, 0);
+  EXPECT(scp_model_result(SCP_R_RICE) == scp_model_recommended_rice(12), "k %lld", scp_model_result(SCP_R_RICE));
+
+  /* Unflagged and 64-dimension blocks in the middle of tile 0 */
+  for (i = SCP_CASE_LL_UNFLAGGED; i <= SCP_CASE_LL_64_UNFLAGGED; i++) {
+    ll_params(p, 54020 + i, SCP_LL_RESIDUAL);
+    p[SCP_P_CASE] = i;
+    p[SCP_P_BLOCKS] = 9;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    scp_model_expect(desc, 0);
+    EXPECT(scp_model_tile_result(0, SCP_T_STATUS) == TS_BAD_HEADER && scp_model_tile_result(0, SCP_T_BLOCKS) == 4 &&
+               scp_model_tile_result(1, SCP_T_STATUS) == 0 &&
+               scp_model_result(SCP_R_FRAME_STATUS) == (FS_TILE_ERR | TS_BAD_HEADER << 8),
+           "case %d: tile 0 status 0x%llx after %lld blocks", i, scp_model_tile_result(0, SCP_T_STATUS),
+           scp_model_tile_result(0, SCP_T_BLOCKS));
+  }
+
+  /* Version 3 header checks, and a coded 64 dimension */
+  for (i = 0; i < 8; i++) {
+    ll_params(p, 54040 + i, SCP_LL_OVERLAY);
+    p[SCP_P_BANK] = i & 1;
+    p[SCP_P_CORRUPT] = corrupts[i & 3];
+    p[SCP_P_CORRUPT_SEED] = i;
+    EXPECT(scp_model_make_decode(p, desc) == 0, "make_decode refused");
+    scp_model_expect(desc, 0);
+    EXPECT(scp_model_result(SCP_R_CHECK_CODE) == codes[i & 3] &&
+               scp_model_result(SCP_R_FRAME_STATUS) == FS_SETUP_CHECK_ERR,
+           "corruption %d: check code %lld", corrupts[i & 3], scp_model_result(SCP_R_CHECK_CODE));
+  }
+  for (i = 0; i < 4; i++) {
+    ll_params(p, 54060 + i, SCP_LL_RESIDUAL);
+    p[SCP_P_CORRUPT] = SCP_CORRUPT_LL_64;
+    p[SCP_P_BLOCKS] = 5 + i;
+    EXPECT(scp_model_make_decode(p, desc) == 0, "make_decode refused");
+    scp_model_expect(desc, 0);
+    EXPECT(scp_model_tile_result(0, SCP_T_STATUS) == TS_DECODE_ERR &&
+               scp_model_tile_result(0, SCP_T_BLOCKS) == p[SCP_P_BLOCKS] / 2 &&
+               scp_model_tile_result(1, SCP_T_STATUS) == 0,
+           "coded 64 dimension: tile 0 status 0x%llx after %lld blocks", scp_model_tile_result(0, SCP_T_STATUS),
+           scp_model_tile_result(0, SCP_T_BLOCKS));
+  }
+}
+
+static void test_ll_rate(void) {
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  long sized_lossy = 0;
+  long equal_lossy = 0;
+  int round;
+
+  printf("lossless rate control: floor, uneven tiles, burst and per-block Rice parameter\n");
+  EXPECT(scp_rate_step_floor(4, 1, 0, 0, 100000, 100, 10000, 4) == 4, "fall below the floor");
+  EXPECT(scp_rate_step_floor(5, 1, 0, 0, 100000, 100, 10000, 4) == 4, "no fall to the floor");
+  EXPECT(scp_rate_step_floor(4, 0, 0, 100001, 100000, 100, 10000, 4) == 5, "no rise from the floor");
+
+  /* Uneven tiles at 130% of the content, with and without sized caps */
+  for (round = 0; round < 4; round++) {
+    ll_params(p, 55000 + round, SCP_LL_UNEVEN);
+    p[SCP_P_BIT_DEPTH] = 10 + round;
+    p[SCP_P_TILE_COLS] = 2;
+    p[SCP_P_TILE_ROWS] = 2;
+    p[SCP_P_BLOCKS] = 480;
+    p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+    p[SCP_P_LW] = 3;
+    p[SCP_P_LH] = 3;
+    p[SCP_P_BUDGET_SHARE] = 130;
+    p[SCP_P_CAP_MODE] = SCP_CAP_SIZED;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    scp_model_expect(desc, 0);
+    sized_lossy += scp_model_result(SCP_R_LOSSY_TILES);
+    p[SCP_P_CAP_MODE] = SCP_CAP_NONE;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    scp_model_expect(desc, 0);
+    equal_lossy += scp_model_result(SCP_R_LOSSY_TILES);
+  }
+  printf("  uneven tiles at 130%%: %ld lossy of 16 with sized caps, %ld with equal caps\n", sized_lossy,
+         equal_lossy);
+  EXPECT(sized_lossy == 0 && equal_lossy >= 8, "uneven tiles: %ld lossy sized, %ld equal", sized_lossy,
+         equal_lossy);
+
+  /* One early burst raises the QP, and later row starts bring it back to 4 */
+  {
+    int rose = 0;
+    int back = 0;
+    for (round = 0; round < 4; round++) {
+      ll_params(p, 55100 + round, SCP_LL_BURST);
+      p[SCP_P_TILE_COLS] = 1;
+      p[SCP_P_TILE_ROWS] = 1;
+      p[SCP_P_BLOCKS] = 63;
+      p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+      p[SCP_P_LW] = 4;
+      p[SCP_P_LH] = 4;
+      p[SCP_P_ROW_EVERY] = 4;
+      p[SCP_P_BUDGET_SHARE] = 150;
+      EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+      scp_model_expect(desc, 0);
+      rose += scp_model_tile_result(0, SCP_T_MAX_QP) > 4;
+      back += scp_model_tile_result(0, SCP_T_MAX_QP) > 4 && scp_model_tile_result(0, SCP_T_FINAL_QP) == 4 &&
+              scp_model_result(SCP_R_ESCAPED) == 0;
+      printf("  burst seed %d: QP up to %lld, final QP %lld, %lld escaped\n", p[SCP_P_SEED],
+             scp_model_tile_result(0, SCP_T_MAX_QP), scp_model_tile_result(0, SCP_T_FINAL_QP),
+             scp_model_result(SCP_R_ESCAPED));
+    }
+    EXPECT(rose == 4 && back == 4, "burst: %d tiles rose, %d came back to QP 4", rose, back);
+  }
+
+  /* Levels near 512 at k = 8 under a tight budget: raised blocks take shorter Rice codes */
+  {
+    uint64_t bits_mt = 0;
+    uint64_t bits_k = 0;
+    int raised = 0;
+    int t;
+    ll_params(p, 55200, SCP_LL_NEAR512);
+    p[SCP_P_BIT_DEPTH] = 15;
+    p[SCP_P_RICE] = 8;
+    p[SCP_P_TILE_COLS] = 2;
+    p[SCP_P_TILE_ROWS] = 1;
+    p[SCP_P_BLOCKS] = 120;
+    p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+    p[SCP_P_LW] = 3;
+    p[SCP_P_LH] = 3;
+    p[SCP_P_BUDGET_SHARE] = 60;
+    EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+    scp_model_expect(desc, 0);
+    for (t = 0; t < scp_last.tiles; t++) {
+      const scp_tile *tile = &scp_last.tile[t];
+      int k;
+      for (k = 0; k < tile->block_count; k++) {
+        scp_block blk = tile->blocks_data[k];
+        scp_syntax syn;
+        scp_encoder enc;
+        int pass;
+        if (blk.escaped || !blk.cbf || blk.mt >= 8) continue;
+        raised++;
+
+        /* Code the block's levels with its own mt, then with k, from the same start */
+        for (pass = 0; pass < 2; pass++) {
+          memset(&syn, 0, sizeof(syn));
+          memset(&enc, 0, sizeof(enc));
+          scp_ctx_init(syn.ctx, scp_tables[0]);
+          syn.chroma = scp_last.chroma;
+          syn.rice = 8;
+          blk.qp = pass ? 4 : tile->blocks_data[k].qp;
+          syn.prev_qp = blk.qp;
+          scp_enc_start(&enc);
+          scp_encode_block(&syn, &enc, &blk);
+          *(pass ? &bits_k : &bits_mt) += enc.bitpos;
+          scp_bitbuf_free(&enc.out);
+        }
+      }
+    }
+    printf("  levels near 512 at k = 8: %d raised blocks, %llu bits with their own mt, %llu with k\n", raised,
+           (unsigned long long)bits_mt, (unsigned long long)bits_k);
+    EXPECT(raised > 0 && bits_mt < bits_k, "per-block Rice parameter: %d blocks, %llu and %llu bits", raised,
+           (unsigned long long)bits_mt, (unsigned long long)bits_k);
+  }
+}
+
 int main(int argc, char **argv) {
   uint32_t seed = argc > 1 ? (uint32_t)strtoul(argv[1], NULL, 0) : 1;
   setvbuf(stdout, NULL, _IOLBF, 0);
@@ -2378,6 +2948,8 @@ int main(int argc, char **argv) {
   scp_model_reset_tables();
   printf("scp_model self-test, seed %u\n", seed);
 
+  /* A second argument of lossless runs only the lossless tests */
+  if (argc > 2 && !strcmp(argv[2], "lossless")) goto lossless;
   test_fixed_values();
   test_hand_worked();
   test_trellis();
@@ -2399,6 +2971,14 @@ int main(int argc, char **argv) {
   test_ts_frames();
   test_ts_setup();
   test_ts_corruption();
+lossless:
+  test_ll_levels();
+  test_ll_frames();
+  test_ll_bound();
+  test_ll_reencode();
+  test_ll_caps();
+  test_ll_refusals();
+  test_ll_rate();
 
   printf("%ld checks, %ld failures\n", checks, failures);
   printf(failures ? "FAIL\n" : "PASS\n");
