@@ -289,6 +289,19 @@ bits over the C model's synthetic lossless tiles (Lossless tiles), measured
 by ``make lossless-k``. Residual-like content of a bit depth ``B`` spreads
 over about ``2^(B - 5)``.
 
+========= ===
+Bit depth k
+========= ===
+8         2
+9         3
+10        4
+11        5
+12        6
+13        7
+14        8
+15        8
+========= ===
+
 Context map
 ~~~~~~~~~~~
 
@@ -1067,3 +1080,39 @@ bins of every tile and frame, so that you can report both kinds. Each lane marks
 ``perf_q_eligible``, ``perf_c_eligible`` and ``perf_d_eligible`` mark the
 cycles in which the unit holds input and may take it. That second count leaves
 input starvation out and is kept as a diagnostic.
+
+Lossless tiles
+~~~~~~~~~~~~~~
+
+Lossless tiles hold the residual samples of a lossless frame of bit depth
+``B`` (8 to 15), so that each level equals its sample. Every draw comes from
+the frame's generator in the order given. Let ``M = 2^B - 1`` and
+``s = 2^(B - 5)``. Each block draws ``lw = 2 + next() mod 4`` and then
+``lh = 2 + next() mod 4``, the component cycles as in the dense frame, and
+every block header sets flags bit 1. The samples of a block, in raster order,
+depend on the content of its tile:
+
+========= ====================================================================
+Content   Samples
+========= ====================================================================
+residual  each sample draws ``u = next() mod (2 s + 1)`` and
+          ``v = next() mod (2 s + 1)``, and takes the magnitude ``min(u, v)``
+          with the sign from bit 0 of the next draw (1 for negative)
+overlay   the samples of a transform-skip block of the overlay tiles, with
+          ``A = M``, drawn from its kind onward
+full      ``M`` where ``x + y`` is even and ``-M`` where it is odd, without
+          draws
+uneven    residual with ``s = 2`` in tiles ``t < T div 2`` and ``s = 160`` in
+          the others, about 3 and 9 bits a sample
+burst     residual with ``10 s`` in blocks 0 to 5 of the tile and ``s`` in the
+          rest
+near 512  magnitude ``min(M, 448 + next() mod 129)``, with the sign from bit 0
+          of the next draw
+mixed     one draw ``next() mod 3`` at the start of the tile picks residual,
+          overlay or burst
+========= ====================================================================
+
+A residual spread ``s`` above ``M div 2`` is taken as ``M div 2``.
+``make lossless-k`` measures the residual and overlay tiles of 4:2:2 frames
+of 2x2 tiles of 32 blocks, with a row start every four blocks, four frames of
+each for every bit depth.
