@@ -73,10 +73,12 @@ trellis-check: $(BUILD)/trellis_check
 $(BUILD)/ts_check: $(BUILD)/ts_check.o $(BUILD)/libscp_model.a
 	$(CC) $(CFLAGS) $^ -o $@ -lm
 
-# Transform-skip tiles against a second implementation, default and random tables
+# Transform-skip tiles against a second implementation, default and random tables, lossy and lossless
 ts-check: $(BUILD)/ts_check
 	$(BUILD)/ts_check 300 2 | python3 ts_check.py
 	$(BUILD)/ts_check 300 3 | python3 ts_check.py
+	$(BUILD)/ts_check 300 4 lossless | python3 ts_check.py
+	$(BUILD)/ts_check 300 5 lossless | python3 ts_check.py
 
 $(BUILD):
 	mkdir -p $@

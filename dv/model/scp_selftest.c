@@ -2826,6 +2826,76 @@ static void test_ll_refusals(void) {
   }
 }
 
+/* Write the model's output as the design would, marking every byte */
+static void ll_write_marked(const int desc[16], int ring_index) {
+  scp_image image;
+  int i;
+  size_t b;
+  scp_image_init(&image);
+  scp_frame_from_desc(&scp_last, desc, ring_index);
+  if (desc[0] & 1) {
+    scp_decode_frame(&scp_last, &image);
+  } else {
+    scp_encode_frame(&scp_last, &image);
+  }
+  for (i = 0; i < image.count; i++) {
+    for (b = 0; b < image.span[i].bytes; b++) {
+      uint64_t addr = image.span[i].addr + b;
+      scp_mem_write64(addr, (unsigned long long)image.span[i].data[b] << (8 * (addr & 7)),
+                      (unsigned char)(1u << (addr & 7)));
+    }
+  }
+  scp_image_free(&image);
+}
+
+static void test_ll_checks(void) {
+  int p[SCP_PARAM_SLOTS];
+  int zero[SCP_PARAM_SLOTS];
+  int enc_desc[16];
+  int dec_desc[16];
+  int info[8];
+  int levels[1024];
+  int input[1024];
+  int same = 1;
+  int n;
+  int i;
+  uint64_t last_slot;
+
+  printf("encode, decode and lossless checks of a lossless frame with a cap table\n");
+  memset(zero, 0, sizeof(zero));
+  ll_params(p, 56000, SCP_LL_MIXED);
+  p[SCP_P_TILE_COLS] = 3;
+  p[SCP_P_CAP_MODE] = SCP_CAP_SIZED;
+  EXPECT(scp_model_make_encode(p, enc_desc) == 0, "make_encode refused");
+  ll_write_marked(enc_desc, 2);
+  last_slot = scp_last.stream_base + scp_last.tile[5].slot_offset + 4 + scp_last.tile[5].bytes;
+  EXPECT(scp_model_check_encode(enc_desc, 2) == 0, "clean lossless encode check failed");
+
+  /* The block monitor gives the input samples as levels */
+  n = scp_model_block_info(1, 3, info);
+  scp_model_block_levels(1, 3, levels);
+  scp_model_block_input(1, 3, input);
+  for (i = 0; i < n; i++) same &= levels[i] == input[i];
+  EXPECT(n > 0 && same && info[SCP_B_QP] == 4 && scp_model_block_ts(1, 3) == 1, "block monitor: %d levels, QP %d",
+         n, info[SCP_B_QP]);
+
+  EXPECT(scp_model_make_decode_of(enc_desc, zero, dec_desc) == 0, "make_decode_of refused");
+  ll_write_marked(dec_desc, 3);
+  EXPECT(scp_model_check_decode(dec_desc, 3) == 0, "clean lossless decode check failed");
+  EXPECT(scp_model_check_lossless(enc_desc, dec_desc) == 0 && scp_model_result(SCP_R_EXACT_TILES) == 6,
+         "lossless check over %lld tiles", scp_model_result(SCP_R_EXACT_TILES));
+
+  /* A changed sample and a stray write into the last slot are caught */
+  {
+    uint64_t out = ll_addr(dec_desc, 4);
+    uint64_t at = out + scp_mem_get32(out + 16) + 8;
+    scp_mem_write64(at & ~7ull, scp_mem_read64(at & ~7ull) ^ (1ull << (8 * (at & 7))), (unsigned char)(1u << (at & 7)));
+    EXPECT(scp_model_check_lossless(enc_desc, dec_desc) == 1, "changed sample not caught");
+  }
+  scp_mem_write64(last_slot & ~7ull, 0, (unsigned char)(0x80u));
+  EXPECT(scp_model_check_encode(enc_desc, 2) == 1, "stray write in the last slot not caught");
+}
+
 static void test_ll_rate(void) {
   int p[SCP_PARAM_SLOTS];
   int desc[16];
@@ -2978,6 +3048,7 @@ lossless:
   test_ll_reencode();
   test_ll_caps();
   test_ll_refusals();
+  test_ll_checks();
   test_ll_rate();
 
   printf("%ld checks, %ld failures\n", checks, failures);

@@ -34,14 +34,16 @@ static int32_t draw_level(scp_rng *rng, int style) {
 
 /*
  * Prints the table, then per tile a line with its chroma format, start QP and
- * block count, a line per block (log2 width and height, component, row start,
+ * block count (and the Rice parameter k of a lossless tile), a line per block (log2 width and height, component, row start,
  * QP and the levels in raster order) and a line with the substream in hex.
  * Every block is a transform-skip block, or has cbf 0. Odd seeds use a random
- * table, even ones the default table.
+ * table, even ones the default table. A third argument of lossless codes
+ * every tile as in a lossless frame, with k drawn from 1 to 8.
  */
 int main(int argc, char **argv) {
   int count = argc > 1 ? atoi(argv[1]) : 300;
   uint32_t seed = argc > 2 ? (uint32_t)strtoul(argv[2], NULL, 0) : 1;
+  int lossless = argc > 3 && !strcmp(argv[3], "lossless");
   uint32_t table[SCP_TABLE_ENTRIES];
   scp_block *blk = calloc(1, sizeof(scp_block));
   scp_rng rng;
@@ -74,7 +76,12 @@ int main(int argc, char **argv) {
     syn.ts_on = 1;
     memset(&enc, 0, sizeof(enc));
     scp_enc_start(&enc);
-    printf("%d %d %d\n", chroma, start_qp, blocks);
+    if (lossless) {
+      syn.rice = 1 + (int)(scp_rng_next(&rng) % 8);
+      printf("%d %d %d %d\n", chroma, start_qp, blocks, syn.rice);
+    } else {
+      printf("%d %d %d\n", chroma, start_qp, blocks);
+    }
 
     for (k = 0; k < blocks; k++) {
       int style = (int)(scp_rng_next(&rng) % 5);

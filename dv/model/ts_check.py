@@ -146,7 +146,7 @@ def sign_of(v):
     return (v > 0) - (v < 0)
 
 
-def code_ts(coder, lw, lh, comp, level):
+def code_ts(coder, lw, lh, comp, level, m):
     w, h = 1 << lw, 1 << lh
     c = 1 if comp else 0
     groups = diagonal(w // 4, h // 4)
@@ -212,16 +212,21 @@ def code_ts(coder, lw, lh, comp, level):
             a = abs(level[y * w + x])
             if a < 2 or flags[(x, y)][1]:
                 continue
-            coder.rice((a - 2 - 2 * flags[(x, y)][0]) >> 1, 1)
+            coder.rice((a - 2 - 2 * flags[(x, y)][0]) >> 1, m)
         for x, y in late:
             q = level[y * w + x]
-            coder.rice(abs(q), 1)
+            coder.rice(abs(q), m)
             if q:
                 coder.bypass(int(q < 0))
             known[(x, y)] = q
 
 
-def code_tile(table, start_qp, blocks):
+def lossless_rice(k, qp):
+    # Every 6 QP above 4 halves the levels and takes one from k
+    return max(1, k - (max(qp, 4) - 4) // 6)
+
+
+def code_tile(table, start_qp, blocks, k=None):
     coder = Coder(table)
     prev_qp = start_qp
     for lw, lh, comp, row, qp, level in blocks:
@@ -238,9 +243,11 @@ def code_tile(table, start_qp, blocks):
         prev_qp = qp
         cbf = int(any(level))
         coder.ctx(CBF + (comp != 0), cbf)
-        if cbf:
+        if cbf and k is None:
             coder.ctx(TS_FLAG + (comp != 0), 1)
-            code_ts(coder, lw, lh, comp, level)
+            code_ts(coder, lw, lh, comp, level, 1)
+        elif cbf:
+            code_ts(coder, lw, lh, comp, level, lossless_rice(k, qp))
     coder.term(1)
     return coder.flush()
 
@@ -253,14 +260,16 @@ def main():
     differ = 0
     ts_blocks = 0
     while row < len(lines) and lines[row].strip():
-        _, start_qp, count = (int(v) for v in lines[row].split())
+        fields = [int(v) for v in lines[row].split()]
+        start_qp, count = fields[1], fields[2]
+        rice = fields[3] if len(fields) > 3 else None
         blocks = []
         for k in range(count):
             values = [int(v) for v in lines[row + 1 + k].split()]
             blocks.append((values[0], values[1], values[2], values[3], values[4], values[5:]))
             ts_blocks += int(any(values[5:]))
         expected = bytes.fromhex(lines[row + 1 + count].strip())
-        got = code_tile(table, start_qp, blocks)
+        got = code_tile(table, start_qp, blocks, rice)
         if got != expected:
             differ += 1
             if differ <= 5:
