@@ -108,6 +108,11 @@ module scp_pack_ctl #(
   logic [AXI_DATA_W-1:0] pack_data_q;
   logic [BeatBytes-1:0] pack_strb_q;
   logic [31:0] slot_off_q;
+  logic [31:0] slot_step;
+  logic lossless;
+  logic ts_syntax;
+  logic [15:0] version;
+  logic [7:0] rice_byte;
   logic [31:0] dir_off_q;
 
   // The tile field is implied by the read address
@@ -140,7 +145,7 @@ module scp_pack_ctl #(
     end
   end
 
-  // Keep reports and decoder regions by tile
+  // Keep reports, and by tile the decoder regions or the encoder caps
   scp_ram_1r1w #(
       .DEPTH(INDEX_ENTRIES),
       .WIDTH(RptW)
@@ -161,7 +166,7 @@ module scp_pack_ctl #(
   ) u_regions (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (start_valid_i && (cfg_i.dir == DIR_DECODE)),
+      .we_i   (start_valid_i),
       .waddr_i(start_i.tile[TileW-1:0]),
       .wdata_i(start_i.dst_bytes),
       .re_i   (gen_step),
@@ -349,6 +354,13 @@ module scp_pack_ctl #(
     end
   end
 
+  // Header version and the bytes of the transform-skip syntax and Rice parameter
+  assign lossless = (cfg_i.quant == QUANT_LOSSLESS);
+  assign ts_syntax = cfg_i.ts_en || lossless;
+  assign version = lossless ? STREAM_VERSION_LOSSLESS :
+      cfg_i.ts_en ? STREAM_VERSION_TS : STREAM_VERSION;
+  assign rice_byte = lossless ? 8'(cfg_i.rice) : 8'h0;
+
   // Form the word
   // A decoder tile's data offset uses its job's region when the dispatch was seen, else the bytes
   // it wrote, which differ only after a decode error.
@@ -364,10 +376,7 @@ module scp_pack_ctl #(
       RegHeader: begin
         if (32'(s2_word_q) < FixedWords) begin
           unique case (s2_word_q[2:0])
-            3'd0:
-            word = {
-              16'(HeaderBytes), cfg_i.ts_en ? STREAM_VERSION_TS : STREAM_VERSION, STREAM_MAGIC
-            };
+            3'd0: word = {16'(HeaderBytes), version, STREAM_MAGIC};
             3'd1:
             word = {
               8'(cfg_i.scaling_en),
@@ -386,7 +395,7 @@ module scp_pack_ctl #(
               8'(cfg_i.init_qp)
             };
             3'd3: word = {finish_q.cap_bytes, cfg_i.budget_bits};
-            3'd4: word = {24'h0, 7'h0, cfg_i.ts_en, total_q};
+            3'd4: word = {16'h0, rice_byte, 7'h0, ts_syntax, total_q};
             default: word = '0;
           endcase
         end else if (32'(s2_word_q) < IndexWord) begin
@@ -446,6 +455,9 @@ module scp_pack_ctl #(
   end
 
   // Advance slot and data offsets per entry
+  // A cap table gives each slot its own length, which the job of the tile carried.
+  assign slot_step = (cfg_i.cap_table != '0) ? region_bytes : finish_q.cap_bytes;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_off_q <= '0;
@@ -456,7 +468,7 @@ module scp_pack_ctl #(
     end else if (s2_take) begin
       if ((region_q == RegHeader) && (32'(s2_word_q) >= IndexWord) && (s2_word_q[1:0] == 2'd3))
       begin
-        slot_off_q <= slot_off_q + finish_q.cap_bytes;
+        slot_off_q <= slot_off_q + slot_step;
       end
       if ((region_q == RegDir) && s2_word_q[0]) begin
         dir_off_q <= dir_off_q + ((kept_q[s2_tile_q] || seen_q[s2_tile_q]) ? tile_region : 32'h0);

@@ -57,8 +57,10 @@ module scp_regs
   localparam logic [WordAddrW-1:0] AddrTableId0 = WordAddrW'('h030 >> 2);
   localparam logic [WordAddrW-1:0] AddrTableId1 = WordAddrW'('h034 >> 2);
 
-  // Frame status bit that alone raises no frame error
+  // Frame status bits that alone raise no frame error
   localparam int unsigned TailEscapeBit = 8 + TS_ESCAPED;
+  localparam int unsigned LossyBit = 8 + TS_LOSSY;
+  localparam frame_status_t StatusOnly = frame_status_t'((1 << TailEscapeBit) | (1 << LossyBit));
 
   typedef enum logic [1:0] {
     AP_IDLE,
@@ -419,7 +421,7 @@ module scp_regs
     irq_set[IRQ_DESC_ERR] = (engine_q == EN_CHECK) && !desc_ok;
     irq_set[IRQ_FRAME_DONE] = (engine_q == EN_ACTIVE) && frame_done_i;
     irq_set[IRQ_FRAME_ERR] = (engine_q == EN_ACTIVE) && frame_done_i &&
-        ((frame_status_i & ~frame_status_t'(1 << TailEscapeBit)) != '0);
+        ((frame_status_i & ~StatusOnly) != '0);
     irq_clear = '0;
     if (reg_write && !is_ring && (word_addr == AddrIrqStatus) && apb_pstrb_i[0]) begin
       irq_clear = apb_pwdata_i[IRQ_WIDTH-1:0];

@@ -60,6 +60,8 @@ module scp_sched
   `include "scp_assert.svh"
 
   localparam int unsigned EntryW = 4 * 32 + QP_W;
+  localparam int unsigned CapPairs = MAX_TILES / 2;
+  localparam int unsigned CapAddrW = TILE_IDX_W - 1;
   localparam logic [7:0] TileErrMask = 8'((1 << TS_READ_ERR) | (1 << TS_BAD_HEADER) |
                                           (1 << TS_DIR_ERR) | (1 << TS_DECODE_ERR) |
                                           (1 << TS_CAP_OVERFLOW) | (1 << TS_WRITE_ERR));
@@ -80,6 +82,7 @@ module scp_sched
   frame_cfg_t setup_cfg;
   logic [TILE_CNT_W-1:0] setup_tiles;
   logic [31:0] setup_cap;
+  logic setup_cap_table;
   logic setup_read_err;
   logic setup_check_err;
   logic setup_budget_err;
@@ -93,6 +96,16 @@ module scp_sched
   logic tbl_re;
   logic [TILE_IDX_W-1:0] tbl_raddr;
   logic [EntryW-1:0] tbl_rdata;
+  logic setup_tbl_re;
+  logic [TILE_IDX_W-1:0] setup_tbl_raddr;
+  logic disp_tbl_re;
+  logic [TILE_IDX_W-1:0] disp_tbl_raddr;
+
+  // Cap table, two tiles a word
+  logic cap_we;
+  logic [CapAddrW-1:0] cap_waddr;
+  logic [63:0] cap_wdata;
+  logic [63:0] cap_rdata;
 
   // Dispatch
   logic go;
@@ -122,6 +135,7 @@ module scp_sched
       .lane_cfg_o  (setup_cfg),
       .tile_count_o(setup_tiles),
       .cap_o       (setup_cap),
+      .cap_table_o (setup_cap_table),
       .read_err_o  (setup_read_err),
       .check_err_o (setup_check_err),
       .budget_err_o(setup_budget_err),
@@ -131,6 +145,13 @@ module scp_sched
       .tbl_we_o    (tbl_we),
       .tbl_waddr_o (tbl_waddr),
       .tbl_wdata_o (tbl_wdata),
+      .tbl_re_o    (setup_tbl_re),
+      .tbl_raddr_o (setup_tbl_raddr),
+      .tbl_rdata_i (tbl_rdata),
+      .cap_we_o    (cap_we),
+      .cap_waddr_o (cap_waddr),
+      .cap_wdata_o (cap_wdata),
+      .cap_rdata_i (cap_rdata),
       .rd_req_valid_o,
       .rd_req_ready_i,
       .rd_req_o,
@@ -155,6 +176,24 @@ module scp_sched
       .rdata_o(tbl_rdata)
   );
 
+  // Share the read port, setup scans the caps before any dispatch
+  assign tbl_re = setup_tbl_re || disp_tbl_re;
+  assign tbl_raddr = setup_tbl_re ? setup_tbl_raddr : disp_tbl_raddr;
+
+  scp_ram_1r1w #(
+      .DEPTH(CapPairs),
+      .WIDTH(64)
+  ) u_cap_table (
+      .clk_i,
+      .rst_ni,
+      .we_i   (cap_we),
+      .waddr_i(cap_waddr),
+      .wdata_i(cap_wdata),
+      .re_i   (tbl_re),
+      .raddr_i(tbl_raddr[TILE_IDX_W-1:1]),
+      .rdata_o(cap_rdata)
+  );
+
   // Place slots after the frame header and decoded tiles after the directory
   assign go = setup_done;
   assign go_src_base = (setup_cfg.dir == DIR_ENCODE) ? setup_cfg.coef_base :
@@ -168,18 +207,20 @@ module scp_sched
   ) u_dispatch (
       .clk_i,
       .rst_ni,
-      .go_i         (go),
-      .go_dir_i     (setup_cfg.dir),
-      .go_tiles_i   (setup_failed ? '0 : setup_tiles),
-      .go_src_base_i(go_src_base),
-      .go_dst_base_i(go_dst_base),
-      .go_cap_i     (setup_cap),
-      .go_qp_i      (setup_cfg.init_qp),
-      .drained_o    (drained),
-      .status_or_o  (status_or),
-      .tbl_re_o     (tbl_re),
-      .tbl_raddr_o  (tbl_raddr),
-      .tbl_rdata_i  (tbl_rdata),
+      .go_i          (go),
+      .go_dir_i      (setup_cfg.dir),
+      .go_tiles_i    (setup_failed ? '0 : setup_tiles),
+      .go_src_base_i (go_src_base),
+      .go_dst_base_i (go_dst_base),
+      .go_cap_i      (setup_cap),
+      .go_cap_table_i(setup_cap_table),
+      .go_qp_i       (setup_cfg.init_qp),
+      .drained_o     (drained),
+      .status_or_o   (status_or),
+      .tbl_re_o      (disp_tbl_re),
+      .tbl_raddr_o   (disp_tbl_raddr),
+      .tbl_rdata_i   (tbl_rdata),
+      .cap_rdata_i   (cap_rdata),
       .enc_job_valid_o,
       .enc_job_ready_i,
       .enc_job_o,
@@ -271,6 +312,8 @@ module scp_sched
   `SCP_ASSERT(start_when_idle, frame_start_i |-> sched_idle_o)
   `SCP_ASSERT(finish_after_drain, pk_finish_valid_o |-> drained)
   `SCP_ASSERT(no_dispatch_in_setup, (state_q != FR_RUN) |-> !(|enc_job_valid_o || |dec_job_valid_o))
+  `SCP_ASSERT(one_table_reader, !(setup_tbl_re && disp_tbl_re))
+  `SCP_ASSERT(no_cap_write_in_run, cap_we |-> (state_q == FR_SETUP))
   `SCP_ASSERT(one_direction, !(|enc_job_valid_o && |dec_job_valid_o))
   `SCP_ASSERT(done_when_waiting, pk_done_i |-> (state_q == FR_WAIT))
   `SCP_ASSERT_KNOWN(idle_known, sched_idle_o)

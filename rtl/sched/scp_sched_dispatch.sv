@@ -14,12 +14,14 @@ module scp_sched_dispatch
     input  addr_t                         go_src_base_i,
     input  addr_t                         go_dst_base_i,
     input  logic         [          31:0] go_cap_i,
+    input  logic                          go_cap_table_i,
     input  logic         [      QP_W-1:0] go_qp_i,
     output logic                          drained_o,
     output tile_status_t                  status_or_o,
     output logic                          tbl_re_o,
     output logic         [TILE_IDX_W-1:0] tbl_raddr_o,
     input  logic         [    EntryW-1:0] tbl_rdata_i,
+    input  logic         [          63:0] cap_rdata_i,
     output logic         [ NUM_LANES-1:0] enc_job_valid_o,
     input  logic         [ NUM_LANES-1:0] enc_job_ready_i,
     output tile_job_t                     enc_job_o,
@@ -60,6 +62,7 @@ module scp_sched_dispatch
   addr_t src_base_q;
   addr_t dst_q, dst_d;
   logic [31:0] cap_q;
+  logic cap_table_q;
   logic [QP_W-1:0] qp_q;
 
   // Progress
@@ -90,6 +93,7 @@ module scp_sched_dispatch
 
   // Table entry fields
   logic [EntryW-1:0] entry_q;
+  logic [31:0] entry_cap_q;
   logic [31:0] entry_w0, entry_w1, entry_w2, entry_w3;
   logic [QP_W-1:0] entry_qp;
 
@@ -144,7 +148,7 @@ module scp_sched_dispatch
         job_d.block_count = entry_w2;
         job_d.coef_count = encode ? entry_w3 : 32'd0;
         job_d.dst_addr = dst_q;
-        job_d.dst_bytes = encode ? cap_q : entry_w3;
+        job_d.dst_bytes = !encode ? entry_w3 : cap_table_q ? entry_cap_q : cap_q;
         job_d.qp = encode ? qp_q : entry_qp;
         job_state_d = JOB_OFFER;
       end
@@ -181,10 +185,12 @@ module scp_sched_dispatch
       offer_q <= '0;
       job_q <= '0;
       entry_q <= '0;
+      entry_cap_q <= '0;
       dir_q <= DIR_ENCODE;
       target_q <= '0;
       src_base_q <= '0;
       cap_q <= '0;
+      cap_table_q <= 1'b0;
       qp_q <= '0;
     end else begin
       job_state_q <= job_state_d;
@@ -194,12 +200,14 @@ module scp_sched_dispatch
       job_q <= job_d;
       if (job_state_q == JOB_LOAD) begin
         entry_q <= tbl_rdata_i;
+        entry_cap_q <= next_tile_q[0] ? cap_rdata_i[63:32] : cap_rdata_i[31:0];
       end
       if (go_i) begin
         dir_q <= go_dir_i;
         target_q <= go_tiles_i;
         src_base_q <= go_src_base_i;
         cap_q <= go_cap_i;
+        cap_table_q <= go_cap_table_i && (go_dir_i == DIR_ENCODE);
         qp_q <= go_qp_i;
       end
     end
@@ -320,6 +328,8 @@ module scp_sched_dispatch
   `SCP_ASSERT(drained_complete, drained_o |-> (outstanding_q == '0))
   `SCP_ASSERT(go_when_drained, go_i |-> drained_o)
   `SCP_ASSERT(report_count, reported_q <= next_tile_q)
+  `SCP_ASSERT(slots_ascend, (job_state_q == JOB_OFFER) && any_taken |-> (dst_d >= dst_q))
+  `SCP_ASSERT(encode_cap_set, any_taken && encode |-> (job_q.dst_bytes != '0))
   `SCP_COVER(two_lanes_busy, $countones(busy_q) >= 2)
   `SCP_COVER(report_and_dispatch, rpt_taken && any_taken)
 `endif

@@ -3,7 +3,8 @@
 module scp_sched_setup
   import scp_pkg::*;
 #(
-    localparam int unsigned EntryW = 4 * 32 + QP_W
+    localparam int unsigned EntryW   = 4 * 32 + QP_W,
+    localparam int unsigned CapAddrW = TILE_IDX_W - 1
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -13,6 +14,7 @@ module scp_sched_setup
     output frame_cfg_t                  lane_cfg_o,
     output logic       [TILE_CNT_W-1:0] tile_count_o,
     output logic       [          31:0] cap_o,
+    output logic                        cap_table_o,
     output logic                        read_err_o,
     output logic                        check_err_o,
     output logic                        budget_err_o,
@@ -22,6 +24,16 @@ module scp_sched_setup
     output logic                        tbl_we_o,
     output logic       [TILE_IDX_W-1:0] tbl_waddr_o,
     output logic       [    EntryW-1:0] tbl_wdata_o,
+    output logic                        tbl_re_o,
+    output logic       [TILE_IDX_W-1:0] tbl_raddr_o,
+    // The cap scan reads only the block count of an entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [    EntryW-1:0] tbl_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        cap_we_o,
+    output logic       [  CapAddrW-1:0] cap_waddr_o,
+    output logic       [          63:0] cap_wdata_o,
+    input  logic       [          63:0] cap_rdata_i,
     output logic                        rd_req_valid_o,
     input  logic                        rd_req_ready_i,
     output rd_req_t                     rd_req_o,
@@ -51,6 +63,8 @@ module scp_sched_setup
     ST_SETTLE,
     ST_ABORT,
     ST_DRAIN,
+    ST_CAP_SCAN,
+    ST_CAP_FLUSH,
     ST_CHECK_SUM,
     ST_CHECK_COMPARE,
     ST_DONE
@@ -59,7 +73,8 @@ module scp_sched_setup
   typedef enum logic [1:0] {
     PH_SCALING,
     PH_DIRECTORY,
-    PH_HEADER
+    PH_HEADER,
+    PH_CAPS
   } phase_e;
 
   state_e state_q, state_d;
@@ -95,7 +110,10 @@ module scp_sched_setup
   logic [63:0] hdr_word2_q;
   logic [31:0] hdr_budget_q;
   logic [7:0] hdr_ts_q;
+  logic [7:0] hdr_rice_q;
   logic hdr_version_ts;
+  logic hdr_version_lossless;
+  logic hdr_ts_syntax;
   logic [7:0] hdr_chroma, hdr_depth, hdr_quant, hdr_qp;
   logic hdr_scaling_on;
   logic [7:0] hdr_cols, hdr_rows, hdr_count;
@@ -122,6 +140,23 @@ module scp_sched_setup
   frame_cfg_t lane_cfg_q;
   logic [31:0] cap_q;
 
+  // Cap table scan
+  logic caps_used;
+  logic [TILE_CNT_W-1:0] scan_tile_q, scan_tile_d;
+  logic scan_s1_valid_q;
+  logic scan_s1_half_q;
+  logic scan_s2_valid_q;
+  logic [31:0] scan_cap_q;
+  logic [31:0] scan_blocks_q;
+  logic scan_s3_valid_q;
+  logic [31:0] scan_cap_s3_q;
+  logic [32:0] scan_need_q;
+  logic [SumW-1:0] cap_sum_q;
+  logic cap_bad_q;
+  logic cap_over_q;
+  logic caps_checked_q;
+  logic [DivW-1:0] budget_room_q;
+
   // Cap divider
   logic [DivW-1:0] budget_bytes;
   logic budget_short_q;
@@ -142,6 +177,11 @@ module scp_sched_setup
   assign hdr_count = hdr_word2_q[31:24];
   assign hdr_table_id = hdr_word2_q[63:32];
   assign hdr_version_ts = (hdr_word0_q[47:32] == STREAM_VERSION_TS);
+  assign hdr_version_lossless = (hdr_word0_q[47:32] == STREAM_VERSION_LOSSLESS);
+  assign hdr_ts_syntax = hdr_version_ts || hdr_version_lossless;
+
+  // Read a cap table on encode only
+  assign caps_used = !decode && (cfg_i.cap_table != '0);
 
   // Start the cap division with the frame
   assign budget_bytes = {3'b000, cfg_i.budget_bits[31:3]};
@@ -167,6 +207,7 @@ module scp_sched_setup
     state_d = state_q;
     phase_d = phase_q;
     beat_d = beat_q;
+    scan_tile_d = scan_tile_q;
     rd_req_valid_o = 1'b0;
     rd_item_ready_o = 1'b0;
     rd_abort_o = 1'b0;
@@ -218,6 +259,12 @@ module scp_sched_setup
           if (phase_q == PH_SCALING) begin
             phase_d = PH_DIRECTORY;
             state_d = ST_REQUEST;
+          end else if ((phase_q == PH_DIRECTORY) && caps_used) begin
+            phase_d = PH_CAPS;
+            state_d = ST_REQUEST;
+          end else if (phase_q == PH_CAPS) begin
+            scan_tile_d = '0;
+            state_d = ST_CAP_SCAN;
           end else begin
             state_d = ST_CHECK_SUM;
           end
@@ -235,6 +282,20 @@ module scp_sched_setup
         rd_item_ready_o = 1'b1;
         if (!rd_busy_i && !rd_item_valid_i && !pipe_busy) begin
           state_d = ST_DONE;
+        end
+      end
+
+      // Read one tile's cap and block count a cycle
+      ST_CAP_SCAN: begin
+        scan_tile_d = scan_tile_q + 1'b1;
+        if (scan_tile_d == cfg_i.tile_count) begin
+          state_d = ST_CAP_FLUSH;
+        end
+      end
+
+      ST_CAP_FLUSH: begin
+        if (!scan_s1_valid_q && !scan_s2_valid_q && !scan_s3_valid_q) begin
+          state_d = ST_CHECK_SUM;
         end
       end
 
@@ -262,11 +323,13 @@ module scp_sched_setup
     if (!rst_ni) begin
       state_q <= ST_IDLE;
       phase_q <= PH_SCALING;
-      beat_q  <= '0;
+      beat_q <= '0;
+      scan_tile_q <= '0;
     end else begin
       state_q <= state_d;
       phase_q <= phase_d;
-      beat_q  <= beat_d;
+      beat_q <= beat_d;
+      scan_tile_q <= scan_tile_d;
     end
   end
 
@@ -282,6 +345,10 @@ module scp_sched_setup
       PH_DIRECTORY: begin
         rd_req_o.addr  = cfg_i.coef_base;
         rd_req_o.bytes = {21'b0, cfg_i.tile_count, 4'b0};
+      end
+      PH_CAPS: begin
+        rd_req_o.addr  = cfg_i.cap_table;
+        rd_req_o.bytes = {23'b0, cfg_i.tile_count, 2'b0};
       end
       default: begin
         rd_req_o.addr  = cfg_i.stream_base;
@@ -374,6 +441,70 @@ module scp_sched_setup
     end
   end
 
+  // Store cap pairs as they arrive
+  assign cap_we_o = item_valid_q && (phase_q == PH_CAPS);
+  assign cap_waddr_o = item_word_q[CapAddrW-1:0];
+  assign cap_wdata_o = item_data_q;
+
+  // Check every cap against its tile and sum the caps
+  assign tbl_re_o = (state_q == ST_CAP_SCAN);
+  assign tbl_raddr_o = scan_tile_q[TILE_IDX_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_s1_valid_q <= 1'b0;
+      scan_s1_half_q <= 1'b0;
+      scan_s2_valid_q <= 1'b0;
+      scan_cap_q <= '0;
+      scan_blocks_q <= '0;
+      scan_s3_valid_q <= 1'b0;
+      scan_cap_s3_q <= '0;
+      scan_need_q <= '0;
+      cap_sum_q <= '0;
+      cap_bad_q <= 1'b0;
+      cap_over_q <= 1'b0;
+      caps_checked_q <= 1'b0;
+      budget_room_q <= '0;
+    end else begin
+      scan_s1_valid_q <= tbl_re_o;
+      scan_s1_half_q  <= scan_tile_q[0];
+      scan_s2_valid_q <= scan_s1_valid_q;
+      scan_s3_valid_q <= scan_s2_valid_q;
+
+      if (scan_s1_valid_q) begin
+        scan_cap_q <= scan_s1_half_q ? cap_rdata_i[63:32] : cap_rdata_i[31:0];
+        scan_blocks_q <= tbl_rdata_i[95:64];
+      end
+
+      if (scan_s2_valid_q) begin
+        scan_cap_s3_q <= scan_cap_q;
+        scan_need_q <= {1'b0, scan_blocks_q} + 33'd8;
+        cap_sum_q <= cap_sum_q + SumW'(scan_cap_q);
+        if ((scan_cap_q[4:0] != '0) || (scan_cap_q < 32'd64)) begin
+          cap_bad_q <= 1'b1;
+        end
+      end
+
+      // The slot must hold the escape cost and a raw header per block
+      if (scan_s3_valid_q && ({1'b0, scan_cap_s3_q} < scan_need_q)) begin
+        cap_bad_q <= 1'b1;
+      end
+
+      if ((state_q == ST_CHECK_SUM) && caps_used) begin
+        cap_over_q <= (cap_sum_q > SumW'(budget_room_q));
+        caps_checked_q <= 1'b1;
+      end
+
+      if (start_i) begin
+        cap_sum_q <= '0;
+        cap_bad_q <= 1'b0;
+        cap_over_q <= 1'b0;
+        caps_checked_q <= 1'b0;
+        budget_room_q <= budget_bytes - DivW'(STREAM_HDR_BYTES);
+      end
+    end
+  end
+
   // Collect header fields, sums and check flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,6 +515,7 @@ module scp_sched_setup
       hdr_word1_q <= '0;
       hdr_word2_q <= '0;
       hdr_ts_q <= '0;
+      hdr_rice_q <= '0;
       hdr_budget_q <= '0;
       weight_zero_q <= 1'b0;
       slot_stage_q <= 1'b0;
@@ -400,6 +532,7 @@ module scp_sched_setup
       hdr_word1_q <= '0;
       hdr_word2_q <= '0;
       hdr_ts_q <= '0;
+      hdr_rice_q <= '0;
       weight_zero_q <= 1'b0;
       slot_stage_q <= 1'b0;
       slot_fail_q <= 1'b0;
@@ -425,6 +558,8 @@ module scp_sched_setup
               end
             end
           end
+
+          PH_CAPS: ;
 
           PH_DIRECTORY: begin
             if (entry_word == 2'd0) begin
@@ -468,7 +603,10 @@ module scp_sched_setup
                 WordW'(1): hdr_word1_q <= item_data_q;
                 WordW'(2): hdr_word2_q <= item_data_q;
                 WordW'(3): hdr_budget_q <= item_data_q[31:0];
-                WordW'(HDR_TS_BYTE / 8): hdr_ts_q <= item_data_q[8*(HDR_TS_BYTE%8)+:8];
+                WordW'(HDR_TS_BYTE / 8): begin
+                  hdr_ts_q   <= item_data_q[8*(HDR_TS_BYTE%8)+:8];
+                  hdr_rice_q <= item_data_q[8*(HDR_RICE_BYTE%8)+:8];
+                end
                 default: begin
                   if ((item_word_q >= WordW'(HdrScaleFirst)) && hdr_scaling_on) begin
                     for (int b = 0; b < 8; b++) begin
@@ -502,7 +640,7 @@ module scp_sched_setup
         coef_need_q <= decoded_sum_q + SumW'({hdr_count, 4'b0});
         grid_q <= 16'(hdr_cols) * 16'(hdr_rows);
         blocks_need_q <= {1'b0, max_blocks_q} + 33'd8;
-        cap_q <= decode ? 32'd0 : (div_quotient & ~32'(CAP_ALIGN_BYTES - 1));
+        cap_q <= (decode || caps_used) ? 32'd0 : (div_quotient & ~32'(CAP_ALIGN_BYTES - 1));
       end
     end
   end
@@ -514,19 +652,33 @@ module scp_sched_setup
   logic coef_fail;
   logic weight_fail;
   logic budget_fail;
+  logic lossless_fail;
 
   assign magic_fail = (hdr_word0_q[31:0] != STREAM_MAGIC) ||
-      ((hdr_word0_q[47:32] != STREAM_VERSION) && !hdr_version_ts) ||
+      ((hdr_word0_q[47:32] != STREAM_VERSION) && !hdr_ts_syntax) ||
       (hdr_word0_q[63:48] != 16'(STREAM_HDR_BYTES));
   assign range_fail = (hdr_chroma > 8'd3) || (hdr_depth < 8'd8) || (hdr_depth > 8'd16) ||
-      (hdr_quant > 8'd2) || (hdr_qp > 8'(QP_MAX)) || (hdr_count == 8'd0) ||
+      (hdr_quant > 8'd3) || (hdr_qp > 8'(QP_MAX)) || (hdr_count == 8'd0) ||
       (hdr_count > 8'(MAX_TILES)) || (grid_q != {8'd0, hdr_count}) || qp_fail_q || align_fail_q ||
-      (hdr_ts_q != {7'd0, hdr_version_ts}) || (hdr_version_ts && (hdr_depth == 8'd16));
+      (hdr_ts_q != {7'd0, hdr_ts_syntax}) || (hdr_ts_syntax && (hdr_depth == 8'd16)) ||
+      lossless_fail;
   assign table_fail = (hdr_table_id != cfg_i.table_id) ||
-      (hdr_version_ts && (cfg_i.table_id[TABLE_VERSION_LSB+:TABLE_VERSION_W] == '0));
+      (hdr_ts_syntax && (cfg_i.table_id[TABLE_VERSION_LSB+:TABLE_VERSION_W] == '0));
   assign coef_fail = (coef_need_q > SumW'(cfg_i.coef_size));
   assign weight_fail = weight_zero_q && (decode ? hdr_scaling_on : cfg_i.scaling_en);
-  assign budget_fail = budget_short_q || (cap_q < 32'd64) || (blocks_need_q > {1'b0, cap_q});
+  assign budget_fail = caps_used ? (budget_short_q || cap_bad_q || cap_over_q) :
+      (budget_short_q || (cap_q < 32'd64) || (blocks_need_q > {1'b0, cap_q}));
+
+  // Quantizer 3 goes with version 3 alone, which also fixes the start QP and the Rice range
+  always_comb begin
+    lossless_fail = (hdr_quant == 8'(QUANT_LOSSLESS)) != hdr_version_lossless;
+    if (hdr_version_lossless) begin
+      lossless_fail = lossless_fail || (hdr_qp != 8'(LOSSLESS_QP)) ||
+          (hdr_rice_q < 8'(RICE_MIN)) || (hdr_rice_q > 8'(RICE_MAX));
+    end else if (hdr_rice_q != 8'd0) begin
+      lossless_fail = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -542,6 +694,10 @@ module scp_sched_setup
         budget_err_q <= 1'b0;
         check_code_q <= CHK_NONE;
         lane_cfg_q   <= cfg_i;
+        // Lossless frames take the transform-skip syntax whatever CTRL[7] says
+        if (!decode && (cfg_i.quant == QUANT_LOSSLESS)) begin
+          lane_cfg_q.ts_en <= 1'b1;
+        end
       end
 
       if ((state_q == ST_READ) && rd_item_valid_i &&
@@ -572,7 +728,9 @@ module scp_sched_setup
           lane_cfg_q.bit_depth <= hdr_depth[4:0];
           lane_cfg_q.quant <= quant_e'(hdr_quant[1:0]);
           lane_cfg_q.scaling_en <= hdr_scaling_on;
-          lane_cfg_q.ts_en <= hdr_version_ts;
+          lane_cfg_q.ts_en <= hdr_ts_syntax;
+          lane_cfg_q.rice <= hdr_rice_q[RICE_W-1:0];
+          lane_cfg_q.cap_table <= '0;
           lane_cfg_q.init_qp <= hdr_qp[QP_W-1:0];
           lane_cfg_q.width <= hdr_word1_q[15:0];
           lane_cfg_q.height <= hdr_word1_q[31:16];
@@ -597,6 +755,7 @@ module scp_sched_setup
   assign lane_cfg_o = lane_cfg_q;
   assign tile_count_o = lane_cfg_q.tile_count;
   assign cap_o = cap_q;
+  assign cap_table_o = caps_used;
   assign read_err_o = read_err_q;
   assign check_err_o = check_err_q;
   assign budget_err_o = budget_err_q;
@@ -606,6 +765,16 @@ module scp_sched_setup
   `SCP_ASSERT(start_when_idle, start_i |-> (state_q == ST_IDLE))
   `SCP_ASSERT(one_table_write, tbl_we_o |-> item_valid_q)
   `SCP_ASSERT(no_abort_in_read, rd_abort_o |-> (state_q == ST_ABORT))
+  `SCP_ASSERT(scan_read_port, tbl_re_o |-> caps_used && (scan_tile_q < cfg_i.tile_count))
+  `SCP_ASSERT(cap_write_in_range, cap_we_o |-> ({1'b0, cap_waddr_o, 1'b0} < cfg_i.tile_count))
+  `SCP_ASSERT(caps_before_done,
+              done_o && caps_used && !read_err_q |-> caps_checked_q && !scan_s3_valid_q)
+  `SCP_ASSERT(
+      caps_inside_budget,
+      done_o && caps_used && !read_err_q && !budget_err_q |-> cap_sum_q <= SumW'(budget_room_q))
+  `SCP_ASSERT(no_table_cap, done_o && caps_used |-> (cap_q == '0))
   `SCP_COVER(read_error_seen, (state_q == ST_ABORT))
+  `SCP_COVER(cap_table_refused, done_o && caps_used && budget_err_q)
+  `SCP_COVER(cap_table_taken, done_o && caps_used && !budget_err_q && !read_err_q)
 
 endmodule
