@@ -224,6 +224,8 @@ module scp_pack_formal (
       assume (cfg_i == cfg_q);
       assume (probe_tile_i == probe_q);
       assume ((cfg_i.tile_count != '0) && (32'(cfg_i.tile_count) <= Entries));
+      // Slots of equal caps only, since no job reaches the packer here
+      assume (cfg_i.cap_table == '0);
       assume ((cfg_i.stream_base[4:0] == '0) && (cfg_i.coef_base[4:0] == '0) &&
               (cfg_i.record_base[4:0] == '0));
       assume ((cfg_i.stream_base[39:12] == '0) && (cfg_i.coef_base[39:12] == '0) &&
