@@ -1321,6 +1321,7 @@ class scp_tb_env;
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
   `include "scp_tb_tests_lag.svh"
+  `include "scp_tb_tests_caps.svh"
 
   task run_test(string name);
     case (name)
@@ -1402,6 +1403,8 @@ class scp_tb_env;
       "lag_cap_wait": test_lag_cap_wait();
       "lag_rate_mixed": test_lag_rate_mixed();
       "ts_tcq_rate": test_ts_tcq_rate();
+      "cap_table_lossy": test_cap_table_lossy();
+      "cap_table_bad": test_cap_table_bad();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
