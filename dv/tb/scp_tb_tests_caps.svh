@@ -1,6 +1,8 @@
 // Per-tile cap table tests
 
   localparam int unsigned CAPS_P_MODE = 38;
+  localparam int unsigned CAPS_P_TABLE_LO = 39;
+  localparam int unsigned CAPS_TABLE_OFFSET = 32'h0010_0000;
   localparam int unsigned CAPS_D_TABLE_LO = 14;
   localparam int CAPS_NONE = 0;
   localparam int CAPS_SIZED = 1;
@@ -24,6 +26,14 @@
     endcase
   endfunction
 
+  // Place the table in the frame's own region, after its record, so that frames on the ring
+  // never share one
+  function void place_cap_table(ref params_t params, input int mode);
+    params[CAPS_P_MODE] = mode;
+    params[CAPS_P_TABLE_LO] = params[P_RECORD_LO] + CAPS_TABLE_OFFSET;
+    params[CAPS_P_TABLE_LO+1] = params[P_RECORD_LO+1];
+  endfunction
+
   // Compare the header cap and every slot offset with the table in memory
   function void check_cap_slots(desc_t desc);
     longint unsigned stream;
@@ -32,8 +42,20 @@
     longint unsigned slot;
     stream = desc_addr(desc, D_STREAM_LO);
     table_addr = desc_addr(desc, CAPS_D_TABLE_LO);
-    tiles = desc[D_TILES][7:0] * desc[D_TILES][15:8];
+    tiles = desc_tiles(desc);
     if (table_addr == 0) return;
+
+    // Valid table modes are never refused, so show the table of a refused frame
+    if (mem_read32(desc_addr(desc, D_RECORD_LO)) & 32'hF) begin
+      fail($sformatf("cap table refused, frame status 0x%04h",
+                      mem_read32(desc_addr(desc, D_RECORD_LO)) & 16'hFFFF));
+      for (int unsigned t = 0; t < tiles; t++) begin
+        $display("[tb]   tile %0d cap %0d bytes, %0d blocks", t, mem_read32(table_addr + 4 * t),
+                 mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 8));
+      end
+      return;
+    end
+
     expect_equal("header cap with a table", mem_read32(stream + CAPS_HDR_CAP_OFFSET), 0);
     slot = STREAM_HDR_BYTES;
     for (int unsigned t = 0; t < tiles; t++) begin
@@ -56,7 +78,13 @@
     check_cap_slots(encoded);
     decode_of(encoded, decoded);
     run_frame(decoded, 1'b1);
-    errors += check_round_trip(encoded, decoded);
+
+    // Escaped blocks decode as zero, so compare levels only without the tail escape
+    if ((mem_read32(desc_addr(encoded, D_RECORD_LO)) & FS_TAIL_ESCAPE) == 0) begin
+      errors += check_round_trip(encoded, decoded);
+    end else begin
+      $display("[tb] tail escape used, levels not compared");
+    end
     if (errors != errors_before) $display("[tb] cap table frame failed");
   endtask
 
@@ -71,7 +99,7 @@
     // Each table mode on random lossy frames
     for (int f = 0; f < 6; f++) begin
       random_params(params, 1'b0);
-      params[CAPS_P_MODE] = modes[f % 3];
+      place_cap_table(params, modes[f % 3]);
       run_cap_round_trip(params);
     end
 
@@ -82,14 +110,14 @@
       params[P_TILE_COLS] = (k == 0) ? 3 : 8;
       params[P_TILE_ROWS] = (k == 0) ? 1 : 8;
       params[P_BLOCKS] = (k == 0) ? 5 : 1;
-      params[CAPS_P_MODE] = CAPS_RANDOM;
+      place_cap_table(params, CAPS_RANDOM);
       run_cap_round_trip(params);
     end
 
     // Frames with and without tables back to back
     for (int f = 0; f < RING_DEPTH; f++) begin
       random_params(params, 1'b0);
-      params[CAPS_P_MODE] = f[0] ? CAPS_NONE : modes[f % 3];
+      place_cap_table(params, f[0] ? CAPS_NONE : modes[f % 3]);
       make_frame(params, 1'b0, desc);
       descs.push_back(desc);
       decodes.push_back(1'b0);
@@ -115,7 +143,7 @@
         params[P_QUANT] = rng.below(3);
         params[P_TILE_COLS] = tiles;
         params[P_BLOCKS] = rng.between(2, 6);
-        params[CAPS_P_MODE] = modes[i];
+        place_cap_table(params, modes[i]);
         make_frame(params, 1'b0, desc);
         $display("[tb] cap table: %s, %0d tiles", cap_mode_name(modes[i]), tiles);
         run_frame(desc, 1'b0);
@@ -129,7 +157,7 @@
     // A read error on the table is a setup read error
     base_params(params);
     params[P_TILE_COLS] = 3;
-    params[CAPS_P_MODE] = CAPS_RANDOM;
+    place_cap_table(params, CAPS_RANDOM);
     make_frame(params, 1'b0, desc);
     table_addr = desc_addr(desc, CAPS_D_TABLE_LO);
     add_error_range(table_addr + 4, table_addr + 7, 1'b1, 1'b0);
@@ -145,7 +173,7 @@
     // A good table afterwards
     base_params(params);
     params[P_TILE_COLS] = 2;
-    params[CAPS_P_MODE] = CAPS_SIZED;
+    place_cap_table(params, CAPS_SIZED);
     $display("[tb] cap table: clean frame after the refusals");
     run_cap_round_trip(params);
   endtask
