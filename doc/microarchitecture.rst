@@ -28,7 +28,20 @@ held until ``frame_done_i``. ``scp_sched`` answers every frame start with one
 
 ``scp_sched`` drives ``lane_cfg_o`` (the effective frame parameters, from the
 frame header on decode) and broadcasts the scaling matrices as 24 ``scale_wr``
-beats before the first dispatch of a frame.
+beats before the first dispatch of a frame. In a lossless frame ``lane_cfg_o``
+has ``quant`` 3 and ``ts_en`` set, whatever ``CTRL[7]`` says, and ``rice``
+holds the Rice parameter, from the descriptor on encode and from header byte 37
+on decode.
+
+On encode, setup reads the scaling matrices, the tile directory and then, when
+``CAP_TABLE`` is not zero, the cap table, two caps to a word, into a 32 x 64 RAM
+(``u_cap_table``). It then checks one tile a cycle. The cap and the tile's block
+count are read from that RAM and the tile table together, and the compares and the
+40-bit sum of the caps sit in separate register stages. Dispatch reads a tile's
+cap with its tile table entry and places each slot at the running sum of the
+caps before it, which is the prefix sum because tiles are dispatched in tile
+order. ``scp_pack`` keeps each tile's cap from its job and sums the caps in the
+same order for the slot offsets of the index.
 
 Tile jobs and reports
 ---------------------
