@@ -53,8 +53,9 @@ module scp_dma
 
     // Frame chroma format for the block header check
     input chroma_e chroma_i,
-    // Frame transform-skip enable for the same check
+    // Frame transform-skip enable and lossless quantizer for the same check
     input logic    ts_en_i,
+    input logic    lossless_i,
 
     // Read clients
     input  logic     [NUM_RD-1:0] rd_req_valid_i,
@@ -259,6 +260,7 @@ module scp_dma
         .rst_ni      (rst_ni),
         .chroma_i    (chroma_i),
         .ts_en_i     (ts_en_i),
+        .lossless_i  (lossless_i),
         .open_i      (open[c]),
         .req_i       (rd_req_i[c]),
         .abort_i     (rd_abort_i[c]),

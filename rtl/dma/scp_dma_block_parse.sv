@@ -7,6 +7,7 @@ module scp_dma_block_parse
     input logic    rst_ni,
     input chroma_e chroma_i,
     input logic    ts_en_i,
+    input logic    lossless_i,
 
     // Range control
     input  logic    open_i,
@@ -42,6 +43,7 @@ module scp_dma_block_parse
   block_hdr_raw_t                 hdr;
   logic                           hdr_bad;
   logic                           ts_bad;
+  logic                           ts_wide;
   logic           [          3:0] stored_w;
   logic           [          3:0] stored_h;
   logic           [         15:0] shape_stored;
@@ -59,8 +61,10 @@ module scp_dma_block_parse
 
   // Check the header word
   assign hdr = block_hdr_raw_t'(word_i);
-  assign ts_bad = hdr.flags[HDR_FLAG_TS] &&
-      (!ts_en_i || (hdr.log2w[2:0] > 3'(TS_MAX_LOG2)) || (hdr.log2h[2:0] > 3'(TS_MAX_LOG2)));
+  // Require the flag on every block of a lossless frame, which also rules out a dimension of 64
+  assign ts_wide = (hdr.log2w[2:0] > 3'(TS_MAX_LOG2)) || (hdr.log2h[2:0] > 3'(TS_MAX_LOG2));
+  assign ts_bad = lossless_i ? (!hdr.flags[HDR_FLAG_TS] || ts_wide)
+      : (hdr.flags[HDR_FLAG_TS] && (!ts_en_i || ts_wide));
   assign stored_w = (hdr.log2w[2:0] > 3'd5) ? 4'd5 : {1'b0, hdr.log2w[2:0]};
   assign stored_h = (hdr.log2h[2:0] > 3'd5) ? 4'd5 : {1'b0, hdr.log2h[2:0]};
   assign shape_stored = 16'(1) << (stored_w + stored_h);
@@ -204,5 +208,7 @@ module scp_dma_block_parse
   `SCP_COVER(badhdr_seen, stop_o && (kind == RD_ITEM_BADHDR))
   `SCP_COVER(direrr_seen, stop_o && (kind == RD_ITEM_DIRERR))
   `SCP_COVER(rerr_seen, stop_o && (kind == RD_ITEM_RERR))
+  `SCP_COVER(lossless_unflagged_seen,
+             stop_o && (kind == RD_ITEM_BADHDR) && lossless_i && !hdr.flags[HDR_FLAG_TS])
 
 endmodule

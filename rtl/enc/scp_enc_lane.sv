@@ -131,6 +131,7 @@ module scp_enc_lane
       .rst_ni        (rst_ni),
       .tile_start_i  (tile_start),
       .tile_job_i    (tile_job),
+      .lossless_i    (cfg_i.quant == QUANT_LOSSLESS),
       .block_valid_i (block_valid),
       .block_hdr_i   (block_hdr),
       .block_take_i  (block_take),

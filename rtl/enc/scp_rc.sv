@@ -7,6 +7,7 @@ module scp_rc
     input  logic                      rst_ni,
     input  logic                      tile_start_i,
     input  tile_job_t                 tile_job_i,
+    input  logic                      lossless_i,
     input  logic                      block_valid_i,
     input  block_hdr_t                block_hdr_i,
     input  logic                      block_take_i,
@@ -58,6 +59,7 @@ module scp_rc
   logic [CountW-1:0] decided_q;
   logic [BacklogW-1:0] backlog_q;
   logic [QP_W-1:0] qp_q;
+  logic [QP_W-1:0] qp_floor_q;
   logic [SlotW-1:0] block_slot;
   logic [SlotW-1:0] bound_slot;
   logic [SlotW-1:0] retire_slot;
@@ -267,7 +269,7 @@ module scp_rc
           result_qp_q <= qp_q + 1'b1;
         end
       end else if (fall) begin
-        if (qp_q != '0) begin
+        if (qp_q > qp_floor_q) begin
           result_qp_q <= qp_q - 1'b1;
         end
       end
@@ -289,6 +291,7 @@ module scp_rc
       decided_q <= '0;
       backlog_q <= '0;
       qp_q <= '0;
+      qp_floor_q <= '0;
       rose_q <= '0;
       recent_q <= '0;
       done_q <= '0;
@@ -304,6 +307,8 @@ module scp_rc
       decided_q <= '0;
       backlog_q <= '0;
       qp_q <= tile_job_i.qp;
+      // Hold a lossless tile at QP 4 or above
+      qp_floor_q <= lossless_i ? QP_W'(LOSSLESS_QP) : '0;
       rose_q <= '0;
       recent_q <= '0;
       done_q <= '0;
@@ -362,6 +367,10 @@ module scp_rc
   `SCP_ASSERT(
       qp_one_step_in_range,
       block_take_i |-> ({1'b0, qp_o} == {1'b0, qp_q}) || ({1'b0, qp_o} == {1'b0, qp_q} + 7'd1) || ({1'b0, qp_o} + 7'd1 == {1'b0, qp_q}))
+  `SCP_ASSERT(lossless_start, tile_start_i && lossless_i |-> tile_job_i.qp == QP_W'(LOSSLESS_QP))
+  `SCP_ASSERT(qp_above_floor, block_take_i |-> qp_o >= qp_floor_q)
+  `SCP_COVER(fall_held_at_floor,
+             result_load && !rise && fall && (qp_floor_q != '0) && (qp_q == qp_floor_q))
   `SCP_ASSERT(no_fall_off_row_start,
               block_take_i && !block_hdr_i.row_start |-> ({1'b0, qp_o} >= {1'b0, qp_q}))
 `ifndef SYNTHESIS

@@ -24,6 +24,7 @@ module scp_sdh
   localparam int unsigned CandW = 5;
   localparam int unsigned SumW = 10;
   localparam int unsigned FixedW = 14;
+  localparam int unsigned ZeroBitsW = 4;
 
   // Raster index inside a group of each scan position
   localparam logic [3:0] RasterOfScan[16] = '{
@@ -49,6 +50,7 @@ module scp_sdh
     tq_item_e                kind;
     logic [GROUP_WORD_W-1:0] levels;
     logic [15:0]             coef_neg;
+    logic [ZeroBitsW-1:0]    zero_bits;
     block_meta_t             meta;
   } body_t;
 
@@ -79,6 +81,8 @@ module scp_sdh
 
   logic advance;
   logic alive_q;
+  logic lossless_q;
+  logic [RICE_W-1:0] rice_q;
 
   // Take no item in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,6 +92,24 @@ module scp_sdh
       alive_q <= 1'b1;
     end
   end
+
+  // Register the frame mode and Rice parameter, latched long before the first item
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lossless_q <= 1'b0;
+      rice_q     <= RICE_W'(RICE_MIN);
+    end else begin
+      lossless_q <= (cfg_i.quant == QUANT_LOSSLESS);
+      rice_q     <= cfg_i.rice;
+    end
+  end
+
+  // Bound a zero position by 5 + mt bits, with the block's Rice parameter from its QP
+  logic [RICE_W-1:0] item_rice;
+  logic [ZeroBitsW-1:0] item_zero_bits;
+
+  assign item_rice = ts_rice(lossless_q, rice_q, item_i.meta.qp);
+  assign item_zero_bits = ZeroBitsW'(5) + ZeroBitsW'(item_rice);
 
   // Register the received item
   logic                    a_valid_q;
@@ -107,12 +129,13 @@ module scp_sdh
 
   always_ff @(posedge clk_i) begin
     if (item_valid_i && item_ready_o) begin
-      a_body_q.kind     <= item_i.kind;
-      a_body_q.levels   <= item_i.levels;
-      a_body_q.coef_neg <= item_i.coef_neg;
-      a_body_q.meta     <= item_i.meta;
-      a_group_q         <= item_i.group;
-      a_residuals_q     <= item_i.residuals;
+      a_body_q.kind      <= item_i.kind;
+      a_body_q.levels    <= item_i.levels;
+      a_body_q.coef_neg  <= item_i.coef_neg;
+      a_body_q.zero_bits <= item_zero_bits;
+      a_body_q.meta      <= item_i.meta;
+      a_group_q          <= item_i.group;
+      a_residuals_q      <= item_i.residuals;
     end
   end
 
@@ -368,7 +391,8 @@ module scp_sdh
       level = e_body_q.levels[RasterOfScan[n]*LEVEL_W+:LEVEL_W];
       size  = level[15] ? 16'(-level) : level;
       if (!(e_last_group && 4'(n) > e_body_q.meta.last_n)) begin
-        bypass_sum += (size == '0) ? SumW'(6) : SumW'(12) + SumW'({bit_length(size), 1'b0});
+        bypass_sum += (size == '0) ? SumW'(e_body_q.zero_bits) :
+            SumW'(12) + SumW'({bit_length(size), 1'b0});
       end
     end
   end
@@ -527,9 +551,10 @@ module scp_sdh
   assign meta_valid_o = meta_valid_q;
   assign meta_o = meta_q;
 
-  // Only the quantizer mode is read, and signs are settled before the last stage
+  // Only the quantizer mode and Rice parameter are read, and signs are settled before the last
+  // stage
   logic unused_bits;
-  assign unused_bits = ^{cfg_i, choice.cost, f_body_q.coef_neg};
+  assign unused_bits = ^{cfg_i, choice.cost, f_body_q.coef_neg, f_body_q.zero_bits};
 
   `SCP_ASSERT_HANDSHAKE(item_hs, item_valid_i, item_ready_o, item_i)
   `SCP_ASSERT_HANDSHAKE(meta_hs, meta_valid_o, meta_ready_i, meta_o)
@@ -550,6 +575,16 @@ module scp_sdh
   `SCP_ASSERT(ts_bound_coded,
               f_block && f_body_q.meta.cbf && f_body_q.meta.hdr.ts |-> ts_bits_acc_q != '0)
   `SCP_ASSERT(ts_bound_budget, ts_bits_acc_q <= FixedW'(12544))
+  // Every block of a lossless frame is transform skip, with mt 1 to 8 and zeros of 6 to 13 bits
+  `SCP_ASSERT(lossless_ts,
+              a_valid_q && lossless_q && (a_body_q.kind == TQ_ITEM_GROUP) |-> a_body_q.meta.hdr.ts)
+  `SCP_ASSERT(
+      zero_bits_range,
+      a_valid_q |-> (a_body_q.zero_bits >= ZeroBitsW'(6)) && (a_body_q.zero_bits <= ZeroBitsW'(5 + RICE_MAX)))
+  `SCP_ASSERT(lossy_zero_bits, a_valid_q && !lossless_q |-> a_body_q.zero_bits == ZeroBitsW'(6))
+  `SCP_COVER(
+      ts_zero_bits_wide,
+      pool_wr_valid_o && f_body_q.meta.hdr.ts && (f_body_q.zero_bits == ZeroBitsW'(5 + RICE_MAX)))
   `SCP_COVER(ts_bound_at_budget,
              pool_wr_valid_o && f_body_q.meta.hdr.ts && group_coded && ts_sum > ts_budget_bits)
   `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !group_coded)

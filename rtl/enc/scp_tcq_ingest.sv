@@ -8,6 +8,7 @@ module scp_tcq_ingest
     input  logic                                                            clk_i,
     input  logic                                                            rst_ni,
     input  logic                                                            tile_start_i,
+    input  logic                                                            lossless_i,
     input  logic         [            2:0][            7:0][8*WEIGHT_W-1:0] weights_i,
     input  logic                                                            rd_item_valid_i,
     output logic                                                            rd_item_ready_o,
@@ -123,7 +124,8 @@ module scp_tcq_ingest
   assign hdr_in.log2w = raw.log2w[2:0];
   assign hdr_in.log2h = raw.log2h[2:0];
   assign hdr_in.comp = comp_e'(raw.comp[1:0]);
-  assign hdr_in.ts = raw.flags[HDR_FLAG_TS];
+  // Take every block of a lossless frame as transform skip, as the header check already demands
+  assign hdr_in.ts = raw.flags[HDR_FLAG_TS] || lossless_i;
   assign hdr_in.row_start = raw.flags[HDR_FLAG_ROW_START];
   assign hdr_in.stored = raw.stored[10:0];
   assign width_log_in = (raw.log2w[2:0] > 3'd5) ? 2'd3 : 2'(raw.log2w[2:0] - 3'd2);

@@ -306,6 +306,7 @@ module scp_top #(
       .axi_rlast_i    (axi_rlast_i),
       .chroma_i       (lane_cfg.chroma),
       .ts_en_i        (lane_cfg.ts_en),
+      .lossless_i     (lane_cfg.quant == QUANT_LOSSLESS),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),
