@@ -22,12 +22,14 @@ module tb_scp_rc;
   retire_t retire;
   logic wbound_valid;
   logic [WBOUND_W-1:0] wbound;
+  logic lossless;
 
   scp_rc u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .tile_start_i  (tile_start),
       .tile_job_i    (tile_job),
+      .lossless_i    (lossless),
       .block_valid_i (block_valid),
       .block_hdr_i   (block_hdr),
       .block_take_i  (block_take),
@@ -53,6 +55,7 @@ module tb_scp_rc;
   int water_held;
   int at_max;
   int at_min;
+  int floor_held;
   int latency_max;
   int latency_checked;
   int lag_seen[5];
@@ -186,8 +189,10 @@ module tb_scp_rc;
     end else if (recent && load * 8 > mark && !up) begin
       water_held++;
     end
+    // A lossless tile never falls below QP 4
     if (up && previous < 63) return previous + 1;
-    if (!up && down && previous > 0) return previous - 1;
+    if (!up && down && previous > (lossless ? 4 : 0)) return previous - 1;
+    if (!up && down && lossless) floor_held++;
     return previous;
   endfunction
 
@@ -220,6 +225,7 @@ module tb_scp_rc;
     if (below(6) == 0) coef_count = wide_random(64'hFFFF_FFFF) + 1;
     start_qp = (below(4) == 0) ? ((below(2) == 0) ? int'(between(0, 2)) : int'(between(61, 63))) :
         int'(below(64));
+    if (lossless) start_qp = 4;
 
     // Bits end between a third and 1.6 times the capacity
     total = capacity * between(30, 160) / 100;
@@ -419,6 +425,11 @@ module tb_scp_rc;
     for (int k = from; k < block_count; k++) hand_qp[k] = (hand_qp[k] < 63) ? hand_qp[k] + 1 : 63;
   endtask
 
+  // Fall by hand at block `from`, which lowers every later block
+  task automatic hand_fall(int from);
+    for (int k = from; k < block_count; k++) hand_qp[k] = hand_qp[k] - 1;
+  endtask
+
   // Run the directed tile and compare the controller and the reference with the QPs by hand
   task automatic run_directed(string name);
     int hand_errors;
@@ -535,6 +546,63 @@ module tb_scp_rc;
     run_directed("lag held by its floor");
   endtask
 
+  // Lossless tiles: every rule with QP 4 as the floor and the start
+  task automatic lossless_cases();
+    lossless = 1'b1;
+
+    // Ahead of the trajectory early, then below it: rises at rows 4 and 8, falls at rows 12
+    // and 16 back to QP 4, where the falls at rows 20 to 28 are held
+    for (int t = 0; t < 2; t++) begin
+      lossless = (t == 0);
+      flat_tile(32, 64, 16000, 2048, 4);
+      for (int k = 4; k < 32; k += 4) row_start[k] = 1'b1;
+      for (int j = 0; j < 32; j++) position[j] = (j < 8) ? trajectory_bits(j + 4) + 100 : 0;
+      hand_rise(4);
+      hand_rise(8);
+      hand_fall(12);
+      hand_fall(16);
+      if (!lossless) begin
+        for (int k = 20; k < 32; k += 4) hand_fall(k);
+      end
+      run_directed(lossless ? "lossless: ahead early, back to QP 4 and held" :
+                   "lossy from QP 4: ahead early, then down to QP 1");
+    end
+    lossless = 1'b1;
+
+    // Far below the trajectory with a row start at every block: QP 4 throughout
+    flat_tile(16, 64, 16000, 1024, 4);
+    for (int k = 0; k < 16; k++) row_start[k] = 1'b1;
+    run_directed("lossless: every fall held at QP 4");
+
+    // Above the mark and under the target: the high-water rule raises from QP 4 every fourth block
+    flat_tile(32, 64, 16000, 2048, 4);
+    for (int j = 0; j < 32; j++) position[j] = above_mark(j);
+    for (int k = 4; k < 32; k += 4) begin
+      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+    end
+    run_directed("lossless: above the mark, once in four blocks");
+
+    // Past the target from block 0: a rise at every block from 4
+    flat_tile(20, 64, 16000, 1280, 4);
+    for (int j = 0; j < 20; j++) position[j] = target_bits + 50 * (j + 1);
+    for (int k = 4; k < 20; k++) hand_rise(k);
+    run_directed("lossless: past the target, every block");
+
+    // Tiles of unequal caps back to back, each paced against its own cap. The second tile
+    // runs past its own target from block 0 but stays under the first tile's mark, so it
+    // rises at every block only when its own cap is used.
+    flat_tile(16, 64, 40000, 1024, 4);
+    for (int k = 4; k < 16; k += 4) row_start[k] = 1'b1;
+    for (int j = 0; j < 16; j++) position[j] = trajectory_bits(j + 4) - 100;
+    run_directed("lossless: large cap, on its trajectory");
+    flat_tile(16, 64, 4000, 1024, 4);
+    for (int j = 0; j < 16; j++) position[j] = target_bits + 50 * (j + 1);
+    for (int k = 4; k < 16; k++) hand_rise(k);
+    run_directed("lossless: small cap after a large one, past its own target");
+
+    lossless = 1'b0;
+  endtask
+
   task automatic report(string name, bit ok);
     if (ok) begin
       passed++;
@@ -558,6 +626,7 @@ module tb_scp_rc;
     retire = '0;
     wbound_valid = 1'b0;
     wbound = '0;
+    lossless = 1'b0;
     cycle = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -586,6 +655,21 @@ module tb_scp_rc;
     report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
            at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0 && lag_seen[1] > 0 &&
            lag_seen[4] > 0);
+
+    // Lossless directed tiles and random lossless tiles
+    lossless_cases();
+    errors = 0;
+    rises = 0;
+    falls = 0;
+    water_rises = 0;
+    floor_held = 0;
+    lossless = 1'b1;
+    for (int t = 0; t < 300; t++) run_tile(0);
+    lossless = 1'b0;
+    $display("[tb] lossless random timing: %0d rises (%0d high-water), %0d falls, %0d falls held at QP 4",
+             rises, water_rises, falls, floor_held);
+    report("lossless random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 &&
+           floor_held > 0);
 
     // Tiles cut short by the next tile's start
     errors = 0;
