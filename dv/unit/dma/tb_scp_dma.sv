@@ -44,6 +44,7 @@ module tb_scp_dma;
   logic axi_rvalid_i, axi_rready_o, axi_rlast_i;
   chroma_e chroma_i;
   logic ts_en_i;
+  logic lossless_i;
 
   logic [NUM_RD-1:0] rd_req_valid_i, rd_req_ready_o, rd_item_valid_o, rd_item_ready_i;
   logic [NUM_RD-1:0] rd_abort_i, rd_busy_o;
@@ -143,6 +144,7 @@ module tb_scp_dma;
       .axi_rlast_i    (axi_rlast_i),
       .chroma_i       (chroma_i),
       .ts_en_i        (ts_en_i),
+      .lossless_i     (lossless_i),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),
@@ -352,14 +354,33 @@ module tb_scp_dma;
     end
   end
 
+  // Headers that only the lossless rules refuse, counted as ranges are expected
+  int unsigned lossless_unflagged = 0;
+  int unsigned lossless_wide = 0;
+  int unsigned lossless_flagged_ok = 0;
+
   // Expected items of a read range
   function automatic bit header_bad(logic [63:0] w);
     block_hdr_raw_t h = block_hdr_raw_t'(w);
     if (h.log2w < 2 || h.log2w > 6 || h.log2h < 2 || h.log2h > 6) return 1;
     if (chroma_i == CHROMA_400 ? h.comp != 0 : h.comp > 2) return 1;
     if (h.flags[7:2] != 0) return 1;
-    if (h.flags[1] && (!ts_en_i || h.log2w > 5 || h.log2h > 5)) return 1;
-    return h.stored != ((h.log2w > 5 ? 32 : (1 << h.log2w)) * (h.log2h > 5 ? 32 : (1 << h.log2h)));
+    if (h.stored != ((h.log2w > 5 ? 32 : (1 << h.log2w)) * (h.log2h > 5 ? 32 : (1 << h.log2h))))
+      return 1;
+    // A lossless frame needs the flag on every block, and so no dimension of 64
+    if (lossless_i) begin
+      if (!h.flags[1]) begin
+        lossless_unflagged++;
+        return 1;
+      end
+      if (h.log2w > 5 || h.log2h > 5) begin
+        lossless_wide++;
+        return 1;
+      end
+      if (!ts_en_i) lossless_flagged_ok++;
+      return 0;
+    end
+    return h.flags[1] && (!ts_en_i || h.log2w > 5 || h.log2h > 5);
   endfunction
 
   function automatic void expect_range(rd_req_t req, ref rd_item_t items[$]);
@@ -439,6 +460,8 @@ module tb_scp_dma;
       h.comp = (chroma_i == CHROMA_400) ? 8'd0 : 8'($urandom_range(2));
       h.flags = 8'($urandom_range(1));
       if (ts_en_i && lw <= 5 && lh <= 5) h.flags[1] = 1'($urandom_range(1));
+      // Flag nearly every block of a lossless frame, 64 dimensions included
+      if (lossless_i) h.flags[1] = ($urandom_range(15) != 0);
       h.stored = 16'(stored);
       rd_mem[pos>>3] = h;
       pos += 8;
@@ -965,6 +988,7 @@ module tb_scp_dma;
     $display("tb_scp_dma: seed %0d, %0d lanes, %0d-bit bus", seed, NUM_LANES, AXI_DATA_W);
     chroma_i = CHROMA_420;
     ts_en_i = 1'b0;
+    lossless_i = 1'b0;
     quiet_inputs();
     clear_write_books();
     apply_reset();
@@ -1016,6 +1040,24 @@ module tb_scp_dma;
     fill_buffers();
     check_writes("phase 4");
     end_phase("phase 4");
+
+    $display("phase 5: lossless frame headers, with and without the transform-skip enable");
+    chroma_i = CHROMA_420;
+    lossless_i = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      ts_en_i = 1'(t);
+      clear_write_books();
+      run_traffic(20, 20, 4);
+      check_writes("phase 5");
+    end
+    $display("phase 5: %0d unflagged and %0d 64-dimension headers refused, %0d flagged headers taken without the enable",
+             lossless_unflagged, lossless_wide, lossless_flagged_ok);
+    if (lossless_unflagged == 0 || lossless_wide == 0 || lossless_flagged_ok == 0) begin
+      $error("phase 5: a lossless header case was never drawn");
+      errors++;
+    end
+    lossless_i = 1'b0;
+    end_phase("phase 5");
 
     $display("tb_scp_dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_scp_dma failed with seed %0d", seed);

@@ -98,6 +98,13 @@ module tb_scp_enc_lane;
   int tiles_passed;
   int tiles_failed;
 
+  // Lossless tiles: flagged blocks, start QP 4, and the QPs the rate controller hands out
+  bit lossless;
+  int tile_cap;
+  int qp_lowest;
+  int qp_highest;
+  int qps_taken;
+
   function automatic int next_random();
     seed ^= seed << 13;
     seed ^= seed >> 17;
@@ -227,7 +234,16 @@ module tb_scp_enc_lane;
     end
   end
 
-  // Queue one 4x4 luma block with a few nonzero coefficients
+  // Record the QP of every block the rate controller hands to the quantizer
+  always @(posedge clk) begin
+    if (rst_n && u_lane.u_rc.block_take_i) begin
+      qps_taken++;
+      if (int'(u_lane.u_rc.qp_o) < qp_lowest) qp_lowest = int'(u_lane.u_rc.qp_o);
+      if (int'(u_lane.u_rc.qp_o) > qp_highest) qp_highest = int'(u_lane.u_rc.qp_o);
+    end
+  end
+
+  // Queue one 4x4 luma block with a few nonzero coefficients, flagged in a lossless frame
   function automatic void push_block(bit row_start);
     rd_item_t item;
     item.kind = RD_ITEM_HEADER;
@@ -235,6 +251,7 @@ module tb_scp_enc_lane;
     item.data[7:0] = 8'd2;
     item.data[15:8] = 8'd2;
     item.data[24] = row_start;
+    item.data[24+HDR_FLAG_TS] = lossless;
     item.data[47:32] = 16'd16;
     items.push_back(item);
     for (int row = 0; row < 4; row++) begin
@@ -255,7 +272,7 @@ module tb_scp_enc_lane;
     beat_percent = percent;
     items.delete();
     for (int k = 0; k < blocks && k != error_after; k++) begin
-      push_block(k == 0);
+      push_block(k == 0 || lossless);
     end
     last.kind = (error_after >= 0) ? RD_ITEM_RERR : RD_ITEM_END;
     last.data = '0;
@@ -263,6 +280,9 @@ module tb_scp_enc_lane;
     error_cycle = -1;
     tile_end_cycle = -1;
     report_seen = 1'b0;
+    qp_lowest = 64;
+    qp_highest = -1;
+    qps_taken = 0;
 
     $display("[%0d] %s: %0d blocks, read error after %0d, grant after %0d cycles, beats on %0d%%",
              cycle, name, blocks, error_after, delay, percent);
@@ -273,8 +293,8 @@ module tb_scp_enc_lane;
     job.block_count <= 32'(blocks);
     job.coef_count <= 32'(16 * blocks);
     job.dst_addr <= '0;
-    job.dst_bytes <= 32'd65536;
-    job.qp <= QP_W'(pick(10, 40));
+    job.dst_bytes <= 32'(tile_cap);
+    job.qp <= lossless ? QP_W'(LOSSLESS_QP) : QP_W'(pick(10, 40));
     do @(posedge clk); while (!(job_valid && job_ready));
     job_valid <= 1'b0;
 
@@ -294,6 +314,10 @@ module tb_scp_enc_lane;
       $error("%s: read error missing from the report, status %b", name, report.status);
       failures++;
     end
+    // The tail escape and the lossy bit of a lossless tile depend on its bits, which the lane's
+    // coder settles
+    if (lossless) report.status[TS_ESCAPED] = 1'b0;
+    if (lossless) report.status[TS_LOSSY] = 1'b0;
     if (error_after < 0 && report.status != '0) begin
       $error("%s: unexpected report status %b", name, report.status);
       failures++;
@@ -308,6 +332,13 @@ module tb_scp_enc_lane;
     end
     $display("[%0d] %s: read error at %0d, substream end at %0d, copy end at %0d, report at %0d",
              cycle, name, error_cycle, tile_end_cycle, copy_end_cycle, report_cycle);
+    if (qps_taken != 0) begin
+      $display("[%0d] %s: block QPs %0d to %0d", cycle, name, qp_lowest, qp_highest);
+    end
+    if (lossless && qps_taken != 0 && qp_lowest < int'(LOSSLESS_QP)) begin
+      $error("%s: a lossless block took QP %0d", name, qp_lowest);
+      failures++;
+    end
     if (failures == failures_before) begin
       $display("[%0d] %s: passed", cycle, name);
       tiles_passed++;
@@ -330,6 +361,8 @@ module tb_scp_enc_lane;
     tiles_failed = 0;
     gap_percent = 10;
     beat_percent = 100;
+    lossless = 1'b0;
+    tile_cap = 65536;
     grant_delay = 0;
     for (int i = 0; i < 4 * TableRows; i++) begin
       table_words[i] = 32'(next_random());
@@ -365,9 +398,36 @@ module tb_scp_enc_lane;
     end
     run_tile("last small tile", 2, -1, pick(0, 100), pick(20, 100));
 
+    // Lossless tiles: far under a large cap every row-start fall is held at QP 4, and far over a
+    // small cap the QP rises from 4
+    cfg.quant = QUANT_LOSSLESS;
+    cfg.rice = RICE_W'(pick(1, 8));
+    cfg.ts_en = 1'b1;
+    lossless = 1'b1;
+    run_tile("lossless, large cap", 40, -1, pick(0, 100), pick(20, 100));
+    if (qps_taken != 40 || qp_highest != int'(LOSSLESS_QP)) begin
+      $error("lossless, large cap: %0d blocks at QPs %0d to %0d, all 40 at QP 4 expected",
+             qps_taken, qp_lowest, qp_highest);
+      failures++;
+      tiles_failed++;
+    end
+    // The transform-skip enable has no effect on a lossless frame
+    cfg.ts_en = 1'b0;
+    tile_cap = 256;
+    run_tile("lossless, small cap", 40, -1, pick(0, 100), pick(20, 100));
+    if (qp_highest <= int'(LOSSLESS_QP)) begin
+      $error("lossless, small cap: no QP above 4");
+      failures++;
+      tiles_failed++;
+    end
+    lossless = 1'b0;
+    tile_cap = 65536;
+    cfg.quant = QUANT_SDH;
+    run_tile("small tile after lossless", 2, -1, pick(0, 100), pick(20, 100));
+
     repeat (20) @(posedge clk);
-    if (copy_count != 13) begin
-      $error("%0d table copies for 13 tiles", copy_count);
+    if (copy_count != 16) begin
+      $error("%0d table copies for 16 tiles", copy_count);
       failures++;
     end
     $display("%0d checks, %0d substreams ended while their copy streamed", checks, early_ends);

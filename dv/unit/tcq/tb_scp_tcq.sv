@@ -65,6 +65,15 @@ module tb_scp_tcq;
   logic meta_ready;
   block_meta_t meta;
 
+  // Block QPs of the tile when planned, else the tile's start QP for every block
+  localparam int unsigned MaxPlan = 256;
+  bit qp_plan_on;
+  int qp_plan[MaxPlan];
+  int taken;
+  logic [QP_W-1:0] block_qp;
+
+  assign block_qp = (qp_plan_on && taken < int'(MaxPlan)) ? QP_W'(qp_plan[taken]) : tile_job.qp;
+
   scp_tcq u_tcq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -89,7 +98,7 @@ module tb_scp_tcq;
       .block_hdr_o     (block_hdr),
       .block_take_o    (block_take),
       .qp_valid_i      (1'b1),
-      .qp_i            (tile_job.qp),
+      .qp_i            (block_qp),
       .item_valid_o    (tq_valid),
       .item_ready_i    (tq_ready),
       .item_o          (tq_item),
@@ -147,6 +156,14 @@ module tb_scp_tcq;
   int ts_share;
   int ts_blocks;
   int ts_hand_checks;
+
+  // Lossless frames: Rice parameter k, sample range of the full-scale patterns, blocks counted
+  // by their Rice parameter, and levels checked equal to their samples
+  bit lossless;
+  int rice_k;
+  int sample_max;
+  int rice_seen[9];
+  int lossless_exact_checks;
 
   function automatic int next_random();
     seed ^= seed << 13;
@@ -231,9 +248,21 @@ module tb_scp_tcq;
     return length;
   endfunction
 
-  // Bound of a transform-skip block: every group flag, and the context_bins of coded groups only
+  // Rice parameter of a transform-skip block at QP b: 1, or in a lossless frame
+  // max(1, k - (max(b, 4) - 4) div 6)
+  function automatic int block_rice(int qp);
+    int floored;
+    int m;
+    if (!lossless) return 1;
+    floored = (qp < 4) ? 4 : qp;
+    m = rice_k - (floored - 4) / 6;
+    return (m < 1) ? 1 : m;
+  endfunction
+
+  // Bound of a transform-skip block: every group flag, and the context_bins of coded groups only.
+  // A zero takes 5 + mt bypass bits.
   function automatic int ts_bound(int q[32][32], int stored, int groups, int group_x[64],
-                                  int group_y[64]);
+                                  int group_y[64], int mt);
     int context_bins = 0;
     int bound = 0;
     for (int g = 0; g < groups; g++) begin
@@ -249,7 +278,7 @@ module tb_scp_tcq;
           int value = q[4*group_y[g]+yi][4*group_x[g]+xi];
           int size = (value < 0) ? -value : value;
           context_bins += (size == 0) ? 1 : (size == 1) ? 3 : 5 + (((size - 2) >> 1 < 3) ? (size - 2) >> 1 : 3);
-          bound += (size == 0) ? 6 : 12 + 2 * bit_length(size);
+          bound += (size == 0) ? 5 + mt : 12 + 2 * bit_length(size);
         end
       end
     end
@@ -437,7 +466,11 @@ module tb_scp_tcq;
     end
 
     // A transform-skip block counts context_bins only in its coded groups
-    if (blk.ts) w_bound = ts_bound(q, stored, last_s / 16 + 1, group_x, group_y);
+    if (blk.ts) begin
+      int mt = block_rice(qp);
+      w_bound = ts_bound(q, stored, last_s / 16 + 1, group_x, group_y, mt);
+      if (lossless) rice_seen[mt]++;
+    end
     result.meta.cbf = 1'b1;
     result.meta.last_group = GROUP_IDX_W'(last_s / 16);
     result.meta.last_n = 4'(last_s % 16);
@@ -532,6 +565,15 @@ module tb_scp_tcq;
                 default: value = pick(-3, 3);
               endcase
             end
+            6: begin
+              // Full-scale residuals of the bit depth, alternating in sign
+              value = ((x + y) % 2 == 0) ? sample_max : -sample_max;
+            end
+            7: begin
+              // Residuals anywhere in the range of the bit depth, a quarter at its ends
+              value = pick(-sample_max, sample_max);
+              if (pick(0, 3) == 0) value = pick(0, 1) ? sample_max : -sample_max;
+            end
             5: begin
               // Overlay: flat fields split by an edge, the odd full-scale sample
               value = (x < ws / 2) == (y < hs / 3) ? 0 : 400;
@@ -599,6 +641,8 @@ module tb_scp_tcq;
     tile_status_t status;
     cfg.bit_depth = 5'(depth);
     cfg.quant = mode;
+    cfg.rice = RICE_W'(rice_k);
+    lossless = (mode == QUANT_LOSSLESS);
     items.delete();
     expected.delete();
     for (int k = 0; k < blocks; k++) begin
@@ -611,8 +655,8 @@ module tb_scp_tcq;
       end
       if (blk.ts) ts_blocks++;
       push_block_items(blk);
-      expected.push_back(reference(
-                         blk, qp, depth, mode == QUANT_SDH, k == blocks - 1 && error_after < 0));
+      expected.push_back(reference(blk, qp_plan_on ? qp_plan[k] : qp, depth, mode == QUANT_SDH,
+                                   k == blocks - 1 && error_after < 0));
     end
     if (error_after >= 0) begin
       rd_item_t bad;
@@ -680,7 +724,6 @@ module tb_scp_tcq;
 
   // Block k starts only once block k - d(k) has retired. The lag is worked out here from the
   // stored counts of the taken blocks, by the rule of the coding specification.
-  int taken;
   int retired;
   int lag_previous;
   int lag_longest;
@@ -913,9 +956,140 @@ module tb_scp_tcq;
     end
   endtask
 
+  // Lossless tiles at QP 4 give back every sample as its level. Qs 16384, the flat reciprocal
+  // 4096 and shift 26 make the step exactly 1, and the rounding offset of 171 / 512 stays
+  // below one level. Residuals of bit depth B reach +/-(2^B - 1), so -32768 never occurs.
+  task automatic lossless_exact(int depth, int style, int blocks);
+    for (int k = 0; k < blocks; k++) begin
+      block_t blk;
+      expect_t exp;
+      int gw, gh, count;
+      int group_x[64];
+      int group_y[64];
+      blk = make_block(style);
+      exp = reference(blk, 4, depth, 1'b0, 1'b0);
+      gw = 1 << (blk.lw - 2);
+      gh = 1 << (blk.lh - 2);
+      count = 0;
+      for (int d = 0; d < gw + gh - 1; d++) begin
+        for (int x = 0; x < gw; x++) begin
+          if (d - x >= 0 && d - x < gh) begin
+            group_x[count] = x;
+            group_y[count] = d - x;
+            count++;
+          end
+        end
+      end
+      for (int g = 0; g < gw * gh && exp.meta.cbf; g++) begin
+        for (int yi = 0; yi < 4; yi++) begin
+          for (int xi = 0; xi < 4; xi++) begin
+            int sample = blk.coef[4*group_y[g]+yi][4*group_x[g]+xi];
+            int got = int'($signed(exp.groups[g][(4*yi+xi)*16+:16]));
+            lossless_exact_checks++;
+            if (got != sample || sample < -sample_max || sample > sample_max) begin
+              $error("lossless level %0d for sample %0d at depth %0d", got, sample, depth);
+              failures++;
+            end
+          end
+        end
+      end
+      fixed_blocks.push_back(blk);
+    end
+    run_tile($sformatf("lossless at QP 4, depth %0d, %s", depth, (style == 6) ? "full scale" :
+                       "random residuals"), blocks, style, 4, depth, QUANT_LOSSLESS, -1,
+             RD_ITEM_END);
+  endtask
+
+  task automatic lossless_cases();
+    meta_stall_percent = 20;
+    gap_percent = 20;
+    retire_delay = 40;
+    release_delay = 10;
+    ts_share = 100;
+    load_weights(1'b0);
+
+    // Levels equal to the samples at every bit depth, random weights unused
+    for (int depth = 8; depth <= 15; depth++) begin
+      sample_max = (1 << depth) - 1;
+      rice_k = pick(1, 8);
+      lossless_exact(depth, 6, 8);
+      lossless_exact(depth, 7, 8);
+    end
+
+    // QPs above 4 after a raise: the Rice parameter of every block from its own QP, k of 1 to 8,
+    // and the bound of every block against the reference with 5 + mt bits for a zero
+    sample_max = (1 << 12) - 1;
+    qp_plan_on = 1'b1;
+    for (int k = 1; k <= 8; k++) begin
+      rice_k = k;
+      for (int i = 0; i < 24; i++) qp_plan[i] = (i < 3) ? 4 : 4 + ((i - 3) * 59) / 20;
+      run_tile($sformatf("lossless raised from QP 4 to 63, k %0d", k), 24, -1, 4, 12,
+               QUANT_LOSSLESS, -1, RD_ITEM_END);
+    end
+
+    // Up one step a block and back down, sparse and overlay content, under random timing
+    for (int t = 0; t < 4; t++) begin
+      int qp = 4;
+      meta_stall_percent = pick(0, 60);
+      gap_percent = pick(0, 50);
+      retire_delay = pick(1, 200);
+      release_delay = pick(1, 100);
+      rice_k = pick(1, 8);
+      sample_max = (1 << pick(8, 15)) - 1;
+      for (int i = 0; i < 40; i++) begin
+        qp_plan[i] = qp;
+        if (i < 20 && pick(0, 2) != 0) qp = qp + 1;
+        else if (i >= 20 && qp > 4 && pick(0, 2) != 0) qp = qp - 1;
+      end
+      run_tile($sformatf("lossless random tile %0d, k %0d", t, rice_k), 40, (t % 2 == 0) ? -1 :
+               5, 4, 12, QUANT_LOSSLESS, -1, RD_ITEM_END);
+    end
+    qp_plan_on = 1'b0;
+
+    // A bad header ends a lossless tile as any other
+    run_tile("lossless, bad header", 9, -1, 4, 10, QUANT_LOSSLESS, 4, RD_ITEM_BADHDR);
+
+    // Dense full-scale lossless blocks keep two coefficients a cycle through the quantizer
+    meta_stall_percent = 0;
+    gap_percent = 0;
+    retire_delay = 1;
+    release_delay = 1;
+    coef_count = 0;
+    eligible_count = 0;
+    sample_max = (1 << 15) - 1;
+    rice_k = 8;
+    run_tile("lossless throughput", 120, 7, 4, 15, QUANT_LOSSLESS, -1, RD_ITEM_END);
+    $display("lossless throughput: %0d coefficients in %0d eligible cycles, %.3f a cycle",
+             coef_count, eligible_count, real'(coef_count) / real'(eligible_count));
+    checks++;
+    if (real'(coef_count) < MinRate * real'(eligible_count)) begin
+      $error("lossless throughput below %.2f coefficients a cycle", MinRate);
+      failures++;
+    end
+    ts_share = 0;
+    rice_k = 1;
+
+    $display("lossless: %0d levels checked equal to their samples, blocks by Rice parameter 1 to 8: %0d %0d %0d %0d %0d %0d %0d %0d",
+             lossless_exact_checks, rice_seen[1], rice_seen[2], rice_seen[3], rice_seen[4],
+             rice_seen[5], rice_seen[6], rice_seen[7], rice_seen[8]);
+    checks++;
+    for (int m = 1; m <= 8; m++) begin
+      if (rice_seen[m] == 0) begin
+        $error("no lossless block with Rice parameter %0d", m);
+        failures++;
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (seed == 0) seed = 1;
+    qp_plan_on = 1'b0;
+    lossless = 1'b0;
+    rice_k = 1;
+    sample_max = 32767;
+    rice_seen = '{default: 0};
+    lossless_exact_checks = 0;
     failures = 0;
     checks = 0;
     lag_longest = 0;
@@ -1059,6 +1233,10 @@ module tb_scp_tcq;
       failures++;
     end
     ts_share = 0;
+
+    // Lossless frames
+    $display("lossless frames");
+    lossless_cases();
 
     $display("transform skip: %0d blocks, %0d levels checked against values worked out by hand",
              ts_blocks, ts_hand_checks);
