@@ -54,7 +54,7 @@ module scp_bin
   logic item_rice_d;
   logic [16:0] item_value_d;
   logic [4:0] item_length_d;
-  logic [1:0] item_rice_m_d;
+  logic [RICE_M_W-1:0] item_rice_m_d;
 
   // Sequencer state
   bin_state_e state_q;
@@ -75,6 +75,8 @@ module scp_bin
   logic [1:0] groups_h_log2;
   logic chroma;
   logic ts_block;
+  logic lossless;
+  logic [RICE_W-1:0] ts_rice_m;
   logic [BudgetW-1:0] budget;
   bin_head_item_t header_item;
   bin_state_e header_state;
@@ -175,6 +177,7 @@ module scp_bin
   logic [1:0] pass3_tcq;
 
   assign tcq_on = (cfg_i.quant == QUANT_TCQ);
+  assign lossless = (cfg_i.quant == QUANT_LOSSLESS);
   assign middle_group = (record_group != '0) && !record_last_group;
 
   scp_bin_pass u_pass (
@@ -209,6 +212,8 @@ module scp_bin
       .tile_start_i     (tile_start_i),
       .tile_job_i       (tile_job_i),
       .ts_en_i          (cfg_i.ts_en),
+      .lossless_i       (lossless),
+      .rice_i           (cfg_i.rice),
       .meta_valid_i     (meta_valid_i),
       .meta_ready_o     (meta_ready_o),
       .meta_i           (meta_i),
@@ -229,6 +234,7 @@ module scp_bin
       .groups_h_log2_o  (groups_h_log2),
       .chroma_o         (chroma),
       .ts_o             (ts_block),
+      .rice_o           (ts_rice_m),
       .budget_o         (budget),
       .item_o           (header_item),
       .state_o          (header_state),
@@ -250,6 +256,7 @@ module scp_bin
       .state_i         (state_q),
       .item_free_i     (item_free),
       .chroma_i        (chroma),
+      .rice_i          (ts_rice_m),
       .record_valid_i  (record_valid),
       .record_final_i  (record_final),
       .record_flag_i   (record_flag),
@@ -429,7 +436,7 @@ module scp_bin
         emit = item_free;
         item_rice_d = 1'b1;
         item_value_d = 17'(pass2_value);
-        item_rice_m_d = pass2_rice;
+        item_rice_m_d = RICE_M_W'(pass2_rice);
         if (emit) begin
           pass2_mask_d = pass2_rest;
           if (pass2_rest == '0) begin
@@ -444,7 +451,7 @@ module scp_bin
         emit = item_free;
         item_rice_d = 1'b1;
         item_value_d = 17'(pass3_value);
-        item_rice_m_d = pass3_rice;
+        item_rice_m_d = RICE_M_W'(pass3_rice);
         if (emit) begin
           if (tcq_on) begin
             tcq_d = pass3_tcq;
@@ -587,6 +594,7 @@ module scp_bin
       .rst_ni        (rst_ni),
       .tile_start_i  (tile_start_i),
       .tile_job_i    (tile_job_i),
+      .lossless_i    (lossless),
       .meta_pop_i    (meta_pop),
       .meta_i        (meta),
       .escaped_i     (block_escaped),
@@ -623,8 +631,8 @@ module scp_bin
       .pkt_o            (pkt_o)
   );
 
-  // Only the quantizer mode and the transform-skip enable are read here. The block stage codes
-  // the header fields, and the cap check reads the bound at the head.
+  // Only the quantizer mode, the transform-skip enable and the Rice parameter are read here.
+  // The block stage codes the header fields, and the cap check reads the bound at the head.
   logic unused_fields;
   assign unused_fields = ^{cfg_i, record_nonzero, block.wbound, block.no_block, block.status,
                            block.hdr, block.qp};

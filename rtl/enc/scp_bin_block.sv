@@ -11,6 +11,8 @@ module scp_bin_block
     input  logic                          tile_start_i,
     input  tile_job_t                     tile_job_i,
     input  logic                          ts_en_i,
+    input  logic                          lossless_i,
+    input  logic           [  RICE_W-1:0] rice_i,
     input  logic                          meta_valid_i,
     output logic                          meta_ready_o,
     input  block_meta_t                   meta_i,
@@ -31,6 +33,7 @@ module scp_bin_block
     output logic           [         1:0] groups_h_log2_o,
     output logic                          chroma_o,
     output logic                          ts_o,
+    output logic           [  RICE_W-1:0] rice_o,
     output logic           [BUDGET_W-1:0] budget_o,
     output bin_head_item_t                item_o,
     output bin_state_e                    state_o,
@@ -81,6 +84,8 @@ module scp_bin_block
   logic chroma;
   logic ts_allowed_q;
   logic ts_q;
+  logic [RICE_W-1:0] rice_q;
+  logic head_ts_shape;
 
   assign width_log2 = block_q.hdr.log2w;
   assign height_log2 = block_q.hdr.log2h;
@@ -94,6 +99,8 @@ module scp_bin_block
   assign groups_h_log2_o = 2'(stored_h_log2 - 3'd2);
   assign chroma_o = chroma;
   assign ts_o = ts_q;
+  assign rice_o = rice_q;
+  assign head_ts_shape = ts_shape_ok(meta.hdr.log2w, meta.hdr.log2h);
 
   // Cap check of the block at the head of the queue
   scp_bin_cap u_cap (
@@ -188,7 +195,13 @@ module scp_bin_block
         item_o.ctx_bin = block_q.cbf;
         prefix_bin_d = '0;
         if (item_free_i) begin
-          state_o = !block_q.cbf ? StBlockEnd : ts_allowed_q ? StTsFlag : StLastX;
+          if (!block_q.cbf) begin
+            state_o = StBlockEnd;
+          end else if (ts_allowed_q) begin
+            state_o = StTsFlag;
+          end else begin
+            state_o = ts_o ? StTsGroup : StLastX;
+          end
         end
       end
 
@@ -245,20 +258,23 @@ module scp_bin_block
 
   // Block registers. The transform-skip choice is registered with the block,
   // because the pool release count depends on it and leaves through a port.
+  // A lossless frame codes no flag and takes every block as transform skip.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_q <= '0;
       prev_qp_q <= '0;
       ts_allowed_q <= 1'b0;
       ts_q <= 1'b0;
+      rice_q <= RICE_W'(1);
     end else begin
       if (state_i == StIdle && tile_start_i) begin
         prev_qp_q <= tile_job_i.qp;
       end
       if (block_start_i) begin
         block_q <= meta;
-        ts_allowed_q <= ts_en_i && ts_shape_ok(meta.hdr.log2w, meta.hdr.log2h);
-        ts_q <= ts_en_i && ts_shape_ok(meta.hdr.log2w, meta.hdr.log2h) && meta.hdr.ts;
+        ts_allowed_q <= ts_en_i && !lossless_i && head_ts_shape;
+        ts_q <= lossless_i || (ts_en_i && head_ts_shape && meta.hdr.ts);
+        rice_q <= ts_rice(lossless_i, rice_i, meta.qp);
       end
       if (state_i == StQp && item_free_i) begin
         prev_qp_q <= block_q.qp;
@@ -274,7 +290,14 @@ module scp_bin_block
   `SCP_ASSERT(pop_with_head, head_pop_i |-> meta_valid)
   `SCP_ASSERT(start_with_head, block_start_i |-> meta_valid)
   `SCP_ASSERT(no_block_ends_tile, meta_valid && meta.no_block |-> meta.tile_last)
+  `SCP_ASSERT(lossless_block_flagged,
+              block_start_i && lossless_i && meta.cbf |-> meta.hdr.ts && head_ts_shape)
+  `SCP_ASSERT(rice_of_lossy_frame,
+              state_i inside {StTsPass3, StTsBypass} && !lossless_i |-> rice_q == RICE_W'(1))
+  `SCP_COVER(lossless_raised_block,
+             block_start_i && lossless_i && meta.cbf && meta.qp > QP_W'(LOSSLESS_QP))
   `SCP_ASSERT(ts_only_where_allowed,
-              state_i == StCbf && block_q.cbf && block_q.hdr.ts |-> ts_allowed_q)
+              state_i == StCbf && block_q.cbf && block_q.hdr.ts && !lossless_i |-> ts_allowed_q)
+  `SCP_ASSERT(lossless_without_flag, state_i == StCbf && lossless_i |-> !ts_allowed_q && ts_q)
 
 endmodule

@@ -2,6 +2,7 @@
 
 module scp_bin_emit
   import scp_pkg::*;
+  import scp_bin_pkg::*;
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -17,7 +18,7 @@ module scp_bin_emit
     input  logic                     item_rice_i,
     input  logic     [         16:0] item_value_i,
     input  logic     [          4:0] item_length_i,
-    input  logic     [          1:0] item_rice_m_i,
+    input  logic     [ RICE_M_W-1:0] item_rice_m_i,
     output logic                     pkt_valid_o,
     input  logic                     pkt_ready_i,
     output bin_pkt_t                 pkt_o
@@ -69,7 +70,7 @@ module scp_bin_emit
   logic item_rice_q;
   logic [16:0] item_value_q;
   logic [4:0] item_length_q;
-  logic [1:0] item_rice_m_q;
+  logic [RICE_M_W-1:0] item_rice_m_q;
   logic split_ready;
 
   assign item_ready_o = !item_valid_q || split_ready;
@@ -306,6 +307,10 @@ module scp_bin_emit
 
   `SCP_ASSERT_HANDSHAKE(pkt_hs, pkt_valid_o, pkt_ready_i, pkt_o)
   `SCP_ASSERT(code_fits, split_valid_q |-> (32'(built.code_len) <= CodeW))
+  `SCP_ASSERT(rice_m_in_range, item_valid_q && item_rice_q |-> (32'(item_rice_m_q) <= RICE_M_MAX))
+  `SCP_ASSERT(
+      escape_ones_limited,
+      item_valid_q && item_rice_q && (rice_prefix >= 17'd6) |-> (split.ones <= CodeLenW'(20)))
   `SCP_ASSERT(end_follows_packet, mark_end |-> held_valid_q)
   `SCP_ASSERT(packet_not_empty,
               pkt_valid_o |-> pkt_o.ctx_valid || pkt_o.term_valid || (pkt_o.byp_count != '0))

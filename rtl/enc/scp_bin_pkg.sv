@@ -4,6 +4,11 @@ package scp_bin_pkg;
 
   import scp_pkg::*;
 
+  // Rice parameter of an item: up to 8 in a lossless frame, and one more where a sign rides
+  // along as the lowest suffix bit
+  localparam int unsigned RICE_M_W = 4;
+  localparam int unsigned RICE_M_MAX = RICE_MAX + 1;
+
   // Sequencer states
   typedef enum logic [4:0] {
     StIdle,
@@ -50,7 +55,7 @@ package scp_bin_pkg;
     logic                 ctx_bin;
     logic                 rice;
     logic [16:0]          value;
-    logic [1:0]           rice_m;
+    logic [RICE_M_W-1:0]  rice_m;
   } bin_ts_item_t;
 
 endpackage

@@ -7,6 +7,7 @@ module scp_bin_report
     input  logic                rst_ni,
     input  logic                tile_start_i,
     input  tile_job_t           tile_job_i,
+    input  logic                lossless_i,
     input  logic                meta_pop_i,
     input  block_meta_t         meta_i,
     input  logic                escaped_i,
@@ -124,6 +125,11 @@ module scp_bin_report
         end else begin
           final_qp_q <= meta_i.qp;
         end
+
+        // Mark a lossless tile lossy at its first raised or escaped block
+        if (lossless_i && (escaped_i || meta_i.qp > QP_W'(LOSSLESS_QP))) begin
+          status_q[TS_LOSSY] <= 1'b1;
+        end
       end
       if (sub_done_i) begin
         sub_done_q <= 1'b1;
@@ -161,6 +167,9 @@ module scp_bin_report
   `SCP_ASSERT(blocks_retired, rpt_valid_o |-> (retired_q == blocks_q))
   `SCP_ASSERT(meta_in_tile, meta_pop_i |-> state_q == StCoding)
   `SCP_ASSERT(escape_on_block, escaped_i |-> block_taken)
+  `SCP_ASSERT(lossy_only_lossless, rpt_valid_o && rpt_o.status[TS_LOSSY] |-> lossless_i)
+  `SCP_COVER(lossy_by_qp, block_taken && lossless_i && !escaped_i && meta_i.qp > QP_W'(LOSSLESS_QP))
+  `SCP_COVER(lossy_by_escape, block_taken && lossless_i && escaped_i)
   `SCP_ASSERT(slot_never_overflows, sub_done_i |-> !sub_overflow_i)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
 

@@ -13,6 +13,7 @@ module scp_bin_ts
     input  bin_state_e                               state_i,
     input  logic                                     item_free_i,
     input  logic                                     chroma_i,
+    input  logic         [  RICE_W-1:0]              rice_i,
     input  logic                                     record_valid_i,
     input  logic                                     record_final_i,
     input  logic                                     record_flag_i,
@@ -245,11 +246,11 @@ module scp_bin_ts
         end
       end
 
-      // Pass 3: remainders in Rice 1, after four flags or none
+      // Pass 3: remainders after four flags or none
       StTsPass3: begin
         item_o.valid  = item_free_i;
         item_o.rice   = 1'b1;
-        item_o.rice_m = 2'd1;
+        item_o.rice_m = RICE_M_W'(rice_i);
         item_o.value  = 17'(pass3_value);
         if (item_free_i) begin
           pass3_mask_d = pass3_rest;
@@ -259,16 +260,16 @@ module scp_bin_ts
         end
       end
 
-      // Bypass pass: Rice 1 of the level, then its sign. Both together are
-      // exactly Rice 2 of twice the level plus the sign, escape included.
+      // Bypass pass: Rice m of the level, then its sign. Both together are
+      // exactly Rice m + 1 of twice the level plus the sign, escape included.
       StTsBypass: begin
         item_o.valid = item_free_i;
         item_o.rice  = 1'b1;
         if (bypass_level != '0) begin
-          item_o.rice_m = 2'd2;
+          item_o.rice_m = RICE_M_W'(rice_i) + 1'b1;
           item_o.value  = {bypass_level, record_neg_i[bypass_pos_q]};
         end else begin
-          item_o.rice_m = 2'd1;
+          item_o.rice_m = RICE_M_W'(rice_i);
         end
         if (item_free_i) begin
           bypass_pos_d = bypass_pos_q + 1'b1;
@@ -342,6 +343,9 @@ module scp_bin_ts
   assign unused_budget = ^{budget_q, counted_bins_q};
 
   `SCP_ASSERT(ts_budget_kept, counted |-> (rem_q != '0))
+  `SCP_ASSERT(
+      ts_rice_in_range,
+      state_i inside {StTsPass3, StTsBypass} |-> (rice_i >= RICE_W'(RICE_MIN)) && (rice_i <= RICE_W'(RICE_MAX)))
   `SCP_ASSERT(ts_budget_count, counted_bins_q <= (BUDGET_W + 1)'(budget_q))
   `SCP_ASSERT(
       ts_budget_balance,
@@ -360,6 +364,10 @@ module scp_bin_ts
              state_i == StTsPass1 && item_o.valid && bypass_here_d && (pos_q != 4'd15))
   `SCP_COVER(ts_pass2_cut,
              state_i == StTsPass2 && item_o.valid && state_o == StTsPass3 && pass2_rest != '0)
+  `SCP_COVER(ts_bypass_wide_rice,
+             state_i == StTsBypass && item_o.valid && rice_i == RICE_W'(RICE_MAX))
+  `SCP_COVER(ts_pass3_wide_rice,
+             state_i == StTsPass3 && item_o.valid && rice_i == RICE_W'(RICE_MAX))
   `SCP_COVER(ts_gt9_coded, state_i == StTsPass2 && item_o.valid && pass2_step_q == 2'd3)
   `SCP_COVER(ts_inferred_last,
              state_i == StTsGroup && record_valid_i && item_free_i && record_final_i && !any_flag_q)
