@@ -812,6 +812,36 @@ eight dense blocks          3,117 in 3,117          9,103 in 5,771
 eight overlay blocks        896 in 896              2,893 in 1,609
 =========================== ======================= ======================
 
+Lossless frames
+~~~~~~~~~~~~~~~
+
+In a lossless frame (``cfg.quant`` of ``QUANT_LOSSLESS``) no ``ts_flag`` is
+decoded. A block with ``cbf = 1`` goes from the cbf bin straight into the
+transform-skip walk, to its first coded-group flag or, for a 4x4 block, to the
+``sig`` of its only group, and its header leaves with the cbf bin and
+``hdr.ts`` set. The planner reads that first context as the candidate for a cbf
+of 1, so the walk still takes one context-coded bin a cycle.
+
+Pass 3 and the bypass pass take the Rice parameter ``ts_rice`` of the frame's
+``k`` and the block QP, from a register that follows the QP register of
+``scp_bacd_hdr``. The QP is final before the cbf bin, so the register holds the
+block's parameter before the first field, and an assertion checks it in every
+field state. The field decoder keeps its four bypass bins a cycle for every
+parameter. Its value and base are 25 bits wide, because an escape at parameter 8
+with 14 ones in its Exp-Golomb part reaches 2\ :sup:`24`. Such a value is far
+past the level range and ends the tile with a decode error.
+
+The header parser stops the tile with a decode error on ``lw - 2`` or
+``lh - 2`` of 4 in a coded or a raw header. It sets tile status bit 7
+(``TS_LOSSY``) when a block reaches its cbf bin with a QP above 4, and
+together with bit 5 on a tail flag of 1. A QP below 4 does not set it, because
+the reconstruction is exact there too. ``scp_deq_out`` writes flags bit 1 in
+every block header of a lossless frame, zero and escaped blocks included.
+
+The unit testbench counts 4,166 context-coded bins in 4,166 cycles and 10,536
+bins in 6,214 cycles on ten dense lossless blocks of ``k = 6`` with an
+always-ready output (seed 1).
+
 ``scp_deq`` works in four stages: the scaling weight and the TCQ level, the
 product with the weight, the product with the level scale of equation (4)
 together with the rounding term, and one shift with the clip to signed 16 bits.
@@ -828,9 +858,9 @@ whatever the scaling lists, ``gamma`` 0 and ``b = 10``, with the TCQ state of
 each level ignored in every frame. The merged shift is then a right shift by
 ``10 - p`` with its rounding term, or none at ``p = 10``. ``scp_deq_out``
 notes whether each half holds a nonzero coefficient and sets flags bit 1 of
-the written header only for a flagged block that does. A transform-skip level
-never reconstructs to zero, because its step is at least 1, so this is the
-block with a nonzero level.
+the written header only for a flagged block that does, or for every block of a
+lossless frame. A transform-skip level never reconstructs to zero, because its
+step is at least 1, so this is the block with a nonzero level.
 
 Context memory ports
 --------------------

@@ -172,6 +172,8 @@ module scp_bacd
   logic tcq_on_q;
   logic sdh_on_q;
   logic ts_on_q;
+  logic lossless_q;
+  logic [RICE_W-1:0] rice_k_q;
   logic [2:0] width_log;
   logic [2:0] height_log;
   logic [2:0] wg_last;
@@ -192,13 +194,17 @@ module scp_bacd
   // configuration off the context read path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tcq_on_q <= 1'b0;
-      sdh_on_q <= 1'b0;
-      ts_on_q  <= 1'b0;
+      tcq_on_q   <= 1'b0;
+      sdh_on_q   <= 1'b0;
+      ts_on_q    <= 1'b0;
+      lossless_q <= 1'b0;
+      rice_k_q   <= '0;
     end else begin
-      tcq_on_q <= (cfg_i.quant == QUANT_TCQ);
-      sdh_on_q <= (cfg_i.quant == QUANT_SDH);
-      ts_on_q  <= cfg_i.ts_en;
+      tcq_on_q   <= (cfg_i.quant == QUANT_TCQ);
+      sdh_on_q   <= (cfg_i.quant == QUANT_SDH);
+      ts_on_q    <= cfg_i.ts_en;
+      lossless_q <= (cfg_i.quant == QUANT_LOSSLESS);
+      rice_k_q   <= cfg_i.rice;
     end
   end
   assign width_log = (lw_q > 3'd5) ? 3'd5 : lw_q;
@@ -307,6 +313,7 @@ module scp_bacd
       .chroma_i       (chroma),
       .tcq_on_i       (tcq_on_q),
       .ts_on_i        (ts_on_q),
+      .lossless_i     (lossless_q),
       .lw_i           (lw_q),
       .lh_i           (lh_q),
       .cmax_x_i       (cmax_x),
@@ -355,6 +362,23 @@ module scp_bacd
       .ctx_wr_entry_o (ctx_wr_entry_o)
   );
 
+  // Rice parameter of the transform-skip passes, from the block QP. The QP is final at
+  // least one cycle, the cbf bin, ahead of the first transform-skip field.
+  logic [  QP_W-1:0] block_qp;
+  logic [RICE_W-1:0] ts_rice_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_rice_q <= RICE_W'(1);
+    end else begin
+      ts_rice_q <= ts_rice(lossless_q, rice_k_q, block_qp);
+    end
+  end
+
+  // A lossless tile is lossy once it writes a block above the QP floor
+  logic lossy_qp;
+  assign lossy_qp = lossless_q && (block_qp > QP_W'(LOSSLESS_QP));
+
   // Field decoder
   field_t field_next;
   logic field_done;
@@ -369,6 +393,7 @@ module scp_bacd
       .field_i      (field_q),
       .byp_bins_i   (byp_bins),
       .rice_i       (rice),
+      .ts_rice_i    (ts_rice_q),
       .tcq_i        (tcq_q),
       .partial_abs_i(field_base),
       .field_next_o (field_next),
@@ -536,6 +561,7 @@ module scp_bacd
       .rst_ni         (rst_ni),
       .state_i        (state_q),
       .chroma_i       (chroma),
+      .lossless_i     (lossless_q),
       .wg_last_i      (wg_last),
       .hg_last_i      (hg_last),
       .stored_i       (stored),
@@ -565,6 +591,7 @@ module scp_bacd
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
       .ts_on_i         (ts_on_q),
+      .lossless_i      (lossless_q),
       .job_valid_i     (job_valid_i),
       .job_i           (job_i),
       .init_done_i     (init_done_i),
@@ -644,6 +671,7 @@ module scp_bacd
       .block_bytes_o   (block_bytes),
       .job_o           (job_q),
       .qp_next_o       (qp_d),
+      .qp_o            (block_qp),
       .lw_o            (lw_q),
       .lh_o            (lh_q),
       .comp_o          (comp_q),
@@ -729,6 +757,7 @@ module scp_bacd
       bytes_written_d = bytes_written_q + block_bytes;
       coefs_written_d = coefs_written_q + 32'(beat_hdr.hdr.stored);
       final_qp_d = qp_d;
+      status_d[TS_LOSSY] = status_a[TS_LOSSY] || lossy_qp;
       hdr_sent_d = 1'b0;
       block_d = block_q + 32'd1;
       if (block_d == job_q.block_count) begin
@@ -885,9 +914,12 @@ module scp_bacd
   `SCP_ASSERT_KNOWN(state_known, state_q)
   `SCP_ASSERT(rice_ahead_rem, state_q == StRemainder |-> rice == cur_rice_rem)
   `SCP_ASSERT(rice_ahead_abs, state_q == StAbs |-> rice == cur_rice_abs)
-  // A header with the transform-skip flag comes only from a decoded flag
+  // A header with the transform-skip flag comes only from a decoded flag, or from cbf in a
+  // lossless frame
   logic ts_header_ok;
-  assign ts_header_ok = !beat_hdr.zero && ts_on_q && state_q == StTsFlag && ts_shape_ok(lw_q, lh_q);
+  logic ts_header_state;
+  assign ts_header_state = lossless_q ? (state_q == StCbf) : (ts_on_q && state_q == StTsFlag);
+  assign ts_header_ok = !beat_hdr.zero && ts_header_state && ts_shape_ok(lw_q, lh_q);
 
   `SCP_ASSERT(ts_header_coded, beat && beat_hdr_en && beat_hdr.hdr.ts |-> ts_header_ok)
   `SCP_ASSERT(
@@ -895,6 +927,14 @@ module scp_bacd
       beat && (state_q inside {[StTsFlag : StTsAbsSign]}) |-> beat_lvl[0].state == '0 && !beat_lvl_en[1])
   `SCP_COVER(ts_block, beat && beat_hdr_en && beat_hdr.hdr.ts)
   `SCP_COVER(escape_taken, state_q == StAlign)
+  logic [RICE_W-1:0] ts_rice_now;
+  assign ts_rice_now = ts_rice(lossless_q, rice_k_q, block_qp);
+
+  `SCP_ASSERT(ts_rice_ready, (state_q inside {StTsRem, StTsAbs}) |-> ts_rice_q == ts_rice_now)
+  `SCP_ASSERT(lossless_no_flag, lossless_q |-> state_q != StTsFlag && state_q != StLastX)
+  `SCP_ASSERT(lossless_walk_entry,
+              lossless_q && state_q == StCbf && fire && !error && ctx_bin |-> state_d == ts_state)
+  `SCP_COVER(lossless_rice_high, state_q == StTsAbs && ts_rice_q > RICE_W'(4))
   `SCP_COVER(hidden_sign, state_q == StHidden && out_free)
 
 endmodule

@@ -8,6 +8,7 @@ module scp_bacd_field
     input  field_t                       field_i,
     input  logic        [BYPASS_MAX-1:0] byp_bins_i,
     input  logic        [           1:0] rice_i,
+    input  logic        [    RICE_W-1:0] ts_rice_i,
     input  logic        [           1:0] tcq_i,
     input  logic        [          15:0] partial_abs_i,
     output field_t                       field_next_o,
@@ -23,7 +24,7 @@ module scp_bacd_field
 
   // Field kind and Rice parameter
   field_kind_e field_kind;
-  logic [1:0] field_param;
+  logic [RICE_W-1:0] field_param;
 
   always_comb begin
     case (state_i)
@@ -31,7 +32,8 @@ module scp_bacd_field
       StRemainder, StAbs, StTsRem, StTsAbs: field_kind = FieldRice;
       default: field_kind = FieldFixed;
     endcase
-    field_param = (state_i inside {StTsRem, StTsAbs}) ? 2'd1 : (field_kind == FieldRice) ? rice_i : '0;
+    field_param = (state_i inside {StTsRem, StTsAbs}) ? ts_rice_i :
+        (field_kind == FieldRice) ? RICE_W'(rice_i) : '0;
   end
 
   always_comb begin

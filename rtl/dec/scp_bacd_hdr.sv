@@ -8,6 +8,7 @@ module scp_bacd_hdr
     input  logic                                       rst_ni,
     input  frame_cfg_t                                 cfg_i,
     input  logic                                       ts_on_i,
+    input  logic                                       lossless_i,
     input  logic                                       job_valid_i,
     input  tile_job_t                                  job_i,
     input  logic                                       init_done_i,
@@ -87,6 +88,7 @@ module scp_bacd_hdr
     output logic         [          31:0]              block_bytes_o,
     output tile_job_t                                  job_o,
     output logic         [      QP_W-1:0]              qp_next_o,
+    output logic         [      QP_W-1:0]              qp_o,
     output logic         [           2:0]              lw_o,
     output logic         [           2:0]              lh_o,
     output comp_e                                      comp_o,
@@ -97,6 +99,9 @@ module scp_bacd_hdr
 );
 
   `include "scp_assert.svh"
+
+  // Largest coded lw - 2 or lh - 2 of a lossless frame
+  localparam logic [2:0] TsCodeMax = 3'(TS_MAX_LOG2 - 2);
 
   // Tile job and QP
   tile_job_t job_q, job_d;
@@ -116,10 +121,10 @@ module scp_bacd_hdr
   logic [POS_W-1:0] last_x_q, last_x_d;
   logic [POS_W-1:0] last_y_q, last_y_d;
 
-  // Transform-skip flag present after a cbf of 1
+  // Transform-skip flag present after a cbf of 1, never in a lossless frame
   logic ts_shape_on;
 
-  assign ts_shape_on = ts_on_i && ts_shape_ok(lw_q, lh_q);
+  assign ts_shape_on = ts_on_i && !lossless_i && ts_shape_ok(lw_q, lh_q);
 
   // Decide the header syntax, before the walk and the error checks
   always_comb begin
@@ -128,6 +133,7 @@ module scp_bacd_hdr
     logic [ 7:0] raw;
     logic [ 7:0] qp_wide;
     logic [ 3:0] skip;
+    logic        raw_wide;
 
     state_o = state_i;
     job_d = job_q;
@@ -187,6 +193,7 @@ module scp_bacd_hdr
     raw = peek_i[15:8];
     qp_wide = '0;
     skip = '0;
+    raw_wide = 1'b0;
 
     case (state_i)
       StIdle: begin
@@ -243,6 +250,7 @@ module scp_bacd_hdr
             end
           end else if (term_bin_i) begin
             status_o[TS_ESCAPED] = 1'b1;
+            status_o[TS_LOSSY] = lossless_i;
             state_o = StAlign;
           end else begin
             range_o   = term_range_i;
@@ -276,17 +284,23 @@ module scp_bacd_hdr
                 state_o  = ctx_bin_i ? StQpSign : StCbf;
               end
               StCbf: begin
-                // A block that can carry the transform-skip flag sends its header after it
+                // A block that can carry the transform-skip flag sends its header after it.
+                // In a lossless frame the flag is not coded and equals cbf.
                 beat_o = !(ctx_bin_i && ts_shape_on);
                 beat_hdr_en_o = 1'b1;
                 beat_hdr_o.zero = !ctx_bin_i;
+                beat_hdr_o.hdr.ts = ctx_bin_i && lossless_i;
                 if (ctx_bin_i) begin
                   if (!ts_shape_on) begin
                     hdr_sent_o = 1'b1;
                   end
                   prefix_d = '0;
                   tmpl_clear_o = 1'b1;
-                  state_o = ts_shape_on ? StTsFlag : StLastX;
+                  if (lossless_i) begin
+                    state_o = (stored_i == 11'd16) ? StTsSig : StTsGroupFlag;
+                  end else begin
+                    state_o = ts_shape_on ? StTsFlag : StLastX;
+                  end
                 end else begin
                   beat_commit_o = 1'b1;
                 end
@@ -349,7 +363,7 @@ module scp_bacd_hdr
               comp_d = comp_e'({byp_bins_i[2], byp_bins_i[3]});
               if (lw_d > 3'd4 || lh_d > 3'd4 || !comp_legal(
                       cfg_i.chroma, {6'd0, byp_bins_i[2], byp_bins_i[3]}
-                  )) begin
+                  ) || (lossless_i && (lw_d > TsCodeMax || lh_d > TsCodeMax))) begin
                 error_o = 1'b1;
               end else begin
                 lw_d = lw_d + 3'd2;
@@ -457,9 +471,10 @@ module scp_bacd_hdr
           comp_d = comp_e'(raw[6:5]);
           row_d = raw[7];
           block_bytes_o = 32'd8 + {20'd0, stored_levels(lw_d, lh_d), 1'b0};
+          raw_wide = lossless_i && !ts_shape_ok(lw_d, lh_d);
           if (bit_count_i < 8'd8 || raw[4:0] > 5'd24 || !comp_legal(
                   cfg_i.chroma, {6'd0, raw[6:5]}
-              ) || block_bytes_o > room) begin
+              ) || raw_wide || block_bytes_o > room) begin
             error_o = 1'b1;
           end else begin
             consume_o = 4'd8;
@@ -546,6 +561,7 @@ module scp_bacd_hdr
 
   assign job_o = job_q;
   assign qp_next_o = qp_d;
+  assign qp_o = qp_q;
   assign lw_o = lw_q;
   assign lh_o = lh_q;
   assign comp_o = comp_q;

@@ -5,7 +5,8 @@ package scp_bacd_pkg;
   import scp_pkg::*;
 
   localparam int unsigned GroupPos = 16;
-  localparam int unsigned FieldW = 20;
+  // A lossless Rice escape at parameter 8 with 14 ones reaches 2^24
+  localparam int unsigned FieldW = 25;
   localparam int unsigned AbsSat = 127;
   localparam logic [RANGE_W-1:0] RangeInit = 9'd510;
   localparam logic [16:0] LevelMax = 17'd32768;
@@ -252,8 +253,8 @@ package scp_bacd_pkg;
   endfunction
 
   // One bypass bin of a field; returns the new state, done and error in the top bits
-  function automatic logic [FieldStepW-1:0] field_step(input field_t f, input field_kind_e kind,
-                                                       input logic [1:0] param, input logic bin);
+  function automatic logic [FieldStepW-1:0] field_step(
+      input field_t f, input field_kind_e kind, input logic [RICE_W-1:0] param, input logic bin);
     field_t next;
     logic   done;
     logic   error;

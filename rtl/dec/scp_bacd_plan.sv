@@ -10,6 +10,7 @@ module scp_bacd_plan
     input  logic                         chroma_i,
     input  logic                         tcq_on_i,
     input  logic                         ts_on_i,
+    input  logic                         lossless_i,
     input  logic        [           2:0] lw_i,
     input  logic        [           2:0] lh_i,
     input  logic        [           3:0] cmax_x_i,
@@ -228,8 +229,12 @@ module scp_bacd_plan
       end
       StCbf: begin
         cand_en[1] = 1'b1;
-        cand_idx[1] = (ts_on_i && ts_shape_ok(lw_i, lh_i)) ? ctx_idx_t'(CTX_TS_FLAG) +
-            ctx_idx_t'(chroma_i) : last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
+        if (lossless_i) begin
+          cand_idx[1] = ts_cand_idx_i[1];
+        end else begin
+          cand_idx[1] = (ts_on_i && ts_shape_ok(lw_i, lh_i)) ? ctx_idx_t'(CTX_TS_FLAG) +
+              ctx_idx_t'(chroma_i) : last_index(ctx_idx_t'(CTX_LAST_X), chroma_i, lw_i, '0);
+        end
       end
       StTsFlag: begin
         cand_en = ts_cand_en_i | 2'b01;

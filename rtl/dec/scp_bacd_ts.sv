@@ -8,6 +8,7 @@ module scp_bacd_ts
     input  logic                     rst_ni,
     input  bacd_state_e              state_i,
     input  logic                     chroma_i,
+    input  logic                     lossless_i,
     input  logic        [       2:0] wg_last_i,
     input  logic        [       2:0] hg_last_i,
     input  logic        [      10:0] stored_i,
@@ -181,6 +182,17 @@ module scp_bacd_ts
     cgf_next_coded_idx = chroma_base(TsCgf, chroma_i, 1'b1) + ctx_idx_t'(rest);
   end
 
+  // First bin of a block: its group flag, or sig of its only group, inferred coded
+  ctx_idx_t first_idx;
+
+  always_comb begin
+    if (g_last == '0) begin
+      first_idx = chroma_base(TsSig, chroma_i, 1'b1);
+    end else begin
+      first_idx = chroma_base(TsCgf, chroma_i, 1'b1);
+    end
+  end
+
   // End of a coded group: the block ends or the next group's flag follows
   step_t group_end;
 
@@ -328,8 +340,12 @@ module scp_bacd_ts
       StTsFlag: begin
         cur_idx_o = chroma_base(TsFlag, chroma_i, 1'b0);
         cand_en_o[1] = 1'b1;
-        cand_idx_o[1] = (g_last == '0) ? chroma_base(TsSig, chroma_i, 1'b1) :
-            chroma_base(TsCgf, chroma_i, 1'b1);
+        cand_idx_o[1] = first_idx;
+      end
+      StCbf: begin
+        cur_is_ctx_o  = 1'b0;
+        cand_en_o[1]  = lossless_i;
+        cand_idx_o[1] = first_idx;
       end
       StTsGroupFlag: begin
         cur_idx_o = cgf_cur_idx;
@@ -432,8 +448,9 @@ module scp_bacd_ts
     end
 
     case (state_i)
-      StTsFlag: begin
-        if (ctx_step_i) begin
+      // A lossless frame enters the walk from cbf, with no flag
+      StTsFlag, StCbf: begin
+        if (ctx_step_i && (state_i == StTsFlag || lossless_i)) begin
           state_o = StLastX;
           if (ctx_bin_i) begin
             g_d = '0;

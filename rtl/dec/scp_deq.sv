@@ -242,6 +242,7 @@ module scp_deq
       .open_i         (take && in_hdr_en_i),
       .open_half_i    (next_half_q),
       .open_hdr_i     (in_hdr_i.hdr),
+      .lossless_i     (cfg_i.quant == QUANT_LOSSLESS),
       .half_busy_o    (half_busy),
       .valid_i        (s4_valid),
       .tag_i          (s4_tag),

@@ -8,6 +8,7 @@ module scp_deq_out
     input  logic                         open_i,
     input  logic                         open_half_i,
     input  block_hdr_t                   open_hdr_i,
+    input  logic                         lossless_i,
     output logic       [1:0]             half_busy_o,
     input  logic                         valid_i,
     input  deq_tag_t                     tag_i,
@@ -44,7 +45,8 @@ module scp_deq_out
 
   // Note each half's nonzero coefficients. The transform-skip flag is written
   // only for a block that has one, and a transform-skip level never
-  // reconstructs to zero, because its step is at least 1.
+  // reconstructs to zero, because its step is at least 1. A lossless frame
+  // writes the flag on every block, so that its output can be coded again.
   logic [1:0] half_nonzero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +321,7 @@ module scp_deq_out
         5'd0,
         out_hdr.stored,
         6'd0,
-        out_hdr.ts && half_nonzero_q[out_half],
+        lossless_i || (out_hdr.ts && half_nonzero_q[out_half]),
         out_hdr.row_start,
         6'd0,
         out_hdr.comp,
