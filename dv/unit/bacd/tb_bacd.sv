@@ -417,6 +417,8 @@ module tb_bacd;
   int tile_qp;
   int quant_mode;
   int chroma_fmt;
+  bit lossless;
+  int rice_k;
 
   function automatic int pos_key(int k, int x, int y);
     return (k << 12) | (y << 6) | x;
@@ -718,14 +720,24 @@ module tb_bacd;
   endfunction
 
 
-  // Rice value with parameter 1, or an escape with 15 ones in its Exp-Golomb part
+  // Rice parameter of a transform-skip block: 1, or in a lossless frame
+  // max(1, k - (max(qp, 4) - 4) div 6)
+  function automatic int ts_param(int k);
+    int qp, m;
+    if (!lossless) return 1;
+    qp = (blk_qp[k] < 4) ? 4 : blk_qp[k];
+    m  = rice_k - (qp - 4) / 6;
+    return (m < 1) ? 1 : m;
+  endfunction
+
+  // Rice value with the block's parameter, or an escape with 15 ones in its Exp-Golomb part
   function automatic void enc_ts_rice(int k, int x, int y, int value);
     if (pos_key(k, x, y) == bad_escape_key) begin
       for (int i = 0; i < 6 + 15; i++) enc_bypass(1);
       enc_bypass(0);
       return;
     end
-    enc_rice(value, 1);
+    enc_rice(value, ts_param(k));
   endfunction
 
   // Encode a transform-skip residual in forward group and position order
@@ -892,7 +904,7 @@ module tb_bacd;
       end
       prev_qp = blk_qp[k];
       enc_ctx(CTX_CBF + ((blk_comp[k] != 0) ? 1 : 0), blk_cbf[k]);
-      if (blk_cbf[k] != 0 && ts_on && blk_lw[k] <= 5 && blk_lh[k] <= 5)
+      if (blk_cbf[k] != 0 && ts_on && !lossless && blk_lw[k] <= 5 && blk_lh[k] <= 5)
         enc_ctx(CTX_TS_FLAG + ((blk_comp[k] != 0) ? 1 : 0), blk_ts[k]);
       if (blk_cbf[k] != 0 && blk_ts[k] != 0) enc_ts_residual(k);
       else if (blk_cbf[k] != 0) enc_residual(k);
@@ -1403,7 +1415,7 @@ module tb_bacd;
         16'd0,
         16'(ws * hs),
         6'd0,
-        1'((escape_at < 0 || k < escape_at) && blk_cbf[k] != 0 && blk_ts[k] != 0),
+        1'(lossless || ((escape_at < 0 || k < escape_at) && blk_cbf[k] != 0 && blk_ts[k] != 0)),
         1'(blk_row[k]),
         8'(blk_comp[k]),
         8'(blk_lh[k]),
@@ -1453,6 +1465,7 @@ module tb_bacd;
   } damage_e;
 
   int bad_block;
+  tile_status_t bad_status;
   int model_tiles;
 
   // Reference model encoder of a whole tile
@@ -1461,7 +1474,8 @@ module tb_bacd;
     input int ts_enable,
     input int quant,
     input int chroma,
-    input int tile_qp
+    input int tile_qp,
+    input int rice
   );
   import "DPI-C" function void tb_model_block(
     input int lw,
@@ -1482,7 +1496,7 @@ module tb_bacd;
     int count;
     int last;
     for (int i = 0; i < TABLE_ENTRIES; i++) words[i] = int'(table_word[i]);
-    tb_model_tile_start(words, int'(ts_on), quant_mode, chroma_fmt, tile_qp);
+    tb_model_tile_start(words, int'(ts_on), quant_mode, chroma_fmt, tile_qp, rice_k);
     last = (escape_at >= 0) ? escape_at : blk_count;
     for (int k = 0; k < last; k++) begin
       int levels[1024];
@@ -1521,6 +1535,7 @@ module tb_bacd;
     start_errors = errors;
     tile_id = rand_below(64);
     for (int k = 0; k < blk_count; k++) begin
+      if (lossless) blk_ts[k] = 1;
       if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
     end
     enc_tile();
@@ -1569,6 +1584,7 @@ module tb_bacd;
     cfg.quant = quant_e'(quant_mode);
     cfg.chroma = chroma_e'(chroma_fmt);
     cfg.ts_en = ts_on;
+    cfg.rice = RICE_W'(rice_k);
 
 `ifdef LANE
     items.delete();
@@ -1630,10 +1646,15 @@ module tb_bacd;
       end
       if (damage == CutNone) begin
         int final_qp;
+        tile_status_t want_status;
         final_qp = tile_qp;
-        for (int k = 0; k < blk_count && (k < escape_at || escape_at < 0); k++)
-        final_qp = blk_qp[k];
-        if (rpt.status != ((escape_at >= 0) ? 8'(1 << TS_ESCAPED) : 8'h00) ||
+        want_status = (escape_at >= 0) ? 8'(1 << TS_ESCAPED) : 8'h00;
+        for (int k = 0; k < blk_count && (k < escape_at || escape_at < 0); k++) begin
+          final_qp = blk_qp[k];
+          if (lossless && blk_qp[k] > 4) want_status[TS_LOSSY] = 1'b1;
+        end
+        if (lossless && escape_at >= 0) want_status[TS_LOSSY] = 1'b1;
+        if (rpt.status != want_status ||
             got_blocks != blk_count || rpt.final_qp != 6'(final_qp) ||
             rpt.escaped != 32'((escape_at >= 0) ? blk_count - escape_at : 0)) begin
           $display("ERROR: %s: clean tile reported %p after %0d blocks", name, rpt, got_blocks);
@@ -1648,10 +1669,9 @@ module tb_bacd;
           $display("ERROR: %s: read error not reported", name);
           errors++;
         end
-        if (damage == CutBadLevel && (got_blocks != bad_block || rpt.status != 8'(1 << TS_DECODE_ERR))) begin
-          $display(
-              "ERROR: %s: %0d blocks written and status %h, expected %0d blocks and a decode error",
-              name, got_blocks, rpt.status, bad_block);
+        if (damage == CutBadLevel && (got_blocks != bad_block || rpt.status != bad_status)) begin
+          $display("ERROR: %s: %0d blocks written and status %h, expected %0d blocks and status %h",
+                   name, got_blocks, rpt.status, bad_block, bad_status);
           errors++;
         end
       end
@@ -1674,6 +1694,7 @@ module tb_bacd;
     level_of.delete();
     state_of.delete();
     bad_escape_key = -1;
+    bad_status = 8'(1 << TS_DECODE_ERR);
   endtask
 
   // Build a random tile
@@ -1775,6 +1796,99 @@ module tb_bacd;
     escape_at = (rand_below(100) < escape_pct) ? int'(rand_below(count)) : -1;
   endfunction
 
+  // Residual-like lossless block: levels spread over an amplitude drawn per block, with the
+  // extremes of the signed 16-bit range now and then
+  function automatic void gen_ll_block(int k, int amp);
+    int ws, hs, density;
+    blk_lw[k] = 2 + rand_below(4);
+    blk_lh[k] = 2 + rand_below(4);
+    blk_comp[k] = pick_comp();
+    blk_row[k] = rand_below(2);
+    blk_cbf[k] = 0;
+    blk_ts[k] = 1;
+    ws = 1 << blk_lw[k];
+    hs = 1 << blk_lh[k];
+    density = (rand_below(4) == 0) ? 10 : 60 + rand_below(41);
+    for (int y = 0; y < hs; y++) begin
+      for (int x = 0; x < ws; x++) begin
+        int v;
+        if (rand_below(100) >= density) continue;
+        v = int'(rand_below(amp + 1));
+        if (rand_below(50) == 0) v = 32767;
+        if (rand_below(2) != 0) v = -v;
+        if (rand_below(200) == 0) v = -32768;
+        if (v == 0) continue;
+        level_of[pos_key(k, x, y)] = v;
+        blk_cbf[k] = 1;
+      end
+    end
+  endfunction
+
+  // Build a lossless tile: QP 4 at the start, then steps at row starts, and about one block in
+  // ten empty
+  function automatic void build_ll(int count, int qp_max, int escape_pct);
+    int qp;
+    int amps[6] = '{1, 6, 40, 300, 4000, 32767};
+    blk_count = count;
+    tile_qp = 4;
+    qp = 4;
+    for (int k = 0; k < count; k++) begin
+      if (rand_below(10) == 0) begin
+        blk_lw[k]   = 2 + rand_below(4);
+        blk_lh[k]   = 2 + rand_below(4);
+        blk_comp[k] = pick_comp();
+        blk_row[k]  = 1;
+        blk_cbf[k]  = 0;
+        blk_ts[k]   = 1;
+      end else begin
+        gen_ll_block(k, amps[rand_below(6)]);
+      end
+      if (blk_row[k] != 0 && qp_max > 4) begin
+        qp = qp + int'(rand_below(7)) - 3;
+        qp = (qp < 4) ? 4 : (qp > qp_max) ? qp_max : qp;
+      end
+      blk_qp[k] = qp;
+    end
+    escape_at = (rand_below(100) < escape_pct) ? int'(rand_below(count)) : -1;
+  endfunction
+
+  // One lossless block of every Rice parameter from k down to 1: QP 4 + 6 j for block j,
+  // dense and wide enough that pass 3 and the bypass pass both reach the escape
+  function automatic void build_ll_rice(int k_param);
+    blk_count = 8;
+    tile_qp   = 4;
+    for (int k = 0; k < 8; k++) begin
+      blk_lw[k]   = 2 + (k % 3);
+      blk_lh[k]   = 2 + ((k + 1) % 3);
+      blk_comp[k] = k % 3;
+      blk_row[k]  = 1;
+      blk_qp[k]   = 4 + 6 * k;
+      blk_cbf[k]  = 1;
+      blk_ts[k]   = 1;
+      for (int y = 0; y < (1 << blk_lh[k]); y++) begin
+        for (int x = 0; x < (1 << blk_lw[k]); x++) begin
+          int v;
+          case ((x + 3 * y + k) % 5)
+            0: v = 2 + 2 * (6 << ts_param_of(k_param, blk_qp[k])) + rand_below(8);
+            1: v = (6 << ts_param_of(k_param, blk_qp[k])) + rand_below(4);
+            2: v = 32767 - rand_below(100);
+            3: v = rand_below(4);
+            default: v = rand_below(1 << ts_param_of(k_param, blk_qp[k]));
+          endcase
+          if (((x ^ y) & 1) != 0) v = -v;
+          if (v != 0) level_of[pos_key(k, x, y)] = v;
+        end
+      end
+    end
+    escape_at = -1;
+  endfunction
+
+  function automatic int ts_param_of(int k_param, int qp);
+    int m;
+    m = k_param - (((qp < 4) ? 4 : qp) - 4) / 6;
+    return (m < 1) ? 1 : m;
+  endfunction
+
   int unsigned seed;
   string test_name;
 
@@ -1792,7 +1906,10 @@ module tb_bacd;
     deq_stall_pct = 10;
     bw_busy_pct = 10;
     ts_on = 1'b0;
+    lossless = 1'b0;
+    rice_k = 0;
     bad_escape_key = -1;
+    bad_status = 8'(1 << TS_DECODE_ERR);
     model_tiles = 0;
     make_table();
     rst_n = 1'b0;
@@ -2101,6 +2218,157 @@ module tb_bacd;
         "ts_block_16x16: %0d context bins in %0d context cycles, %0d bins in %0d cycles of the block",
         ts_ctx_bins, ts_ctx_cycles, ts_bins, ts_state_cycles);
     ts_on = 1'b0;
+
+    // Lossless tiles: transform-skip syntax with no flag, and the Rice parameter of the QP
+    ts_on = 1'b1;
+    lossless = 1'b1;
+    quant_mode = 3;
+    item_gap_pct = 20;
+    deq_stall_pct = 10;
+    bw_busy_pct = 10;
+
+    // One 4x4 block inferred coded, an empty block, and two groups of an 8x4 block
+    for (int t = 0; t < 2; t++) begin
+      rice_k = 1 + 7 * t;
+      chroma_fmt = 1;
+      blk_count = 3;
+      tile_qp = 4;
+      for (int k = 0; k < 3; k++) begin
+        blk_lw[k]   = (k == 2) ? 3 : 2;
+        blk_lh[k]   = 2;
+        blk_comp[k] = k;
+        blk_row[k]  = (k == 0) ? 1 : 0;
+        blk_qp[k]   = 4;
+        blk_cbf[k]  = (k == 1) ? 0 : 1;
+        blk_ts[k]   = 1;
+      end
+      level_of[pos_key(0, 0, 0)] = 1;
+      level_of[pos_key(0, 1, 0)] = -3;
+      level_of[pos_key(0, 2, 0)] = 300;
+      level_of[pos_key(0, 3, 3)] = -32768;
+      level_of[pos_key(2, 6, 1)] = 17;
+      escape_at = -1;
+      $sformat(test_name, "ll_directed_inferred_k%0d", rice_k);
+      run_tile(test_name, CutNone);
+    end
+
+    // Every Rice parameter from k down to 1 with escapes in pass 3 and the bypass pass
+    for (int k_param = 1; k_param <= 8; k_param++) begin
+      rice_k = k_param;
+      chroma_fmt = 3;
+      build_ll_rice(k_param);
+      $sformat(test_name, "ll_rice_k%0d", rice_k);
+      run_tile(test_name, CutNone);
+    end
+
+    // Lossy status from a QP above 4 and from the tail escape, and none from a QP below 4
+    for (int t = 0; t < 4; t++) begin
+      rice_k = 1 + rand_below(8);
+      chroma_fmt = 2;
+      build_ll(6, 4, 0);
+      case (t)
+        0: blk_qp[3] = 5;
+        1: escape_at = 2;
+        2: for (int k = 2; k < 6; k++) blk_qp[k] = 3 - k / 2;
+        default: ;
+      endcase
+      $sformat(test_name, "ll_lossy_%0d", t);
+      run_tile(test_name, CutNone);
+    end
+
+    // Random lossless tiles, with QP steps, escapes and every chroma format
+    for (int t = 0; t < 20; t++) begin
+      rice_k = 1 + rand_below(8);
+      chroma_fmt = t % 4;
+      item_gap_pct = rand_below(60);
+      deq_stall_pct = rand_below(50);
+      build_ll(1 + rand_below(12), (t % 2 == 0) ? 4 : 63, 20);
+      $sformat(test_name, "ll_random_%0d_k%0d_chroma%0d", t, rice_k, chroma_fmt);
+      run_tile(test_name, CutNone);
+    end
+    item_gap_pct  = 10;
+    deq_stall_pct = 10;
+
+    // A 64 dimension in a coded or raw header stops the tile
+    for (int t = 0; t < 4; t++) begin
+      rice_k = 4;
+      chroma_fmt = 1;
+      build_ll(5, 4, 0);
+      blk_lw[2] = (t % 2 == 0) ? 6 : 2 + rand_below(4);
+      blk_lh[2] = (t % 2 == 0) ? 2 + rand_below(5) : 6;
+      blk_qp[2] = 4;
+      for (int y = 0; y < 64; y++) for (int x = 0; x < 64; x++) level_of.delete(pos_key(2, x, y));
+      blk_cbf[2] = 1;
+      level_of[pos_key(2, 1, 1)] = 5;
+      bad_block = 2;
+      bad_status = 8'(1 << TS_DECODE_ERR);
+      if (t >= 2) begin
+        escape_at  = t - 2;
+        bad_status = bad_status | 8'(1 << TS_ESCAPED) | 8'(1 << TS_LOSSY);
+      end
+      $sformat(test_name, "ll_dim64_%0s_%0d", (t < 2) ? "coded" : "raw", t);
+      run_tile(test_name, CutBadLevel);
+    end
+
+    // An escape with 15 ones and a level past the range at the extreme parameters
+    for (int t = 0; t < 4; t++) begin
+      rice_k = (t % 2 == 0) ? 1 : 8;
+      chroma_fmt = 1;
+      blk_count = 3;
+      tile_qp = 4;
+      ts_lead_block(0);
+      ts_spent_block(1);
+      ts_lead_block(2);
+      // Only a written block above QP 4 makes the tile lossy, never the block that fails
+      for (int k = 0; k < 3; k++) blk_qp[k] = 4;
+      blk_qp[0]  = (t == 1 || t == 2) ? 5 : 4;
+      blk_qp[1]  = 5;
+      bad_block  = 1;
+      bad_status = 8'(1 << TS_DECODE_ERR) | ((blk_qp[0] > 4) ? 8'(1 << TS_LOSSY) : 8'h00);
+      escape_at  = -1;
+      if (t < 2) begin
+        level_of[pos_key(1, 0, 0)] = 3000;
+        bad_escape_key = pos_key(1, 0, 0);
+      end else begin
+        level_of[pos_key(1, 3, 3)] = -40000;
+      end
+      $sformat(test_name, "ll_error_%0d_k%0d", t, rice_k);
+      run_tile(test_name, CutBadLevel);
+    end
+
+    // Damaged lossless tiles must report an error or recover and never hang
+    for (int t = 0; t < 6; t++) begin
+      damage_e damage;
+      damage = damage_e'(1 + t);
+      rice_k = 1 + rand_below(8);
+      chroma_fmt = 2;
+      build_ll(2 + rand_below(6), 40, 10);
+      $sformat(test_name, "ll_damaged_%0d_%s", t, damage.name());
+      run_tile(test_name, damage);
+    end
+
+    // Dense lossless blocks take one context bin a cycle, counted with an always-ready output
+    item_gap_pct  = 0;
+    deq_stall_pct = 0;
+    bw_busy_pct   = 0;
+    ts_counts_clear();
+    rice_k = 6;
+    chroma_fmt = 2;
+    build_ll(10, 4, 0);
+    run_tile("ll_dense", CutNone);
+    $display(
+        "ll_dense: %0d context bins in %0d context cycles (%0d waiting), %0d bins in %0d cycles, %0.3f bins a cycle",
+        ts_ctx_bins, ts_ctx_cycles, ts_ctx_waits, ts_bins, ts_state_cycles,
+        real'(ts_bins) / real'(ts_state_cycles));
+    if (ts_ctx_bins + ts_ctx_waits != ts_ctx_cycles) begin
+      $display("ERROR: ll_dense: %0d context cycles took no bin without waiting",
+               ts_ctx_cycles - ts_ctx_bins - ts_ctx_waits);
+      failed++;
+    end
+    lossless = 1'b0;
+    ts_on = 1'b0;
+    rice_k = 0;
+    quant_mode = 0;
 
     $display("%0d tiles coded alike by the testbench and the reference model", model_tiles);
     $display("%0d passed, %0d failed", passed, failed);

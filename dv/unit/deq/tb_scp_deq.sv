@@ -91,6 +91,7 @@ module tb_scp_deq;
   int gap_percent;
   int ts_blocks;
   int ts_cleared;
+  int lossless_zero;
   int clipped;
 
   function automatic int next_random();
@@ -163,6 +164,8 @@ module tb_scp_deq;
     model_weights[i] = cfg.scaling_en ? weights[blk.comp][i/8][i%8] : 16;
     levels = blk.level;
     coefs  = '{default: 0};
+    // A lossless frame sends its zero and escaped blocks without the flag and with no level
+    if (!blk.ts && cfg.quant == QUANT_LOSSLESS) return;
     if (blk.ts) result = scp_model_ts_dequantize(model_cfg, levels, coefs);
     else result = scp_model_dequantize(model_cfg, model_weights, levels, coefs);
     if (result < 0) begin
@@ -225,13 +228,15 @@ module tb_scp_deq;
     b.commit = 1'b1;
     beats.push_back(b);
 
-    // The flag is written only for a transform-skip block with a nonzero level
+    // The flag is written only for a transform-skip block with a nonzero level, and on every
+    // block of a lossless frame
     header = '0;
     header[2:0] = 3'(blk.lw);
     header[10:8] = 3'(blk.lh);
     header[17:16] = 2'(blk.comp);
     header[24] = blk.row_start;
-    header[25] = blk.ts && nonzero;
+    header[25] = (cfg.quant == QUANT_LOSSLESS) || (blk.ts && nonzero);
+    if (cfg.quant == QUANT_LOSSLESS && !(blk.ts && nonzero)) lossless_zero++;
     header[42:32] = 11'(ws * hs);
     if (blk.ts) ts_blocks++;
     if (blk.ts && !nonzero) ts_cleared++;
@@ -281,7 +286,18 @@ module tb_scp_deq;
       // Without transform skip only the uniform and sign-hiding frames are modelled here,
       // because TCQ levels need the decoder's state sequence
       if (mode == QuantTcq) ts = 1'b1;
-      add_block(make_block(ts, pick(qp_low, qp_high)));
+      if (mode == QUANT_LOSSLESS) begin
+        block_t blk;
+        blk = make_block(1'b1, pick(qp_low, qp_high));
+        // A zero or escaped block comes without the flag and with no level
+        if (pick(0, 3) == 0) begin
+          blk.ts = 1'b0;
+          blk.level = '{default: 0};
+        end
+        add_block(blk);
+      end else begin
+        add_block(make_block(ts, pick(qp_low, qp_high)));
+      end
     end
     fin = '{default: '0};
     fin.tile_end = 1'b1;
@@ -356,6 +372,7 @@ module tb_scp_deq;
     checks = 0;
     ts_blocks = 0;
     ts_cleared = 0;
+    lossless_zero = 0;
     clipped = 0;
     ready_percent = 80;
     gap_percent = 20;
@@ -380,6 +397,8 @@ module tb_scp_deq;
     run_tile("transform skip in a TCQ frame", 40, 100, QuantTcq, 10, 1'b1, 0, 63);
     run_tile("transform skip at depth 15", 30, 70, QUANT_UNIFORM, 15, 1'b1, 55, 63);
     run_tile("transform only", 30, 0, QUANT_SDH, 10, 1'b1, 0, 63);
+    run_tile("lossless at QP 4", 40, 100, QUANT_LOSSLESS, 10, 1'b1, 4, 4);
+    run_tile("lossless with raised QPs", 40, 100, QUANT_LOSSLESS, 15, 1'b0, 0, 63);
     for (int t = 0; t < 6; t++) begin
       ready_percent = pick(10, 100);
       gap_percent   = pick(0, 60);
@@ -393,6 +412,12 @@ module tb_scp_deq;
     checks++;
     if (ts_cleared == 0 || ts_blocks == ts_cleared) begin
       $error("the flag was not seen both set and cleared");
+      failures++;
+    end
+    $display("lossless blocks with no nonzero level, written with the flag: %0d", lossless_zero);
+    checks++;
+    if (lossless_zero == 0) begin
+      $error("no lossless block without a nonzero level was written");
       failures++;
     end
     $display("%0d checks, %0d passed, %0d failed", checks, checks - failures, failures);
