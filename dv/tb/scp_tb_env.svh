@@ -1320,6 +1320,7 @@ class scp_tb_env;
   `include "scp_tb_tests_slice.svh"
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
+  `include "scp_tb_tests_lossless.svh"
   `include "scp_tb_tests_lag.svh"
 
   task run_test(string name);
@@ -1398,6 +1399,17 @@ class scp_tb_env;
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
       "ts_title_card": test_ts_title_card();
       "ts_escape": test_ts_escape();
+      "ll_shapes": test_ll_shapes();
+      "ll_full_depth": test_ll_full_depth();
+      "ll_rice_escape": test_ll_rice_escape();
+      "ll_refused": test_ll_refused();
+      "ll_bad_block": test_ll_bad_block();
+      "ll_cap_table_bad": test_ll_cap_table_bad();
+      "ll_caps_lossy": test_ll_caps_lossy();
+      "ll_reencode": test_ll_reencode();
+      "ll_back_to_back": test_ll_back_to_back();
+      "ll_reset_mid": test_ll_reset_mid();
+      "ll_dec_corrupt": test_ll_dec_corrupt();
       "lag_cap_edge": test_lag_cap_edge();
       "lag_cap_wait": test_lag_cap_wait();
       "lag_rate_mixed": test_lag_rate_mixed();

@@ -58,6 +58,8 @@ package scp_tb_pkg;
   localparam int unsigned D_RECORD_HI = 11;
   localparam int unsigned D_STREAM_SIZE = 12;
   localparam int unsigned D_COEF_SIZE = 13;
+  localparam int unsigned D_CAP_TABLE_LO = 14;
+  localparam int unsigned D_CAP_TABLE_HI = 15;
 
   // Interrupt and status bits
   localparam int unsigned IRQ_DONE = 0;
@@ -319,6 +321,8 @@ package scp_tb_pkg;
     longint unsigned record_low;
     longint unsigned slot_base;
     longint unsigned cap;
+    longint unsigned slot_start[MaxTiles+1];
+    int unsigned last_tile;
     longint unsigned slot_end[MaxTiles];
     bit [3:0] prefix_seen[MaxTiles];
     logic [31:0] prefix[MaxTiles];
@@ -330,7 +334,9 @@ package scp_tb_pkg;
       longint unsigned stream;
       longint unsigned budget_bytes;
       longint unsigned sum;
+      longint unsigned table_addr;
       decode = desc[0];
+      last_tile = 0;
       stream = {24'h0, desc[32*D_STREAM_HI+:8], desc[32*D_STREAM_LO+:32]};
       record_low = {24'h0, desc[32*D_RECORD_HI+:8], desc[32*D_RECORD_LO+:32]};
       record_count = 0;
@@ -354,7 +360,17 @@ package scp_tb_pkg;
         end
         data_low  = stream;
         slot_base = stream + STREAM_HDR_BYTES;
-        data_high = slot_base + tiles * cap;
+        slot_start[0] = 0;
+        for (int t = 0; t < int'(tiles); t++) slot_start[t+1] = slot_start[t] + cap;
+
+        // Slots at the prefix sums of a per-tile cap table
+        table_addr = {24'h0, desc[32*D_CAP_TABLE_HI+:8], desc[32*D_CAP_TABLE_LO+:32]};
+        if (table_addr != 0 && tiles != 0) begin
+          for (int t = 0; t < int'(tiles); t++) begin
+            slot_start[t+1] = slot_start[t] + longint'(mem_read32(table_addr + 4 * t));
+          end
+        end
+        data_high = slot_base + slot_start[tiles];
       end else begin
         // Decode: directory and tile data, as far as the stream's index and the buffer size allow
         data_low = {24'h0, desc[32*D_COEF_HI+:8], desc[32*D_COEF_LO+:32]};
@@ -387,9 +403,15 @@ package scp_tb_pkg;
     function bit note(longint unsigned addr, byte unsigned data);
       longint unsigned tile;
       longint unsigned offset;
-      if (!decode && cap != 0 && addr >= slot_base && addr < data_high) begin
-        tile   = (addr - slot_base) / cap;
-        offset = addr - slot_base - tile * cap;
+      if (!decode && addr >= slot_base && addr < data_high) begin
+        offset = addr - slot_base;
+        if (offset < slot_start[last_tile] || offset >= slot_start[last_tile+1]) begin
+          for (int t = 0; t < int'(tiles); t++) begin
+            if (offset >= slot_start[t] && offset < slot_start[t+1]) last_tile = t;
+          end
+        end
+        tile   = last_tile;
+        offset = offset - slot_start[tile];
         if (offset + 1 > slot_end[tile]) slot_end[tile] = offset + 1;
         if (offset < 4) begin
           prefix_seen[tile][offset] = 1'b1;
@@ -415,11 +437,11 @@ package scp_tb_pkg;
         if (slot_end[t] == 0) continue;
         if (prefix_seen[t] != 4'hF) begin
           return $sformatf("slot %0d at 0x%0h written without its length prefix", t,
-                           slot_base + t * cap);
+                           slot_base + slot_start[t]);
         end
         if (slot_end[t] > 4 + longint'(prefix[t])) begin
           return $sformatf("slot %0d at 0x%0h written to byte %0d, past its length %0d", t,
-                           slot_base + t * cap, slot_end[t] - 1, prefix[t]);
+                           slot_base + slot_start[t], slot_end[t] - 1, prefix[t]);
         end
       end
       return "";
