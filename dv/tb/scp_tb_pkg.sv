@@ -322,7 +322,6 @@ package scp_tb_pkg;
     longint unsigned slot_base;
     longint unsigned cap;
     longint unsigned slot_start[MaxTiles+1];
-    int unsigned last_tile;
     longint unsigned slot_end[MaxTiles];
     bit [3:0] prefix_seen[MaxTiles];
     logic [31:0] prefix[MaxTiles];
@@ -334,9 +333,8 @@ package scp_tb_pkg;
       longint unsigned stream;
       longint unsigned budget_bytes;
       longint unsigned sum;
-      longint unsigned table_addr;
+      longint unsigned cap_table;
       decode = desc[0];
-      last_tile = 0;
       stream = {24'h0, desc[32*D_STREAM_HI+:8], desc[32*D_STREAM_LO+:32]};
       record_low = {24'h0, desc[32*D_RECORD_HI+:8], desc[32*D_RECORD_LO+:32]};
       record_count = 0;
@@ -350,26 +348,22 @@ package scp_tb_pkg;
       foreach (record_seen[i]) record_seen[i] = 1'b0;
 
       if (!decode) begin
-        // Encode: stream header and one slot of cap bytes a tile
+        // Encode: stream header and one slot a tile, of the equal cap or of the tile's cap in the
+        // table, which is in memory from before the submission
         tiles = desc[32*D_TILES+:8] * desc[32*D_TILES+8+:8];
         budget_bytes = longint'(desc[32*D_BUDGET+:32]) / 8;
+        cap_table = {24'h0, desc[32*D_CAP_TABLE_HI+:8], desc[32*D_CAP_TABLE_LO+:32]};
         if (tiles >= 1 && tiles <= MaxTiles && budget_bytes > STREAM_HDR_BYTES) begin
           cap = ((budget_bytes - STREAM_HDR_BYTES) / tiles) & ~64'd31;
         end else begin
           tiles = 0;
         end
+        slot_start[0] = 0;
+        for (int t = 0; t < tiles; t++) begin
+          slot_start[t+1] = slot_start[t] + ((cap_table != 0) ? longint'(mem_read32(cap_table + 4 * t)) : cap);
+        end
         data_low  = stream;
         slot_base = stream + STREAM_HDR_BYTES;
-        slot_start[0] = 0;
-        for (int t = 0; t < int'(tiles); t++) slot_start[t+1] = slot_start[t] + cap;
-
-        // Slots at the prefix sums of a per-tile cap table
-        table_addr = {24'h0, desc[32*D_CAP_TABLE_HI+:8], desc[32*D_CAP_TABLE_LO+:32]};
-        if (table_addr != 0 && tiles != 0) begin
-          for (int t = 0; t < int'(tiles); t++) begin
-            slot_start[t+1] = slot_start[t] + longint'(mem_read32(table_addr + 4 * t));
-          end
-        end
         data_high = slot_base + slot_start[tiles];
       end else begin
         // Decode: directory and tile data, as far as the stream's index and the buffer size allow
@@ -403,15 +397,12 @@ package scp_tb_pkg;
     function bit note(longint unsigned addr, byte unsigned data);
       longint unsigned tile;
       longint unsigned offset;
-      if (!decode && addr >= slot_base && addr < data_high) begin
-        offset = addr - slot_base;
-        if (offset < slot_start[last_tile] || offset >= slot_start[last_tile+1]) begin
-          for (int t = 0; t < int'(tiles); t++) begin
-            if (offset >= slot_start[t] && offset < slot_start[t+1]) last_tile = t;
-          end
-        end
-        tile   = last_tile;
-        offset = offset - slot_start[tile];
+      if (!decode && cap != 0 && addr >= slot_base && addr < data_high) begin
+        tile = (addr - slot_base) / cap;
+        if (tile >= tiles) tile = tiles - 1;
+        while (tile > 0 && addr - slot_base < slot_start[tile]) tile--;
+        while (tile + 1 < tiles && addr - slot_base >= slot_start[tile+1]) tile++;
+        offset = addr - slot_base - slot_start[tile];
         if (offset + 1 > slot_end[tile]) slot_end[tile] = offset + 1;
         if (offset < 4) begin
           prefix_seen[tile][offset] = 1'b1;
