@@ -383,7 +383,8 @@ class scp_tb_env;
   task check_last_registers(bit decode);
     logic [31:0] value;
     apb_read(REG_LAST_STATUS, value);
-    expect_equal("LAST_STATUS", value[15:0], 16'(scp_model_result(R_FRAME_STATUS)));
+    // Take the model's status unsigned, so that the lossy bit [15] does not extend the sign
+    expect_equal("LAST_STATUS", value[15:0], 16'(unsigned'(scp_model_result(R_FRAME_STATUS))));
     apb_read(REG_LAST_BYTES, value);
     expect_equal("LAST_BYTES", value, 32'(scp_model_result(R_BYTES)));
     if (decode) begin
@@ -1320,6 +1321,7 @@ class scp_tb_env;
   `include "scp_tb_tests_slice.svh"
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
+  `include "scp_tb_tests_lossless.svh"
   `include "scp_tb_tests_lag.svh"
   `include "scp_tb_tests_caps.svh"
 
@@ -1399,6 +1401,17 @@ class scp_tb_env;
       "ts_dec_bin_rate": test_ts_dec_bin_rate();
       "ts_title_card": test_ts_title_card();
       "ts_escape": test_ts_escape();
+      "ll_shapes": test_ll_shapes();
+      "ll_full_depth": test_ll_full_depth();
+      "ll_rice_escape": test_ll_rice_escape();
+      "ll_refused": test_ll_refused();
+      "ll_bad_block": test_ll_bad_block();
+      "ll_cap_table_bad": test_ll_cap_table_bad();
+      "ll_caps_lossy": test_ll_caps_lossy();
+      "ll_reencode": test_ll_reencode();
+      "ll_back_to_back": test_ll_back_to_back();
+      "ll_reset_mid": test_ll_reset_mid();
+      "ll_dec_corrupt": test_ll_dec_corrupt();
       "lag_cap_edge": test_lag_cap_edge();
       "lag_cap_wait": test_lag_cap_wait();
       "lag_rate_mixed": test_lag_rate_mixed();
