@@ -1321,6 +1321,7 @@ class scp_tb_env;
   `include "scp_tb_tests_edges.svh"
   `include "scp_tb_tests_ts.svh"
   `include "scp_tb_tests_lag.svh"
+  `include "scp_tb_tests_lossless_rate.svh"
 
   task run_test(string name);
     case (name)
@@ -1402,6 +1403,11 @@ class scp_tb_env;
       "lag_cap_wait": test_lag_cap_wait();
       "lag_rate_mixed": test_lag_rate_mixed();
       "ts_tcq_rate": test_ts_tcq_rate();
+      "ll_fallback": test_ll_fallback();
+      "ll_lossy_escape": test_ll_lossy_escape();
+      "ll_uneven": test_ll_uneven();
+      "ll_degrade": test_ll_degrade();
+      "throughput_lossless": test_throughput_lossless();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
