@@ -58,6 +58,8 @@ package scp_tb_pkg;
   localparam int unsigned D_RECORD_HI = 11;
   localparam int unsigned D_STREAM_SIZE = 12;
   localparam int unsigned D_COEF_SIZE = 13;
+  localparam int unsigned D_CAP_TABLE_LO = 14;
+  localparam int unsigned D_CAP_TABLE_HI = 15;
 
   // Interrupt and status bits
   localparam int unsigned IRQ_DONE = 0;
@@ -319,6 +321,7 @@ package scp_tb_pkg;
     longint unsigned record_low;
     longint unsigned slot_base;
     longint unsigned cap;
+    longint unsigned slot_start[MaxTiles+1];
     longint unsigned slot_end[MaxTiles];
     bit [3:0] prefix_seen[MaxTiles];
     logic [31:0] prefix[MaxTiles];
@@ -330,6 +333,7 @@ package scp_tb_pkg;
       longint unsigned stream;
       longint unsigned budget_bytes;
       longint unsigned sum;
+      longint unsigned cap_table;
       decode = desc[0];
       stream = {24'h0, desc[32*D_STREAM_HI+:8], desc[32*D_STREAM_LO+:32]};
       record_low = {24'h0, desc[32*D_RECORD_HI+:8], desc[32*D_RECORD_LO+:32]};
@@ -344,17 +348,23 @@ package scp_tb_pkg;
       foreach (record_seen[i]) record_seen[i] = 1'b0;
 
       if (!decode) begin
-        // Encode: stream header and one slot of cap bytes a tile
+        // Encode: stream header and one slot a tile, of the equal cap or of the tile's cap in the
+        // table, which is in memory from before the submission
         tiles = desc[32*D_TILES+:8] * desc[32*D_TILES+8+:8];
         budget_bytes = longint'(desc[32*D_BUDGET+:32]) / 8;
+        cap_table = {24'h0, desc[32*D_CAP_TABLE_HI+:8], desc[32*D_CAP_TABLE_LO+:32]};
         if (tiles >= 1 && tiles <= MaxTiles && budget_bytes > STREAM_HDR_BYTES) begin
           cap = ((budget_bytes - STREAM_HDR_BYTES) / tiles) & ~64'd31;
         end else begin
           tiles = 0;
         end
+        slot_start[0] = 0;
+        for (int t = 0; t < tiles; t++) begin
+          slot_start[t+1] = slot_start[t] + ((cap_table != 0) ? longint'(mem_read32(cap_table + 4 * t)) : cap);
+        end
         data_low  = stream;
         slot_base = stream + STREAM_HDR_BYTES;
-        data_high = slot_base + tiles * cap;
+        data_high = slot_base + slot_start[tiles];
       end else begin
         // Decode: directory and tile data, as far as the stream's index and the buffer size allow
         data_low = {24'h0, desc[32*D_COEF_HI+:8], desc[32*D_COEF_LO+:32]};
@@ -388,8 +398,11 @@ package scp_tb_pkg;
       longint unsigned tile;
       longint unsigned offset;
       if (!decode && cap != 0 && addr >= slot_base && addr < data_high) begin
-        tile   = (addr - slot_base) / cap;
-        offset = addr - slot_base - tile * cap;
+        tile = (addr - slot_base) / cap;
+        if (tile >= tiles) tile = tiles - 1;
+        while (tile > 0 && addr - slot_base < slot_start[tile]) tile--;
+        while (tile + 1 < tiles && addr - slot_base >= slot_start[tile+1]) tile++;
+        offset = addr - slot_base - slot_start[tile];
         if (offset + 1 > slot_end[tile]) slot_end[tile] = offset + 1;
         if (offset < 4) begin
           prefix_seen[tile][offset] = 1'b1;
@@ -415,11 +428,11 @@ package scp_tb_pkg;
         if (slot_end[t] == 0) continue;
         if (prefix_seen[t] != 4'hF) begin
           return $sformatf("slot %0d at 0x%0h written without its length prefix", t,
-                           slot_base + t * cap);
+                           slot_base + slot_start[t]);
         end
         if (slot_end[t] > 4 + longint'(prefix[t])) begin
           return $sformatf("slot %0d at 0x%0h written to byte %0d, past its length %0d", t,
-                           slot_base + t * cap, slot_end[t] - 1, prefix[t]);
+                           slot_base + slot_start[t], slot_end[t] - 1, prefix[t]);
         end
       end
       return "";
