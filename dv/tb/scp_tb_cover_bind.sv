@@ -71,6 +71,40 @@ bind scp_bin scp_tb_cover_ts u_cover_ts (
     .block_escaped_i(block_escaped)
 );
 
+bind scp_top scp_tb_cover_lossless #(
+    .NUM_LANES(NUM_LANES)
+) u_cover_lossless (
+    .clk_i          (clk_i),
+    .rst_n_i        (rst_n),
+    .frame_start_i  (frame_start),
+    .frame_cfg_i    (frame_cfg),
+    .frame_done_i   (frame_done),
+    .frame_status_i (frame_status),
+    .check_code_i   (check_code),
+    .lane_cfg_i     (lane_cfg),
+    .dec_job_valid_i(dec_job_valid),
+    .dec_job_ready_i(dec_job_ready),
+    .enc_rpt_valid_i(enc_rpt_valid),
+    .enc_rpt_ready_i(enc_rpt_ready),
+    .enc_rpt_i      (enc_rpt),
+    .dec_rpt_valid_i(dec_rpt_valid),
+    .dec_rpt_ready_i(dec_rpt_ready),
+    .dec_rpt_i      (dec_rpt)
+);
+
+bind scp_bin scp_tb_cover_lossless_block u_cover_lossless_block (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .pool_wr_valid_i(pool_wr_valid_i),
+    .pool_wr_i      (pool_wr_i),
+    .meta_valid_i   (meta_valid_i),
+    .meta_ready_i   (meta_ready_o),
+    .meta_i         (meta_i),
+    .block_start_i  (block_start),
+    .block_escaped_i(block_escaped)
+);
+
 bind scp_dma_block_parse scp_tb_cover_parse u_cover_parse (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
