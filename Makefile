@@ -19,7 +19,7 @@ TB_INCLUDES := -Idv/tb -Idv/model
 COVER_SOURCES := dv/tb/scp_tb_cover_top.sv dv/tb/scp_tb_cover_enc.sv dv/tb/scp_tb_cover_cap.sv \
 	dv/tb/scp_tb_cover_dec.sv dv/tb/scp_tb_cover_dma.sv dv/tb/scp_tb_cover_regs.sv \
 	dv/tb/scp_tb_cover_ts.sv dv/tb/scp_tb_cover_parse.sv dv/tb/scp_tb_cover_lossless.sv \
-	dv/tb/scp_tb_cover_lossless_block.sv dv/tb/scp_tb_cover_bind.sv
+	dv/tb/scp_tb_cover_rice.sv dv/tb/scp_tb_cover_bind.sv
 TB_SOURCES := dv/tb/scp_tb_if.sv dv/tb/scp_tb_pkg.sv dv/tb/scp_tb_axi_mem.sv dv/tb/scp_tb_axi_monitor.sv \
 	dv/tb/scp_tb_enc_monitor.sv dv/tb/scp_tb_dec_monitor.sv dv/tb/scp_tb_read_monitor.sv $(COVER_SOURCES) dv/tb/tb.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh) $(wildcard dv/model/*.h)

@@ -109,6 +109,11 @@ Table reload and reset with overlay  ``ts_busy_bank``, ``ts_reset_mid``
 frames
 Transform-skip rates                 ``ts_throughput``, ``ts_dec_bin_rate``,
                                      ``ts_tcq_rate``
+Lossless rate control: fallback to   ``ll_fallback``, ``ll_lossy_escape``
+QP 4, lossy and escaped tiles
+Per-tile caps on uneven tiles        ``ll_uneven``
+Rice parameter per block QP          ``ll_degrade``
+Lossless rates                       ``throughput_lossless``
 ==================================== =====================================================
 
 Throughput
@@ -322,6 +327,52 @@ valid and ready, ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o`` must be 0
 or 1, and in reset the valids, the readies and ``apb_pready_o`` must be 0. The
 test prints the first 20 breaks of either rule and fails if there is any.
 
+Lossless rate control
+---------------------
+
+These tests run lossless frames (quantizer 3) of the model's synthetic
+lossless content, with a budget that is a share of the bits the model needs to
+code the frame losslessly. Each frame is encoded on the design, its stream is
+decoded on the design, and both are checked against the model, the tile and
+frame status bits included. ``scp_model_check_lossless`` then compares the
+decoder's output with the encoder's input, sample for sample, in every tile
+that the model marks neither lossy nor in error. The model picks the frames
+and shares that show each case, and a test fails when none of the frames it
+tries shows it.
+
+======================== ============================================================
+Test                     Stimulus and checks
+======================== ============================================================
+``ll_fallback``          Burst tiles (blocks 0 to 5 at ten times the spread of the
+                         rest, design review finding 19) at 90% to 120% of the
+                         lossless bits, until the model's block QPs of a tile rise
+                         above 4 and come back to 4. The tile must be lossy in the
+                         index and the record, and the frame status must carry bit
+                         15 and no error.
+``ll_lossy_escape``      One frame with a tile lossy through its QP alone (70% to
+                         95% of the lossless bits) and one with a tile that escapes
+                         (15% to 60%). Both tiles must carry the lossy bit, the
+                         second also the escape bit, the bytes written must stay
+                         within the budget, and ``IRQ_STATUS[1]`` must stay clear.
+``ll_uneven``            Uneven tiles (upper half about 3 bits a sample, lower half
+                         about 9, finding 17) at about 130% of the lossless bits.
+                         With a cap table sized from the tiles no tile may be lossy
+                         and every tile must compare exact. With equal caps only
+                         lower tiles may be lossy, and at least one must be.
+``ll_degrade``           Levels near 512 at 15 bits with ``k = 8`` (finding 20) and
+                         a budget that raises the QP of some blocks to 10 or more,
+                         whose Rice parameter is then below 8. The coded blocks are
+                         counted by Rice parameter. The model does not code a frame
+                         at a fixed ``k``, so no saving is printed.
+``throughput_lossless``  One tile a lane of 64 blocks of residual-like content at
+                         bit depths 10 and 15 with the model's recommended ``k``
+                         and every read after 150 cycles. It prints the quantizer
+                         rate, the coder's bins and coefficients and the decoder's
+                         bins a counted cycle of every lane. No target applies. It
+                         fails when a frame differs from the model, a tile is not
+                         exact or a lane did no work.
+======================== ============================================================
+
 Cover points
 ------------
 
@@ -380,6 +431,25 @@ Monitor                     Cover points
                             stop a tile, and a dropped block
 ``scp_tb_cover_dma``        The setup reader and every encoder and decoder lane holding its
                             maximum number of read slots
+``scp_tb_cover_lossless``   A lossless frame encoded and one decoded, each Rice parameter
+                            ``k`` from 1 to 8, a decoded header of version 3, lossy tiles
+                            in encoder and decoder reports through a QP raise alone and
+                            through the tail escape, a cap table in a frame of each
+                            quantizer mode, and each rule of a cap table that a budget
+                            error breaks (a cap not a multiple of 32, below 64, below the
+                            per-tile check, and the sum past the budget). From the
+                            coefficient buffer in memory: an encoder tile of a lossless
+                            frame ended by an unflagged block, by a flagged block with a
+                            dimension of 64 and by an unflagged one, and a decoded
+                            lossless frame whose every block header carries flags bit 1.
+                            A decoder tile of a lossless frame stopped by a decode error
+                            (the monitor does not decode the stream, so it cannot tell a
+                            64 dimension from the other decode errors)
+``scp_tb_cover_rice``       Coded blocks of lossless frames at each Rice parameter ``mt``
+                            from 1 to 8, at QP 4 and above it, a block back at QP 4 after
+                            one of its tile above it, and, from the levels walked as the
+                            coding specification gives, a Rice escape in pass 3 and in
+                            the bypass pass with ``mt`` above 1
 ``scp_tb_cover_regs``       A table write refused on a busy bank, a table reload of the idle
                             bank while a frame runs, both banks busy, a full ring, a doorbell
                             refused on a full ring, descriptor error and frame error

@@ -92,7 +92,7 @@ bind scp_top scp_tb_cover_lossless #(
     .dec_rpt_i      (dec_rpt)
 );
 
-bind scp_bin scp_tb_cover_lossless_block u_cover_lossless_block (
+bind scp_bin scp_tb_cover_rice u_cover_rice (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_i),

@@ -1,6 +1,6 @@
-// Cover points of lossless blocks in the encoder
+// Cover points of Rice parameters and QP fallback in lossless blocks
 
-module scp_tb_cover_lossless_block
+module scp_tb_cover_rice
   import scp_pkg::*;
   import scp_tb_pkg::diagonal_position;
 (
