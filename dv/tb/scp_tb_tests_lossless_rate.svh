@@ -35,13 +35,17 @@
   localparam longint unsigned LLR_RECORD_STATUS = 5;
   localparam int unsigned LLR_ATTEMPTS = 8;
   localparam int unsigned LLR_MT_MAX = 8;
+  localparam int LLR_UNEVEN_BLOCKS_LOW = 300;
+  localparam int LLR_UNEVEN_BLOCKS_HIGH = 400;
+  localparam int LLR_DEGRADE_BLOCKS_LOW = 120;
+  localparam int LLR_DEGRADE_BLOCKS_HIGH = 160;
 
   // Budget shares tried, in percent of the lossless bits
   localparam int LlrFallbackShare[7] = '{100, 105, 110, 95, 115, 120, 90};
   localparam int LlrLossyShare[6] = '{95, 90, 85, 80, 75, 70};
   localparam int LlrEscapeShare[7] = '{60, 50, 40, 30, 25, 20, 15};
   localparam int LlrUnevenShare[5] = '{130, 125, 135, 120, 140};
-  localparam int LlrDegradeShare[6] = '{70, 60, 80, 50, 90, 40};
+  localparam int LlrDegradeShare[5] = '{90, 80, 95, 70, 60};
   localparam int LlrThroughputDepth[2] = '{10, 15};
 
   // Frame setup
@@ -55,6 +59,22 @@
     params[P_CHROMA] = rng.below(4);
     params[LLR_P_LL_CONTENT] = content;
     params[LLR_P_RICE] = rice;
+  endfunction
+
+  // Blocks of 4 and 8 samples a side, whose bit bounds stay small beside a tile's cap. The rate
+  // control and the cap check keep a reserve of four block bounds, which in tiles of a few
+  // kilobytes of lossless content would take most of the cap and make every tile lossy.
+  function void llr_small_blocks(ref params_t params);
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = rng.between(2, 3);
+    params[P_LH] = rng.between(2, 3);
+  endfunction
+
+  function void llr_4x4_blocks(ref params_t params, input int low, input int high);
+    params[P_SHAPE] = SHAPE_FIXED;
+    params[P_LW] = 2;
+    params[P_LH] = 2;
+    params[P_BLOCKS] = rng.between(low, high);
   endfunction
 
   // Model trial of a lossless encode at one budget share; 0 when the model refuses it
@@ -100,11 +120,10 @@
 
   // Design checks
 
-  // Encode on the design, decode its stream on the design, then compare the decoder's output
+  // Decode on the design the stream that the design encoded, then compare the decoder's output
   // with the encoder's input in every tile the model leaves neither lossy nor in error
-  task llr_round_trip(input desc_t encoded, output desc_t decoded);
+  task llr_decode(input desc_t encoded, output desc_t decoded);
     int mismatches;
-    run_frame(encoded, 1'b0);
     decode_of(encoded, decoded);
     $display("[tb] decoding the stream just encoded");
     run_frame(decoded, 1'b1);
@@ -184,6 +203,7 @@
       params[P_TILE_ROWS] = rng.between(1, 2);
       params[P_BLOCKS] = rng.between(40, 63);
       params[P_ROW_EVERY] = rng.between(2, 6);
+      llr_small_blocks(params);
       foreach (LlrFallbackShare[s]) begin
         share = LlrFallbackShare[s];
         if (!llr_try(params, share, encoded)) continue;
@@ -205,9 +225,9 @@
     llr_print_tiles("model");
 
     // The design's stream and status against the model, then the decode
-    llr_round_trip(encoded, decoded);
-    void'(scp_model_expect(encoded, 0));
+    run_frame(encoded, 1'b0);
     llr_check_frame(encoded, tile, 1'b1, llr_tile_bit(tile, LLR_TILE_ESCAPED));
+    llr_decode(encoded, decoded);
   endtask
 
   // One frame with a tile lossy by its QP alone, one with a tile through the tail escape
@@ -225,8 +245,9 @@
         llr_params(params, rng.between(8, 14), rng.chance(50) ? LLR_RESIDUAL : LLR_MIXED, 0);
         params[P_TILE_COLS] = rng.between(1, 4);
         params[P_TILE_ROWS] = rng.between(1, 2);
-        params[P_BLOCKS] = rng.between(16, 40);
+        params[P_BLOCKS] = rng.between(24, 48);
         params[P_ROW_EVERY] = rng.between(1, 4);
+        llr_small_blocks(params);
         for (int s = 0; s < ((kind == 0) ? $size(LlrLossyShare) : $size(LlrEscapeShare)) && tile < 0; s++) begin
           share = (kind == 0) ? LlrLossyShare[s] : LlrEscapeShare[s];
           if (!llr_try(params, share, encoded)) continue;
@@ -247,16 +268,16 @@
       llr_print_tiles("model");
       if (!llr_frame_bit(R_FRAME_STATUS, LLR_FRAME_LOSSY)) fail("the model's frame status has no lossy bit");
       if (llr_frame_bit(R_IRQ, IRQ_ERROR)) fail("the model raises the error interrupt for a lossy frame");
-      llr_round_trip(encoded, decoded);
-      void'(scp_model_expect(encoded, 0));
+      run_frame(encoded, 1'b0);
       llr_check_frame(encoded, tile, 1'b1, kind == 1);
+      llr_decode(encoded, decoded);
     end
   endtask
 
   // Uneven tiles at about 130% of their lossless bits, with a sized cap table and without one
   task test_ll_uneven();
     params_t params;
-    params_t equal;
+    params_t sized;
     desc_t sized_desc;
     desc_t equal_desc;
     desc_t decoded;
@@ -270,15 +291,20 @@
     for (int attempt = 0; attempt < LLR_ATTEMPTS / 2 && !found; attempt++) begin
       llr_params(params, 10, LLR_UNEVEN, 0);
       params[P_CHROMA] = 2;
-      params[P_TILE_COLS] = rng.between(1, 4);
-      params[P_TILE_ROWS] = 2 * rng.between(1, 2);
-      params[P_BLOCKS] = rng.between(16, 32);
-      params[P_ROW_EVERY] = rng.between(2, 4);
+      params[P_TILE_COLS] = rng.between(1, 3);
+      params[P_TILE_ROWS] = 2;
+      params[P_ROW_EVERY] = rng.between(4, 16);
+      llr_4x4_blocks(params, LLR_UNEVEN_BLOCKS_LOW, LLR_UNEVEN_BLOCKS_HIGH);
+      params[LLR_P_CAP_MODE] = LLR_CAP_NONE;
+      sized = params;
+      sized[LLR_P_CAP_MODE] = LLR_CAP_SIZED;
+      place_buffers(sized, region_next);
+      region_next++;
       foreach (LlrUnevenShare[s]) begin
         share = LlrUnevenShare[s];
-        equal = params;
-        equal[LLR_P_CAP_MODE] = LLR_CAP_NONE;
-        if (!llr_try(equal, share, equal_desc)) continue;
+
+        // Equal caps: lower tiles alone lossy
+        if (!llr_try(params, share, equal_desc)) continue;
         lossy = 0;
         upper_lossy = 0;
         tiles = int'(scp_model_result(R_TILES));
@@ -287,49 +313,43 @@
           lossy++;
           if (t / params[P_TILE_COLS] < params[P_TILE_ROWS] / 2) upper_lossy++;
         end
-        if (lossy != 0) begin
+        $display("[tb] uneven frame, %0dx%0d tiles of %0d blocks, budget %0d%% of lossless: %0d lossy tiles with equal caps, %0d of them upper",
+                 params[P_TILE_COLS], params[P_TILE_ROWS], params[P_BLOCKS], share, lossy, upper_lossy);
+        if (lossy == 0 || upper_lossy != 0) continue;
+
+        // Sized table: no tile lossy
+        if (!llr_try(sized, share, sized_desc)) continue;
+        $display("[tb] %0d lossy tiles with a sized cap table", scp_model_result(LLR_R_LOSSY_TILES));
+        if (scp_model_result(LLR_R_CAP_TABLE) != 1) fail("the model used no cap table");
+        if (scp_model_result(LLR_R_LOSSY_TILES) == 0) begin
           found = 1'b1;
           break;
         end
       end
     end
     if (!found) begin
-      fail("no uneven frame goes lossy without a cap table in the model");
+      fail({"no uneven frame found in the model with lower tiles alone lossy under equal caps ",
+            "and no tile lossy under a sized cap table"});
       return;
     end
-    $display("[tb] uneven frame, %0dx%0d tiles, budget %0d%% of lossless: %0d lossy tiles with equal caps, %0d of them upper",
-             params[P_TILE_COLS], params[P_TILE_ROWS], share, lossy, upper_lossy);
-    if (upper_lossy != 0) fail($sformatf("%0d upper tiles are lossy with equal caps in the model", upper_lossy));
-
-    // Sized table: every tile lossless and exact
-    params[LLR_P_CAP_MODE] = LLR_CAP_SIZED;
-    place_buffers(params, region_next);
-    region_next++;
-    if (!llr_try(params, share, sized_desc)) begin
-      fail("the model refuses the frame with a sized cap table");
-      return;
-    end
+    void'(scp_model_expect(sized_desc, 0));
     llr_print_tiles("sized caps");
-    if (scp_model_result(LLR_R_CAP_TABLE) != 1) fail("the model used no cap table");
-    if (scp_model_result(LLR_R_LOSSY_TILES) != 0) begin
-      fail($sformatf("%0d tiles lossy with a sized cap table in the model", scp_model_result(LLR_R_LOSSY_TILES)));
-    end
-    llr_round_trip(sized_desc, decoded);
+    run_frame(sized_desc, 1'b0);
+    for (int t = 0; t < tiles; t++) llr_check_frame(sized_desc, t, 1'b0, 1'b0);
+    llr_decode(sized_desc, decoded);
     if (scp_model_result(LLR_R_EXACT_TILES) != tiles) begin
       fail($sformatf("%0d of %0d tiles compared exact with a sized cap table", scp_model_result(LLR_R_EXACT_TILES),
                      tiles));
     end
-    void'(scp_model_expect(sized_desc, 0));
-    for (int t = 0; t < tiles; t++) llr_check_frame(sized_desc, t, 1'b0, 1'b0);
 
     // Equal caps: lower tiles lossy
     void'(scp_model_expect(equal_desc, 0));
     llr_print_tiles("equal caps");
-    llr_round_trip(equal_desc, decoded);
-    void'(scp_model_expect(equal_desc, 0));
+    run_frame(equal_desc, 1'b0);
     for (int t = 0; t < tiles; t++) begin
       if (llr_tile_bit(t, LLR_TILE_LOSSY)) llr_check_frame(equal_desc, t, 1'b1, llr_tile_bit(t, LLR_TILE_ESCAPED));
     end
+    llr_decode(equal_desc, decoded);
   endtask
 
   // 15-bit levels near 512 with k = 8 and a budget that raises the QP, so that blocks above
@@ -350,8 +370,8 @@
       llr_params(params, 15, LLR_NEAR512, LLR_MT_MAX);
       params[P_TILE_COLS] = rng.between(1, 2);
       params[P_TILE_ROWS] = 1;
-      params[P_BLOCKS] = rng.between(32, 48);
-      params[P_ROW_EVERY] = rng.between(2, 4);
+      params[P_ROW_EVERY] = rng.between(2, 8);
+      llr_4x4_blocks(params, LLR_DEGRADE_BLOCKS_LOW, LLR_DEGRADE_BLOCKS_HIGH);
       foreach (LlrDegradeShare[s]) begin
         share = LlrDegradeShare[s];
         if (!llr_try(params, share, encoded)) continue;
@@ -379,11 +399,11 @@
     llr_print_tiles("model");
     $display("[tb] the model gives no coding at a fixed k, so no saving is reported");
 
-    llr_round_trip(encoded, decoded);
-    void'(scp_model_expect(encoded, 0));
+    run_frame(encoded, 1'b0);
     expect_equal("header Rice parameter", mem_read8(desc_addr(encoded, D_STREAM_LO) + LLR_HDR_RICE), LLR_MT_MAX);
     apb_read(REG_LAST_STATUS, value);
     $display("[tb] design frame status 0x%04h", value[15:0]);
+    llr_decode(encoded, decoded);
   endtask
 
   // Synthetic lossless frames on every lane at bit depths 10 and 15 with the recommended k
