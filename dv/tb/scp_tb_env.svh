@@ -383,7 +383,7 @@ class scp_tb_env;
   task check_last_registers(bit decode);
     logic [31:0] value;
     apb_read(REG_LAST_STATUS, value);
-    expect_equal("LAST_STATUS", value[15:0], 16'(scp_model_result(R_FRAME_STATUS)));
+    expect_equal("LAST_STATUS", value[15:0], scp_model_result(R_FRAME_STATUS) & 64'hFFFF);
     apb_read(REG_LAST_BYTES, value);
     expect_equal("LAST_BYTES", value, 32'(scp_model_result(R_BYTES)));
     if (decode) begin
