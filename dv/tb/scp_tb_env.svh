@@ -383,7 +383,8 @@ class scp_tb_env;
   task check_last_registers(bit decode);
     logic [31:0] value;
     apb_read(REG_LAST_STATUS, value);
-    expect_equal("LAST_STATUS", value[15:0], scp_model_result(R_FRAME_STATUS) & 64'hFFFF);
+    // Take the model's status unsigned, so that the lossy bit [15] does not extend the sign
+    expect_equal("LAST_STATUS", value[15:0], 16'(unsigned'(scp_model_result(R_FRAME_STATUS))));
     apb_read(REG_LAST_BYTES, value);
     expect_equal("LAST_BYTES", value, 32'(scp_model_result(R_BYTES)));
     if (decode) begin

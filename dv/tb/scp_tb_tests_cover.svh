@@ -355,7 +355,7 @@
 
   function void expect_frame_status(desc_t desc, int ring_index, logic [31:0] seen);
     void'(scp_model_expect(desc, ring_index));
-    expect_equal("LAST_STATUS", seen[15:0], scp_model_result(R_FRAME_STATUS) & 64'hFFFF);
+    expect_equal("LAST_STATUS", seen[15:0], 16'(unsigned'(scp_model_result(R_FRAME_STATUS))));
   endfunction
 
   // Frame length from doorbell to the set of IRQ_STATUS[0], and the interrupt's delay after a
