@@ -350,6 +350,39 @@
       if (llr_tile_bit(t, LLR_TILE_LOSSY)) llr_check_frame(equal_desc, t, 1'b1, llr_tile_bit(t, LLR_TILE_ESCAPED));
     end
     llr_decode(equal_desc, decoded);
+
+    // Sized table with the cap of the last tile cut below the per-tile check, but not below 64
+    llr_cap_below_check(sized);
+  endtask
+
+  // A cap of 64 bytes or more and a multiple of 32 that cannot hold the escape and a raw header
+  // for every block must end the frame with a budget error
+  task llr_cap_below_check(params_t params);
+    desc_t desc;
+    longint unsigned entry;
+    int unsigned blocks;
+    int unsigned cap;
+    int tile;
+    place_buffers(params, region_next);
+    region_next++;
+    if (!llr_try(params, LlrUnevenShare[0], desc)) begin
+      fail("the model refuses the frame with a sized cap table");
+      return;
+    end
+    tile = int'(desc_tiles(desc)) - 1;
+    blocks = mem_read32(desc_addr(desc, D_COEF_LO) + 16 * tile + 8);
+    cap = (blocks + 4) & ~32'd31;
+    if (cap < 64 || 8 * (cap - 4) >= 32 + 8 * blocks) begin
+      fail($sformatf("no cap of 64 bytes or more fails the per-tile check of %0d blocks", blocks));
+      return;
+    end
+    entry = desc_addr(desc, D_CAP_TABLE_LO) + 4 * tile;
+    scp_mem_store64(entry & ~64'h7, longint'(cap) << (8 * entry[2:0]), 8'hF << entry[2:0]);
+    void'(scp_model_expect(desc, 0));
+    $display("[tb] tile %0d of %0d blocks given a cap of %0d bytes: model frame status 0x%04h", tile, blocks, cap,
+             scp_model_result(R_FRAME_STATUS));
+    if (!llr_frame_bit(R_FRAME_STATUS, FS_BUDGET_ERR)) fail("the model takes the cap below the per-tile check");
+    run_frame(desc, 1'b0);
   endtask
 
   // 15-bit levels near 512 with k = 8 and a budget that raises the QP, so that blocks above
