@@ -1324,6 +1324,7 @@ class scp_tb_env;
   `include "scp_tb_tests_lossless.svh"
   `include "scp_tb_tests_lag.svh"
   `include "scp_tb_tests_caps.svh"
+  `include "scp_tb_tests_lossless_rate.svh"
 
   task run_test(string name);
     case (name)
@@ -1418,6 +1419,11 @@ class scp_tb_env;
       "ts_tcq_rate": test_ts_tcq_rate();
       "cap_table_lossy": test_cap_table_lossy();
       "cap_table_bad": test_cap_table_bad();
+      "ll_fallback": test_ll_fallback();
+      "ll_lossy_escape": test_ll_lossy_escape();
+      "ll_uneven": test_ll_uneven();
+      "ll_degrade": test_ll_degrade();
+      "throughput_lossless": test_throughput_lossless();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
