@@ -220,7 +220,7 @@ Test                    Stimulus and check
 ``ts_left_neighbour``   8x8 and 32x32 blocks with levels only on the columns either
                         side of each group edge (design review, finding 15)
 ``ts_dec_version``      Version 2 headers with an identifier of content version 0,
-                        an enable byte of 0, version 3 and bit depth 16 must give
+                        an enable byte of 0, version 4 and bit depth 16 must give
                         check codes 3, 2, 1 and 2, on crafted and on the model's
                         streams, and the same crafted stream with a version 1
                         table must decode

@@ -1408,8 +1408,8 @@
           $display("[tb] crafted version 2 stream with the enable byte 0: check code 2");
         end
         3: begin
-          poke8(stream + HDR_VERSION_OFFSET, 8'd3);
-          $display("[tb] crafted version 3 stream: check code 1");
+          poke8(stream + HDR_VERSION_OFFSET, 8'd4);
+          $display("[tb] crafted version 4 stream: check code 1");
         end
         default: $display("[tb] crafted version 2 stream at bit depth 16: check code 2");
       endcase
