@@ -161,6 +161,19 @@ A wait needs the items of two whole blocks between the binarizer and the
 coder, more than their pipeline holds (Microarchitecture, Cap check and tail
 escape), so the wait is listed in ``dv/coverage/known_misses.txt``.
 
+``cap_table_lossy`` encodes lossy frames with a cap table sized from the
+tiles, with random caps and with equal caps, then frames of 3 and 64 tiles with
+random caps, and decodes each one. Four frames then run back to back, every
+other one with a table. Header byte 28 must be 0, and every slot offset of the
+index must be the sum of the caps before it, read from the table in memory.
+A table of one of these modes that setup refuses is a failure.
+``cap_table_bad`` runs tables with a cap off the 32-byte grid, a sum 32 bytes
+past the budget and a cap below the tile check, at 1 and 4 tiles, each of which
+must give a budget error and a record without tile entries. A read error on the
+table must give a setup read error alone, and a frame with a good table
+follows. Both tests need the write check of the testbench to place slots at
+the prefix sums of the table.
+
 Transform skip
 --------------
 
