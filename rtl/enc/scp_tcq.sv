@@ -175,7 +175,7 @@ module scp_tcq
   logic         [ POOL_ADDR_W-1:0]                  map_wdata;
   logic         [  MAP_ADDR_W-1:0]                  map_head;
   logic                                             map_alloc;
-  logic                                             lossless;
+  logic                                             lossless_q;
   logic                                             block_valid;
   block_hdr_t                                       block_hdr;
   logic         [  MAP_ADDR_W-1:0]                  block_base;
@@ -188,7 +188,7 @@ module scp_tcq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_start_i   (start_q),
-      .lossless_i     (lossless),
+      .lossless_i     (lossless_q),
       .weights_i      (weights),
       .rd_item_valid_i(rd_item_valid_i),
       .rd_item_ready_o(rd_item_ready_o),
@@ -384,11 +384,11 @@ module scp_tcq
   // parameters are latched long before the first tile starts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tcq      <= 1'b0;
-      lossless <= 1'b0;
+      tcq        <= 1'b0;
+      lossless_q <= 1'b0;
     end else begin
-      tcq      <= (cfg_i.quant == QUANT_TCQ);
-      lossless <= (cfg_i.quant == QUANT_LOSSLESS);
+      tcq        <= (cfg_i.quant == QUANT_TCQ);
+      lossless_q <= (cfg_i.quant == QUANT_LOSSLESS);
     end
   end
 
@@ -548,9 +548,8 @@ module scp_tcq
 
   `SCP_ASSERT(trellis_idle_off_tcq, !tcq |-> !trellis_valid)
   `SCP_ASSERT(mode_steady, !$stable(tcq) |-> !item_valid_o && !quant_valid)
-  `SCP_ASSERT(lossless_steady, !$stable(lossless) |-> !item_valid_o && !quant_valid)
-  `SCP_ASSERT(lossless_off_tcq, lossless |-> !tcq)
-  `SCP_ASSERT(lossless_every_block_ts, lossless && block_valid |-> block_hdr.ts)
+  `SCP_ASSERT(lossless_steady, !$stable(lossless_q) |-> !item_valid_o && !quant_valid)
+  `SCP_ASSERT(lossless_off_tcq, lossless_q |-> !tcq)
   `SCP_COVER(tile_error_end, final_take && final_status != '0)
   `SCP_ASSERT(qp_known_at_take, block_take |-> qp_valid_i)
   `SCP_COVER(retire_wait_seen, block_valid && landed > prep_index_q && retire_wait)

@@ -401,9 +401,9 @@ module tb_scp_enc_lane;
     // Lossless tiles: far under a large cap every row-start fall is held at QP 4, and far over a
     // small cap the QP rises from 4
     cfg.quant = QUANT_LOSSLESS;
-    cfg.rice = RICE_W'(pick(1, 8));
+    cfg.rice  = RICE_W'(pick(1, 8));
     cfg.ts_en = 1'b1;
-    lossless = 1'b1;
+    lossless  = 1'b1;
     run_tile("lossless, large cap", 40, -1, pick(0, 100), pick(20, 100));
     if (qps_taken != 40 || qp_highest != int'(LOSSLESS_QP)) begin
       $error("lossless, large cap: %0d blocks at QPs %0d to %0d, all 40 at QP 4 expected",
@@ -413,15 +413,15 @@ module tb_scp_enc_lane;
     end
     // The transform-skip enable has no effect on a lossless frame
     cfg.ts_en = 1'b0;
-    tile_cap = 256;
+    tile_cap  = 256;
     run_tile("lossless, small cap", 40, -1, pick(0, 100), pick(20, 100));
     if (qp_highest <= int'(LOSSLESS_QP)) begin
       $error("lossless, small cap: no QP above 4");
       failures++;
       tiles_failed++;
     end
-    lossless = 1'b0;
-    tile_cap = 65536;
+    lossless  = 1'b0;
+    tile_cap  = 65536;
     cfg.quant = QUANT_SDH;
     run_tile("small tile after lossless", 2, -1, pick(0, 100), pick(20, 100));
 

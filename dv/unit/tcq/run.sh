@@ -30,4 +30,9 @@ verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH -j "${UNIT_BUILD_JOBS
 
 echo "running with seed $seed"
 "$build/tb_scp_tcq" +seed="$seed" +verilator+error+limit+20 +verilator+rand+reset+2 +verilator+seed+"$seed" | tee "$build/run.log"
+# An assertion of the design counts as a failure, although the run goes on past it
+if grep -q "%Error" "$build/run.log"; then
+  echo "assertion errors in the run"
+  exit 1
+fi
 grep -q " 0 failed" "$build/run.log"

@@ -655,8 +655,13 @@ module tb_scp_tcq;
       end
       if (blk.ts) ts_blocks++;
       push_block_items(blk);
-      expected.push_back(reference(blk, qp_plan_on ? qp_plan[k] : qp, depth, mode == QUANT_SDH,
-                                   k == blocks - 1 && error_after < 0));
+      expected.push_back(reference(
+                         blk,
+                         qp_plan_on ? qp_plan[k] : qp,
+                         depth,
+                         mode == QUANT_SDH,
+                         k == blocks - 1 && error_after < 0
+                         ));
     end
     if (error_after >= 0) begin
       rd_item_t bad;
@@ -727,7 +732,7 @@ module tb_scp_tcq;
   int retired;
   int lag_previous;
   int lag_longest;
-  int taken_stored[$];
+  int taken_stored [$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -961,7 +966,7 @@ module tb_scp_tcq;
   // below one level. Residuals of bit depth B reach +/-(2^B - 1), so -32768 never occurs.
   task automatic lossless_exact(int depth, int style, int blocks);
     for (int k = 0; k < blocks; k++) begin
-      block_t blk;
+      block_t  blk;
       expect_t exp;
       int gw, gh, count;
       int group_x[64];
@@ -995,9 +1000,10 @@ module tb_scp_tcq;
       end
       fixed_blocks.push_back(blk);
     end
-    run_tile($sformatf("lossless at QP 4, depth %0d, %s", depth, (style == 6) ? "full scale" :
-                       "random residuals"), blocks, style, 4, depth, QUANT_LOSSLESS, -1,
-             RD_ITEM_END);
+    run_tile(
+        $sformatf(
+        "lossless at QP 4, depth %0d, %s", depth, (style == 6) ? "full scale" : "random residuals"),
+        blocks, style, 4, depth, QUANT_LOSSLESS, -1, RD_ITEM_END);
   endtask
 
   task automatic lossless_cases();
@@ -1041,8 +1047,8 @@ module tb_scp_tcq;
         if (i < 20 && pick(0, 2) != 0) qp = qp + 1;
         else if (i >= 20 && qp > 4 && pick(0, 2) != 0) qp = qp - 1;
       end
-      run_tile($sformatf("lossless random tile %0d, k %0d", t, rice_k), 40, (t % 2 == 0) ? -1 :
-               5, 4, 12, QUANT_LOSSLESS, -1, RD_ITEM_END);
+      run_tile($sformatf("lossless random tile %0d, k %0d", t, rice_k), 40, (t % 2 == 0) ? -1 : 5,
+               4, 12, QUANT_LOSSLESS, -1, RD_ITEM_END);
     end
     qp_plan_on = 1'b0;
 
@@ -1067,11 +1073,12 @@ module tb_scp_tcq;
       failures++;
     end
     ts_share = 0;
-    rice_k = 1;
+    rice_k   = 1;
 
-    $display("lossless: %0d levels checked equal to their samples, blocks by Rice parameter 1 to 8: %0d %0d %0d %0d %0d %0d %0d %0d",
-             lossless_exact_checks, rice_seen[1], rice_seen[2], rice_seen[3], rice_seen[4],
-             rice_seen[5], rice_seen[6], rice_seen[7], rice_seen[8]);
+    $display(
+        "lossless: %0d levels checked equal to their samples, blocks by Rice parameter 1 to 8: %0d %0d %0d %0d %0d %0d %0d %0d",
+        lossless_exact_checks, rice_seen[1], rice_seen[2], rice_seen[3], rice_seen[4],
+        rice_seen[5], rice_seen[6], rice_seen[7], rice_seen[8]);
     checks++;
     for (int m = 1; m <= 8; m++) begin
       if (rice_seen[m] == 0) begin
