@@ -60,6 +60,7 @@ module scp_rc
   logic [BacklogW-1:0] backlog_q;
   logic [QP_W-1:0] qp_q;
   logic [QP_W-1:0] qp_floor_q;
+  logic qp_at_floor_q;
   logic [SlotW-1:0] block_slot;
   logic [SlotW-1:0] bound_slot;
   logic [SlotW-1:0] retire_slot;
@@ -269,7 +270,7 @@ module scp_rc
           result_qp_q <= qp_q + 1'b1;
         end
       end else if (fall) begin
-        if (qp_q > qp_floor_q) begin
+        if (!qp_at_floor_q) begin
           result_qp_q <= qp_q - 1'b1;
         end
       end
@@ -292,6 +293,7 @@ module scp_rc
       backlog_q <= '0;
       qp_q <= '0;
       qp_floor_q <= '0;
+      qp_at_floor_q <= 1'b1;
       rose_q <= '0;
       recent_q <= '0;
       done_q <= '0;
@@ -307,8 +309,10 @@ module scp_rc
       decided_q <= '0;
       backlog_q <= '0;
       qp_q <= tile_job_i.qp;
-      // Hold a lossless tile at QP 4 or above
+      // Hold a lossless tile at QP 4 or above. Whether the QP sits at the floor is kept in a
+      // register, off the path from the retirement to the next QP.
       qp_floor_q <= lossless_i ? QP_W'(LOSSLESS_QP) : '0;
+      qp_at_floor_q <= (tile_job_i.qp <= (lossless_i ? QP_W'(LOSSLESS_QP) : '0));
       rose_q <= '0;
       recent_q <= '0;
       done_q <= '0;
@@ -318,6 +322,7 @@ module scp_rc
       if (block_take_i) begin
         block_q <= block_q + 1'b1;
         qp_q <= qp_o;
+        qp_at_floor_q <= (qp_o <= qp_floor_q);
         rose_q <= {rose_q[LAG_MAX-3:0], past_lag && result_rose_q};
         stored_q[block_slot] <= block_hdr_i.stored;
       end
@@ -369,6 +374,7 @@ module scp_rc
       block_take_i |-> ({1'b0, qp_o} == {1'b0, qp_q}) || ({1'b0, qp_o} == {1'b0, qp_q} + 7'd1) || ({1'b0, qp_o} + 7'd1 == {1'b0, qp_q}))
   `SCP_ASSERT(lossless_start, tile_start_i && lossless_i |-> tile_job_i.qp == QP_W'(LOSSLESS_QP))
   `SCP_ASSERT(qp_above_floor, block_take_i |-> qp_o >= qp_floor_q)
+  `SCP_ASSERT(at_floor_tracks_qp, qp_at_floor_q == (qp_q <= qp_floor_q))
   `SCP_COVER(fall_held_at_floor,
              result_load && !rise && fall && (qp_floor_q != '0) && (qp_q == qp_floor_q))
   `SCP_ASSERT(no_fall_off_row_start,

@@ -24,7 +24,8 @@ module scp_sdh
   localparam int unsigned CandW = 5;
   localparam int unsigned SumW = 10;
   localparam int unsigned FixedW = 14;
-  localparam int unsigned ZeroBitsW = 4;
+  localparam int unsigned RiceExtraW = 3;
+  localparam int unsigned ExtraW = 7;
 
   // Raster index inside a group of each scan position
   localparam logic [3:0] RasterOfScan[16] = '{
@@ -50,7 +51,7 @@ module scp_sdh
     tq_item_e                kind;
     logic [GROUP_WORD_W-1:0] levels;
     logic [15:0]             coef_neg;
-    logic [ZeroBitsW-1:0]    zero_bits;
+    logic [RiceExtraW-1:0]   rice_extra;
     block_meta_t             meta;
   } body_t;
 
@@ -104,12 +105,11 @@ module scp_sdh
     end
   end
 
-  // Bound a zero position by 5 + mt bits, with the block's Rice parameter from its QP
+  // Find the block's Rice parameter mt from its QP. A zero position takes 5 + mt bits, that is
+  // mt - 1 more than with the lossy parameter.
   logic [RICE_W-1:0] item_rice;
-  logic [ZeroBitsW-1:0] item_zero_bits;
 
   assign item_rice = ts_rice(lossless_q, rice_q, item_i.meta.qp);
-  assign item_zero_bits = ZeroBitsW'(5) + ZeroBitsW'(item_rice);
 
   // Register the received item
   logic                    a_valid_q;
@@ -129,13 +129,13 @@ module scp_sdh
 
   always_ff @(posedge clk_i) begin
     if (item_valid_i && item_ready_o) begin
-      a_body_q.kind      <= item_i.kind;
-      a_body_q.levels    <= item_i.levels;
-      a_body_q.coef_neg  <= item_i.coef_neg;
-      a_body_q.zero_bits <= item_zero_bits;
-      a_body_q.meta      <= item_i.meta;
-      a_group_q          <= item_i.group;
-      a_residuals_q      <= item_i.residuals;
+      a_body_q.kind       <= item_i.kind;
+      a_body_q.levels     <= item_i.levels;
+      a_body_q.coef_neg   <= item_i.coef_neg;
+      a_body_q.rice_extra <= RiceExtraW'(item_rice - RICE_W'(1));
+      a_body_q.meta       <= item_i.meta;
+      a_group_q           <= item_i.group;
+      a_residuals_q       <= item_i.residuals;
     end
   end
 
@@ -377,25 +377,32 @@ module scp_sdh
     end
   end
 
-  // Bound the bypass bins of the group's positions up to the last one
+  // Bound the bypass bins of the group's positions up to the last one. The zeros are also
+  // counted apart and their mt - 1 extra bits added in the next stage, which keeps the
+  // per-position sum on constants.
   logic [  SumW-1:0] bypass_sum;
+  logic [       4:0] zero_count;
+  logic [ExtraW-1:0] zero_extra;
   logic [FixedW-1:0] fixed_bits;
 
   always_comb begin
     logic e_last_group;
     e_last_group = (e_group_q == e_body_q.meta.last_group);
     bypass_sum   = '0;
+    zero_count   = '0;
     for (int n = 0; n < 16; n++) begin
       logic [15:0] level;
       logic [15:0] size;
       level = e_body_q.levels[RasterOfScan[n]*LEVEL_W+:LEVEL_W];
       size  = level[15] ? 16'(-level) : level;
       if (!(e_last_group && 4'(n) > e_body_q.meta.last_n)) begin
-        bypass_sum += (size == '0) ? SumW'(e_body_q.zero_bits) :
-            SumW'(12) + SumW'({bit_length(size), 1'b0});
+        bypass_sum += (size == '0) ? SumW'(6) : SumW'(12) + SumW'({bit_length(size), 1'b0});
+        zero_count += 5'(size == '0);
       end
     end
   end
+
+  assign zero_extra = ExtraW'(zero_count) * ExtraW'(e_body_q.rice_extra);
 
   // Count the context bins of the bound
   always_comb begin
@@ -418,6 +425,7 @@ module scp_sdh
   logic               f_valid_q;
   body_t              f_body_q;
   logic  [  SumW-1:0] f_sum_q;
+  logic  [ExtraW-1:0] f_extra_q;
   logic  [FixedW-1:0] f_fixed_q;
   logic               f_group;
   logic               f_block;
@@ -434,6 +442,7 @@ module scp_sdh
     if (advance) begin
       f_body_q  <= e_body_q;
       f_sum_q   <= bypass_sum;
+      f_extra_q <= zero_extra;
       f_fixed_q <= fixed_bits;
     end
   end
@@ -542,7 +551,7 @@ module scp_sdh
       end else if (pool_wr_valid_o && !f_body_q.meta.hdr.ts) begin
         bypass_acc_q <= bypass_acc_q + WBOUND_W'(f_sum_q);
       end else if (pool_wr_valid_o && group_coded) begin
-        bypass_acc_q  <= bypass_acc_q + WBOUND_W'(f_sum_q);
+        bypass_acc_q  <= bypass_acc_q + WBOUND_W'(f_sum_q) + WBOUND_W'(f_extra_q);
         ts_bits_acc_q <= (ts_sum > ts_budget_bits) ? ts_budget_bits : ts_sum;
       end
     end
@@ -554,7 +563,7 @@ module scp_sdh
   // Only the quantizer mode and Rice parameter are read, and signs are settled before the last
   // stage
   logic unused_bits;
-  assign unused_bits = ^{cfg_i, choice.cost, f_body_q.coef_neg, f_body_q.zero_bits};
+  assign unused_bits = ^{cfg_i, choice.cost, f_body_q.coef_neg, f_body_q.rice_extra};
 
   `SCP_ASSERT_HANDSHAKE(item_hs, item_valid_i, item_ready_o, item_i)
   `SCP_ASSERT_HANDSHAKE(meta_hs, meta_valid_o, meta_ready_i, meta_o)
@@ -575,16 +584,16 @@ module scp_sdh
   `SCP_ASSERT(ts_bound_coded,
               f_block && f_body_q.meta.cbf && f_body_q.meta.hdr.ts |-> ts_bits_acc_q != '0)
   `SCP_ASSERT(ts_bound_budget, ts_bits_acc_q <= FixedW'(12544))
-  // Every block of a lossless frame is transform skip, with mt 1 to 8 and zeros of 6 to 13 bits
+  // Every block of a lossless frame is transform skip with mt of 1 to 8, and other frames add
+  // no extra zero bits
   `SCP_ASSERT(lossless_ts,
               a_valid_q && lossless_q && (a_body_q.kind == TQ_ITEM_GROUP) |-> a_body_q.meta.hdr.ts)
   `SCP_ASSERT(
-      zero_bits_range,
-      a_valid_q |-> (a_body_q.zero_bits >= ZeroBitsW'(6)) && (a_body_q.zero_bits <= ZeroBitsW'(5 + RICE_MAX)))
-  `SCP_ASSERT(lossy_zero_bits, a_valid_q && !lossless_q |-> a_body_q.zero_bits == ZeroBitsW'(6))
-  `SCP_COVER(
-      ts_zero_bits_wide,
-      pool_wr_valid_o && f_body_q.meta.hdr.ts && (f_body_q.zero_bits == ZeroBitsW'(5 + RICE_MAX)))
+      rice_range,
+      item_valid_i && item_ready_o |-> (item_rice >= RICE_W'(RICE_MIN)) && (item_rice <= RICE_W'(RICE_MAX)))
+  `SCP_ASSERT(lossy_no_extra, a_valid_q && !lossless_q |-> a_body_q.rice_extra == '0)
+  `SCP_ASSERT(extra_only_ts, pool_wr_valid_o && !f_body_q.meta.hdr.ts |-> f_extra_q == '0)
+  `SCP_COVER(ts_extra_widest, pool_wr_valid_o && group_coded && (f_extra_q == ExtraW'(16 * 7)))
   `SCP_COVER(ts_bound_at_budget,
              pool_wr_valid_o && f_body_q.meta.hdr.ts && group_coded && ts_sum > ts_budget_bits)
   `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !group_coded)
