@@ -60,6 +60,8 @@ module tb_scp_bin;
 
   // Reference binarizer, written from the substream syntax
   bin_t expect_q[$];
+  byte unsigned raw_expect[$];
+  bit escape_flushed;
   int ref_prev_qp;
   int ref_quant;
   int seen_mid_group;
@@ -68,16 +70,27 @@ module tb_scp_bin;
   int seen_escape;
   int seen_high_state;
   bit ref_ts_en;
+  bit ref_lossless;
+  int ref_rice;
+  int ref_mt;
+  int seen_ll_blocks;
+  int seen_ll_rice[9];
+  int seen_ll_escape[9];
+  int seen_ll_bypass_wide;
+  int seen_ll_full_scale;
+  int seen_ll_lossy;
+  int seen_ll_lossy_escape;
   int seen_ts_blocks;
   int seen_ts_mid_group;
   int seen_ts_pass2_cut;
   int seen_ts_gt9;
   int seen_ts_far_left;
   int seen_ts_inferred;
-  bin_t hand_bins[4][$];
+  bin_t hand_bins[7][$];
   int ts_percent;
   bit small_runs;
   int small_left;
+  bit ll_raise;
   block_t directed_q[$];
 
   const
@@ -149,6 +162,7 @@ module tb_scp_bin;
       put_bits(v & ((1 << m) - 1), m);
     end else begin
       seen_escape++;
+      if (ref_lossless) seen_ll_escape[m]++;
       for (int i = 0; i < 6; i++) put(BinBypass, 0, 1'b1);
       put_eg(v - (6 << m), m + 1);
     end
@@ -184,6 +198,13 @@ module tb_scp_bin;
     if (v < 14) return 1;
     if (v < 28) return 2;
     return 3;
+  endfunction
+
+  // Rice parameter of a lossless block at QP qp
+  function automatic int lossless_rice(int k, int qp);
+    int mt;
+    mt = k - (((qp > 4) ? qp : 4) - 4) / 6;
+    return (mt > 1) ? mt : 1;
   endfunction
 
   function automatic int abs_of(int v);
@@ -273,6 +294,9 @@ module tb_scp_bin;
       flag = 1'b0;
       for (int n = 0; n < 16; n++) begin
         if (blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]] != 0) flag = 1'b1;
+        if (ref_lossless && abs_of(blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]]) >= 32767) begin
+          seen_ll_full_scale++;
+        end
       end
       if (g == groups - 1 && !any_flag) begin
         seen_ts_inferred++;
@@ -362,14 +386,15 @@ module tb_scp_bin;
         int a;
         n = above_one[i];
         a = abs_of(blk.level[4*gy+pos_y[n]][4*gx+pos_x[n]]);
-        if (!ended_zero[n]) put_rice((a - 2 - 2 * flags_coded[n]) >> 1, 1);
+        if (!ended_zero[n]) put_rice((a - 2 - 2 * flags_coded[n]) >> 1, ref_mt);
       end
 
       // Bypass pass
       foreach (bypass_list[i]) begin
         int v;
         v = blk.level[4*gy+pos_y[bypass_list[i]]][4*gx+pos_x[bypass_list[i]]];
-        put_rice(abs_of(v), 1);
+        if (ref_mt > 1) seen_ll_bypass_wide++;
+        put_rice(abs_of(v), ref_mt);
         if (v != 0) put(BinBypass, 0, v < 0);
       end
     end
@@ -451,16 +476,21 @@ module tb_scp_bin;
       put_eg(abs_of(delta) - 1, 0);
     end
     put(BinCtx, CTX_CBF + int'(chroma), cbf);
-    if (cbf && ref_ts_en && blk.lw <= 5 && blk.lh <= 5) begin
+    if (cbf && ref_ts_en && !ref_lossless && blk.lw <= 5 && blk.lh <= 5) begin
       put(BinCtx, CTX_TS_FLAG + int'(chroma), blk.ts);
     end
     if (!cbf) begin
       put(BlockEnd, 0, 1'b0);
       return;
     end
-    if (blk.ts) begin
+    if (blk.ts || ref_lossless) begin
       int first;
-      first = expect_q.size();
+      first  = expect_q.size();
+      ref_mt = ref_lossless ? lossless_rice(ref_rice, blk.qp) : 1;
+      if (ref_lossless) begin
+        seen_ll_blocks++;
+        seen_ll_rice[ref_mt]++;
+      end
       ref_ts(blk, ws, hs, chroma);
       if (blk.hand >= 0) check_hand(blk.hand, first);
       put(BlockEnd, 0, 1'b0);
@@ -783,13 +813,14 @@ module tb_scp_bin;
       .dec_wr_idx_i    ('0),
       .dec_wr_entry_i  ('0),
       .shadow_o        (shadow),
-      .shadow_merge_i  (shadow_merge),
+      .shadow_merge_i  (shadow_merge && !escape),
       .shadow_block_i  (shadow_block),
       .shadow_second_i (1'b0)
   );
 
   // Merge the rate shadow of every block in order, one a cycle after its retirement. The context
-  // memory holds eight pending blocks, so the merges must keep up with the coder.
+  // memory holds eight pending blocks, so the merges must keep up with the coder. As in the lane,
+  // merges stop at a tail escape, whose raw headers retire blocks that never ended in the coder.
   int shadow_retired;
   int shadow_merged;
 
@@ -801,7 +832,7 @@ module tb_scp_bin;
       shadow_block   <= '0;
     end else begin
       shadow_merge <= 1'b0;
-      if (shadow_merged < shadow_retired) begin
+      if (shadow_merged < shadow_retired && !escape) begin
         shadow_merge  <= 1'b1;
         shadow_block  <= LAG_SLOT_W'(shadow_merged);
         shadow_merged <= shadow_merged + 1;
@@ -924,14 +955,46 @@ module tb_scp_bin;
     else blk.qp = ref_prev_qp_tb + int'(next_random() % 5) - 2;
     if (blk.qp < 0) blk.qp = 0;
     if (blk.qp > 63) blk.qp = 63;
+
+    // Lossless blocks are at most 32 a side, at QP 4 or, after a raise, at a step of 6 above it
+    // or anywhere up to 63
+    if (ref_lossless) begin
+      blk.lw = 2 + int'(next_random() % 4);
+      blk.lh = 2 + int'(next_random() % 4);
+      blk.qp = 4;
+      if (ll_raise) begin
+        case (next_random() % 4)
+          0: blk.qp = 4;
+          1: blk.qp = 4 + 6 * int'(next_random() % 10);
+          2: blk.qp = 4 + int'(next_random() % 60);
+          default: blk.qp = ref_prev_qp_tb;
+        endcase
+      end
+    end
     ref_prev_qp_tb = blk.qp;
     ws = (blk.lw > 5) ? 32 : (1 << blk.lw);
     hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
     blk.ts = 1'b0;
     blk.hand = -1;
     if (ref_ts_en && blk.lw <= 5 && blk.lh <= 5) blk.ts = int'(next_random() % 100) < ts_percent;
+    if (ref_lossless) blk.ts = 1'b1;
     foreach (blk.level[i, j]) blk.level[i][j] = 0;
     fill = (style == 2) ? random_level() : 0;
+
+    // Residual-like samples spread over 2^15 down to 2^4
+    if (style == 3) begin
+      int spread;
+      spread = 32767 >> (next_random() % 12);
+      for (int y = 0; y < hs; y++) begin
+        for (int x = 0; x < ws; x++) begin
+          if (int'(next_random() % 100) < density) begin
+            blk.level[y][x] = int'(next_random() % (spread + 1));
+            if (next_random() % 2 == 0) blk.level[y][x] = -blk.level[y][x];
+          end
+        end
+      end
+      return;
+    end
     for (int y = 0; y < hs; y++) begin
       for (int x = 0; x < ws; x++) begin
         bit zero_group;
@@ -958,6 +1021,7 @@ module tb_scp_bin;
 
   // Pool writes and metadata for one block, as the quantizer side sends them
   int words_sent;
+  int wbound_override;
 
   task automatic send_block(const ref block_t blk, input bit tile_last, input int base);
     int ws;
@@ -1009,6 +1073,7 @@ module tb_scp_bin;
     m.hdr.ts = blk.ts;
     m.hdr.stored = 11'(ws * hs);
     m.wbound = WBOUND_W'(next_random() % 60000);
+    if (wbound_override >= 0) m.wbound = WBOUND_W'(wbound_override);
     m.qp = QP_W'(blk.qp);
     m.cbf = (last_s >= 0);
     m.tile_last = tile_last;
@@ -1090,6 +1155,7 @@ module tb_scp_bin;
   byte unsigned model_bytes[$];
   int model_length;
   int model_tiles;
+  int model_skipped;
 
   function automatic void model_block(const ref block_t blk);
     int level[1024];
@@ -1229,13 +1295,96 @@ module tb_scp_bin;
     run_tile("ts_directed", 4, 0, 0, QUANT_UNIFORM, 30, 1'b1);
   endtask
 
+  // Three lossless blocks at k = 8 whose residual bins were worked out by hand, at Rice
+  // parameters 3, 2 and 8
+  task automatic run_ll_directed();
+    block_t blk;
+    for (int i = 4; i < 7; i++) hand_bins[i].delete();
+
+    // QP 34: budget spent after seven positions, pass 3 and the bypass pass in Rice 3
+    directed_block(blk, 4, 2, 2, 0, 34);
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) blk.level[y][x] = 2;
+    end
+    directed_q.push_back(blk);
+    hand_ctx(4, 60, 1);
+    hand_ctx(4, 384, 0);
+    hand_ctx(4, 390, 1);
+    hand_ctx(4, 396, 0);
+    for (int i = 0; i < 6; i++) begin
+      hand_ctx(4, (i == 3) ? 62 : 61, 1);
+      hand_ctx(4, 385, 0);
+      hand_ctx(4, (i == 3) ? 392 : 391, 1);
+      hand_ctx(4, 396, 0);
+    end
+    for (int i = 0; i < 7; i++) hand_bypass(4, "0000");
+    for (int i = 0; i < 9; i++) hand_bypass(4, "00100");
+
+    // QP 40, chroma: all four flags, then 495 in Rice 2 through the escape
+    directed_block(blk, 5, 2, 2, 2, 40);
+    blk.level[0][0] = 1000;
+    directed_q.push_back(blk);
+    hand_ctx(5, 63, 1);
+    hand_ctx(5, 387, 0);
+    hand_ctx(5, 393, 1);
+    hand_ctx(5, 397, 0);
+    hand_ctx(5, 64, 0);
+    hand_ctx(5, 64, 0);
+    for (int i = 0; i < 13; i++) hand_ctx(5, 63, 0);
+    hand_ctx(5, 67, 1);
+    hand_ctx(5, 399, 1);
+    hand_ctx(5, 401, 1);
+    hand_ctx(5, 403, 1);
+    hand_bypass(5, "11111111111011011111");
+
+    // QP 4: full-scale levels in Rice 8, escape in pass 3 and in the bypass pass
+    directed_block(blk, 6, 2, 2, 0, 4);
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) blk.level[y][x] = 32767;
+    end
+    directed_q.push_back(blk);
+    hand_ctx(6, 60, 1);
+    hand_ctx(6, 384, 0);
+    hand_ctx(6, 390, 1);
+    hand_ctx(6, 396, 1);
+    for (int i = 0; i < 6; i++) begin
+      hand_ctx(6, (i == 3) ? 62 : 61, 1);
+      hand_ctx(6, 385, 0);
+      hand_ctx(6, (i == 3) ? 392 : 391, 1);
+      hand_ctx(6, 396, 1);
+    end
+    for (int i = 0; i < 7; i++) hand_bypass(6, "111111111101101111111110");
+    for (int i = 0; i < 9; i++) hand_bypass(6, "111111111110111011111111110");
+
+    run_tile("ll_directed", 3, 0, 0, QUANT_LOSSLESS, 4, 1'b0, 8);
+  endtask
+
+  // Full-scale lossless blocks of every shape, samples at +-32767 in alternating signs and one
+  // sample at -32768
+  task automatic run_ll_full_scale(input string name, input int rice);
+    block_t blk;
+    for (int lw = 2; lw <= 5; lw++) begin
+      for (int lh = 2; lh <= 5; lh++) begin
+        directed_block(blk, -1, lw, lh, (lw + lh) % 3, 4);
+        for (int y = 0; y < (1 << lh); y++) begin
+          for (int x = 0; x < (1 << lw); x++) blk.level[y][x] = ((x + y) % 2 == 0) ? 32767 : -32767;
+        end
+        blk.level[(1<<lh)-1][(1<<lw)-1] = -32768;
+        directed_q.push_back(blk);
+      end
+    end
+    run_tile(name, 16, 0, 0, QUANT_LOSSLESS, 4, 1'b0, rice);
+  endtask
+
   task automatic run_tile(input string name, input int blocks, input int density, input int style,
-                          input int quant, input int start_qp, input bit ts_en = 1'b0);
+                          input int quant, input int start_qp, input bit ts_en = 1'b0,
+                          input int rice = 0, input int escape_at = -1);
     block_t blk;
     tile_report_t expected;
     int decoded;
     int coefs;
     int final_qp;
+    int escaped;
     tile_status_t status;
     int length;
     int cycles;
@@ -1243,7 +1392,10 @@ module tb_scp_bin;
     errors_before = errors;
     cfg.quant = quant_e'(quant);
     cfg.ts_en = ts_en;
+    cfg.rice = (quant == QUANT_LOSSLESS) ? RICE_W'(rice) : RICE_W'(next_random());
     ref_ts_en = ts_en;
+    ref_lossless = (quant == QUANT_LOSSLESS);
+    ref_rice = rice;
     ref_quant = quant;
     ref_prev_qp = start_qp;
     ref_prev_qp_tb = start_qp;
@@ -1257,16 +1409,23 @@ module tb_scp_bin;
     decoded = 0;
     coefs = 0;
     final_qp = start_qp;
+    escaped = 0;
     status = '0;
 
+    // The C model on this branch has no lossless mode, so lossless tiles are checked against the
+    // reference binarizer and coder here alone
     for (int i = 0; i < 512; i++) model_table[i] = table_words[i];
-    bin_model_start(quant, int'(ts_en), start_qp, model_table);
+    if (!ref_lossless) bin_model_start(quant, int'(ts_en), start_qp, model_table);
 
     tile_job = '0;
     tile_job.tile = TILE_IDX_W'(next_random());
     tile_job.qp = QP_W'(start_qp);
     tile_job.block_count = 32'(blocks);
     tile_job.dst_bytes = 32'(next_random() % (1 << 28)) + (32'd1 << 28);
+
+    // A tile that escapes has bounds of zero before the escape and a bound above its slot there
+    if (escape_at >= 0) tile_job.dst_bytes = 32'd1 << 20;
+    raw_expect.delete();
     @(negedge clk);
     tile_start = 1'b1;
     @(negedge clk);
@@ -1285,8 +1444,20 @@ module tb_scp_bin;
       end else begin
         random_block(blk, density, style);
       end
-      ref_block(blk);
-      model_block(blk);
+      wbound_override = -1;
+      if (escape_at >= 0) wbound_override = (k == escape_at) ? (1 << WBOUND_W) - 1 : 0;
+      if (escape_at >= 0 && k >= escape_at) begin
+        if (k == escape_at) put(BinTerm, 1, 1'b1, 1'b1);
+        raw_expect.push_back({1'(blk.row_start), 2'(blk.comp), 5'(5 * (blk.lw - 2) + blk.lh - 2)});
+        escaped++;
+        status[TS_ESCAPED] = 1'b1;
+        if (ref_lossless) status[TS_LOSSY] = 1'b1;
+      end else begin
+        ref_block(blk);
+        if (!ref_lossless) model_block(blk);
+        if (ref_lossless && blk.qp > 4) status[TS_LOSSY] = 1'b1;
+        final_qp = blk.qp;
+      end
       block_names.push_back($sformatf(
                             "%s block %0dx%0d %s",
                             blk.ts ? "ts" : "transform",
@@ -1298,15 +1469,18 @@ module tb_scp_bin;
       hs = (blk.lh > 5) ? 32 : (1 << blk.lh);
       decoded += 8 + 2 * ws * hs;
       coefs += ws * hs;
-      final_qp = blk.qp;
       send_block(blk, k == blocks - 1, write_base);
       status |= meta.status;
       write_base = (write_base + words_sent) % 128;
     end
-    put(BinTerm, 0, 1'b1, 1'b1);
+    if (escape_at < 0) put(BinTerm, 0, 1'b1, 1'b1);
+    wbound_override = -1;
     model_bytes.delete();
-    model_length = bin_model_finish();
-    for (int i = 0; i < model_length; i++) model_bytes.push_back(byte'(bin_model_byte(i)));
+    model_length = 0;
+    if (!ref_lossless) begin
+      model_length = bin_model_finish();
+      for (int i = 0; i < model_length; i++) model_bytes.push_back(byte'(bin_model_byte(i)));
+    end
 
     // Wait for the last byte, then answer as the packer would
     cycles = 0;
@@ -1315,7 +1489,11 @@ module tb_scp_bin;
       cycles++;
     end
     length = last_tile_length;
-    if (tile_bytes_done) begin
+    if (tile_bytes_done && ref_lossless) begin
+      model_skipped++;
+      if (status[TS_LOSSY]) seen_ll_lossy++;
+      if (status[TS_LOSSY] && escaped != 0) seen_ll_lossy_escape++;
+    end else if (tile_bytes_done) begin
       int first_diff;
       first_diff = -1;
       for (int k = 0; k < model_length; k++) begin
@@ -1347,6 +1525,7 @@ module tb_scp_bin;
     expected.blocks = 32'(blocks);
     expected.decoded_bytes = 32'(decoded);
     expected.coef_count = 32'(coefs);
+    expected.escaped = 32'(escaped);
     expected.first_qp = QP_W'(start_qp);
     expected.final_qp = QP_W'(final_qp);
     cycles = 0;
@@ -1389,7 +1568,9 @@ module tb_scp_bin;
       if (e.flush) begin
         coder.flush();
         foreach (coder.bytes[i]) expect_bytes.push_back(coder.bytes[i]);
+
         expect_lengths.push_back(coder.bytes.size());
+        escape_flushed = (e.ctx == 1);
         coder.start();
       end
     end
@@ -1478,17 +1659,39 @@ module tb_scp_bin;
       if (sub.tile_end) begin
         int length;
         int first_diff;
+        byte unsigned tile_expect[$];
         length = (expect_lengths.size() != 0) ? expect_lengths.pop_front() : -1;
         first_diff = -1;
+
+        // The raw headers follow the tail escape's flush. They are taken at the tile end,
+        // because the stimulus is still sending the blocks when the flush is checked.
+        if (escape_flushed) begin
+          foreach (raw_expect[i]) expect_bytes.push_back(raw_expect[i]);
+          length += raw_expect.size();
+          escape_flushed = 1'b0;
+        end
         for (int k = 0; k < length; k++) begin
           if (first_diff < 0 && (k >= got_bytes.size() || got_bytes[k] != expect_bytes[0])) begin
             first_diff = k;
           end
-          void'(expect_bytes.pop_front());
+          tile_expect.push_back(expect_bytes.pop_front());
         end
         if (first_diff >= 0 || got_bytes.size() != length) begin
+          string got_tail;
+          string expect_tail;
           $display("ERROR: tile bytes: got %0d, expected %0d, first difference at %0d",
                    got_bytes.size(), length, first_diff);
+
+          // Show the last bytes of both
+          got_tail = "";
+          expect_tail = "";
+          for (int k = got_bytes.size() - 12; k < got_bytes.size(); k++) begin
+            if (k >= 0) got_tail = {got_tail, $sformatf(" %02x", got_bytes[k])};
+          end
+          for (int k = tile_expect.size() - 12; k < tile_expect.size(); k++) begin
+            if (k >= 0) expect_tail = {expect_tail, $sformatf(" %02x", tile_expect[k])};
+          end
+          $display("  last bytes:%s, expected:%s", got_tail, expect_tail);
           errors++;
         end
         tiles_coded++;
@@ -1636,6 +1839,19 @@ module tb_scp_bin;
     seen_escape = 0;
     seen_high_state = 0;
     seen_ts_blocks = 0;
+    seen_ll_blocks = 0;
+    seen_ll_rice = '{default: 0};
+    seen_ll_escape = '{default: 0};
+    seen_ll_bypass_wide = 0;
+    seen_ll_full_scale = 0;
+    seen_ll_lossy = 0;
+    seen_ll_lossy_escape = 0;
+    wbound_override = -1;
+    escape_flushed = 1'b0;
+    ll_raise = 1'b0;
+    ref_lossless = 1'b0;
+    ref_rice = 0;
+    ref_mt = 1;
     seen_ts_mid_group = 0;
     seen_ts_pass2_cut = 0;
     seen_ts_gt9 = 0;
@@ -1658,6 +1874,7 @@ module tb_scp_bin;
     block_byp_bins = 0;
     errors = 0;
     model_tiles = 0;
+    model_skipped = 0;
     passed = 0;
     failed = 0;
     pool_free = POOL_WORDS;
@@ -1715,6 +1932,7 @@ module tb_scp_bin;
     sub_done = 1'b0;
     expect_q.delete();
     expect_bytes.delete();
+    escape_flushed = 1'b0;
     expect_lengths.delete();
     got_bytes.delete();
     coder.start();
@@ -1765,6 +1983,57 @@ module tb_scp_bin;
       failed++;
     end
 
+    // Lossless frames
+    run_ll_directed();
+    ready_percent = 60;
+    run_tile("ll_k1_escape", 10, 100, 3, QUANT_LOSSLESS, 4, 1'b0, 1);
+    run_tile("ll_k8_escape", 10, 100, 3, QUANT_LOSSLESS, 4, 1'b1, 8);
+    ll_raise = 1'b1;
+    for (int k = 1; k <= 8; k++) begin
+      run_tile($sformatf("ll_raised_k%0d", k), 12, 80, 3, QUANT_LOSSLESS, 4, 1'(k % 2), k);
+    end
+    run_tile("ll_sparse", 20, 8, 0, QUANT_LOSSLESS, 4, 1'b0, 4);
+    run_tile("ll_overlay", 16, 60, 2, QUANT_LOSSLESS, 4, 1'b1, 2);
+    ll_raise = 1'b0;
+    run_tile("ll_uncoded_groups", 16, 40, 1, QUANT_LOSSLESS, 4, 1'b0, 5);
+    run_tile("ll_escape", 12, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 6, 5);
+    run_tile("ll_escape_first", 4, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 2, 0);
+    run_ll_full_scale("ll_full_scale_k1", 1);
+    run_ll_full_scale("ll_full_scale_k8", 8);
+    ready_percent = 100;
+    busy_cycles = 0;
+    all_bins = 0;
+    ctx_bins = 0;
+    packets = 0;
+    report_blocks = 1'b1;
+    run_tile("ll_throughput", 16, 100, 3, QUANT_LOSSLESS, 4, 1'b0, 3);
+    report_blocks = 1'b0;
+    $display("%0d bins (%0d context-coded) in %0d packets over %0d cycles, %0d.%02d bins a cycle",
+             all_bins, ctx_bins, packets, busy_cycles, all_bins / busy_cycles,
+             (all_bins * 100 / busy_cycles) % 100);
+    $display(
+        "covered: %0d lossless blocks, by Rice parameter 1 to 8: %0d %0d %0d %0d %0d %0d %0d %0d",
+        seen_ll_blocks, seen_ll_rice[1], seen_ll_rice[2], seen_ll_rice[3], seen_ll_rice[4],
+        seen_ll_rice[5], seen_ll_rice[6], seen_ll_rice[7], seen_ll_rice[8]);
+    $display(
+        "covered: lossless escape codes by Rice parameter 1 to 8: %0d %0d %0d %0d %0d %0d %0d %0d",
+        seen_ll_escape[1], seen_ll_escape[2], seen_ll_escape[3], seen_ll_escape[4],
+        seen_ll_escape[5], seen_ll_escape[6], seen_ll_escape[7], seen_ll_escape[8]);
+    $display(
+        "covered: %0d bypass-pass levels above Rice 1, %0d full-scale levels, %0d lossy tiles, %0d by escape",
+        seen_ll_bypass_wide, seen_ll_full_scale, seen_ll_lossy, seen_ll_lossy_escape);
+    begin
+      bit missed;
+      missed = seen_ll_bypass_wide == 0 || seen_ll_full_scale == 0 || seen_ll_lossy == 0 ||
+          seen_ll_lossy_escape == 0 ||
+          seen_ll_escape[1] == 0 || seen_ll_escape[8] == 0;
+      for (int m = 1; m <= 8; m++) missed |= (seen_ll_rice[m] == 0);
+      if (missed) begin
+        $display("ERROR: a lossless corner case was not reached");
+        failed++;
+      end
+    end
+
     $display(
         "%0d cycles of cap checks, %0d blocks popped, under quantizer lags 4 to 8: %0d %0d %0d %0d %0d",
         cap_checks, cap_popped_checks, cap_lag_seen[0], cap_lag_seen[1], cap_lag_seen[2],
@@ -1784,6 +2053,7 @@ module tb_scp_bin;
     end
     $display("%0d tiles coded to bytes, %0d of them equal to the C model's", tiles_coded,
              model_tiles);
+    $display("%0d lossless tiles compared with the reference coder only", model_skipped);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scp_bin unit test failed");
     $finish;
