@@ -30,8 +30,12 @@ module scp_bin_cap
   localparam int unsigned Stages = 3;
   localparam int unsigned AgeW = $clog2(Stages + 1);
 
+  localparam int unsigned RoomW = NeedW + 2;
+
   logic [NeedW-1:0] capacity_q;
   logic [NeedW-1:0] reserve_q;
+  logic signed [RoomW-1:0] spendable_q;
+  logic loading_q;
   logic [CountW-1:0] popped_q;
   logic [CountW-1:0] retired_q;
   logic [CAP_LAG-2:0][WBOUND_W-1:0] wbound_q;
@@ -55,23 +59,32 @@ module scp_bin_cap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capacity_q <= '0;
-      reserve_q  <= '0;
-      popped_q   <= '0;
-      retired_q  <= '0;
-      wbound_q   <= '0;
-      bitpos_q   <= '0;
+      reserve_q <= '0;
+      spendable_q <= '0;
+      loading_q <= 1'b0;
+      popped_q <= '0;
+      retired_q <= '0;
+      wbound_q <= '0;
+      bitpos_q <= '0;
     end else if (tile_start_i) begin
       capacity_q <= NeedW'({tile_job_i.dst_bytes, 3'b000}) - NeedW'(8 * SLOT_PREFIX_BYTES);
       reserve_q <= NeedW'({tile_job_i.block_count, 3'b000}) + NeedW'(ESCAPE_BITS - RAW_HEADER_BITS);
+      loading_q <= 1'b1;
       popped_q <= '0;
       retired_q <= '0;
       wbound_q <= '0;
       bitpos_q <= '0;
     end else begin
+      // Take the reserve for the escape and the raw headers of the later blocks from the
+      // capacity a cycle after the tile start, to keep the job's ports off the subtraction
+      loading_q <= 1'b0;
+      if (loading_q) begin
+        spendable_q <= RoomW'(capacity_q) - RoomW'(reserve_q);
+      end
       if (pop_i) begin
-        popped_q  <= popped_q + 1'b1;
-        reserve_q <= reserve_q - NeedW'(RAW_HEADER_BITS);
-        wbound_q  <= {wbound_q[CAP_LAG-3:0], head_wbound_i};
+        popped_q <= popped_q + 1'b1;
+        spendable_q <= spendable_q + RoomW'(RAW_HEADER_BITS);
+        wbound_q <= {wbound_q[CAP_LAG-3:0], head_wbound_i};
       end
       if (retire_valid_i) begin
         retired_q <= retired_q + 1'b1;
@@ -82,12 +95,11 @@ module scp_bin_cap
 
   // Keep the room left for the head's own bound, two stages behind the tile's state, and compare
   // the head's bound with it. A block that enters an empty queue is compared as it enters, so a
-  // block that the retirement wait held back is checked by the time it reaches the head.
-  localparam int unsigned RoomW = NeedW + 2;
-
+  // block that the retirement wait held back is checked by the time it reaches the head. Each
+  // stage takes one subtraction, to keep the 42-bit carries apart.
   logic [AgeW-1:0] age_q;
   logic [WBOUND_W+1:0] recent_q;
-  logic [NeedW-1:0] base_q;
+  logic signed [RoomW-1:0] avail_q;
   logic signed [RoomW-1:0] room_q;
   logic head_seen_q;
   logic fits_q;
@@ -96,12 +108,12 @@ module scp_bin_cap
     if (!rst_ni) begin
       age_q       <= '0;
       recent_q    <= '0;
-      base_q      <= '0;
+      avail_q     <= '0;
       room_q      <= '0;
       head_seen_q <= 1'b0;
       fits_q      <= 1'b0;
     end else begin
-      if (tile_start_i || pop_i || !position_ready) begin
+      if (tile_start_i || loading_q || pop_i || !position_ready) begin
         age_q <= '0;
       end else if (age_q != AgeW'(Stages)) begin
         age_q <= age_q + 1'b1;
@@ -109,8 +121,8 @@ module scp_bin_cap
       head_seen_q <= ((head_valid_i && !pop_i) || arrive_valid_i) && !tile_start_i;
       recent_q <= (WBOUND_W + 2)'(wbound_q[0]) + (WBOUND_W + 2)'(wbound_q[1])
           + (WBOUND_W + 2)'(wbound_q[2]);
-      base_q <= NeedW'(position) + reserve_q;
-      room_q <= RoomW'(capacity_q) - RoomW'(base_q) - RoomW'(recent_q);
+      avail_q <= spendable_q - RoomW'(position);
+      room_q <= avail_q - RoomW'(recent_q);
       fits_q <= ($signed(RoomW'(arrive_valid_i ? arrive_wbound_i : head_wbound_i)) <= room_q);
     end
   end
@@ -142,6 +154,7 @@ module scp_bin_cap
   `SCP_ASSERT(wait_one_retirement,
               head_valid_i && past_lag |-> (retired_q + CountW'(CAP_LAG) >= popped_q))
   `SCP_ASSERT(pop_after_check, pop_i |-> check_valid_o)
+  `SCP_ASSERT(no_pop_while_loading, loading_q |-> !pop_i)
   `SCP_ASSERT(arrival_at_empty_head, arrive_valid_i |-> !head_valid_i && !pop_i)
   `SCP_ASSERT(
       head_position_settled,
