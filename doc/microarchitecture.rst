@@ -325,7 +325,11 @@ the retirement lag lets into flight. The check keeps the bit positions of the
 last four retirements, the bounds ``W`` of the last three blocks taken and the
 raw-header reserve ``32 + 8 (K - 1 - k)``. In two register stages it takes the
 position of block ``k - 4``, the reserve and the three bounds off the capacity,
-and in a third it compares ``W(k)`` with the room that is left. The room is
+and in a third it compares ``W(k)`` with the room that is left. The capacity
+less the reserve is held in one register, which rises by 8 with each block
+taken, so each of the two stages has a single subtraction. The register is
+loaded a cycle after the tile start from the capacity and the reserve of the
+tile's own job, which delays the tile's first check by that cycle. The room is
 ready three cycles after the block before is taken. A block that enters an
 empty queue later is compared as it enters, so a block held back by the
 retirement wait loses no cycle to its check.
@@ -408,6 +412,31 @@ against each other at every group start (``ts_budget_balance``), and no counted
 bin is sent with the budget at 0 (``ts_budget_kept``). A transform-skip block
 takes every other path of an ordinary block: the cap check, the tail escape,
 which drops its ``G`` pool words, and the retirement.
+
+Lossless blocks in the binarizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a lossless frame (``cfg.quant`` of ``QUANT_LOSSLESS``) ``scp_bin_block``
+codes no ``ts_flag`` and sends every block with a ``cbf`` of 1 to
+``scp_bin_ts``, whatever ``cfg.ts_en`` says. Such a block must carry
+``hdr.ts`` and have both dimensions at most 32 (assertion
+``lossless_block_flagged``), because the quantizer lays out its pool words by
+``hdr.ts``. When the block is taken, ``scp_bin_block`` also registers its Rice
+parameter ``ts_rice(lossless, cfg.rice, qp)``. The parameter is 1 in every
+other frame, so their streams do not change.
+
+``scp_bin_ts`` codes pass 3 in Rice ``mt`` and the bypass pass as one codeword
+of ``2 |q| + sign`` in Rice ``mt + 1``, or a zero level in Rice ``mt``. Items
+therefore carry a 4-bit Rice parameter of up to 9, and ``scp_bin_emit`` splits
+them as before. A larger parameter shortens the escape, so no codeword exceeds
+the 34 bins of the lossy case. Long codewords leave in packets of four bypass
+bins a cycle, as in the table above. On dense lossless tiles at ``k`` of 3 the
+unit testbench measures 2.8 to 3.0 bins a cycle (seeds 1 to 3), against 1.7
+on dense transform-skip tiles of lossy frames.
+
+``scp_bin_report`` sets tile status bit 7 (``TS_LOSSY``) in a lossless frame
+when it takes a block with a QP above 4 or an escaped block. It is not an
+error bit.
 
 Rate controller
 ~~~~~~~~~~~~~~~
