@@ -832,11 +832,12 @@ with 14 ones in its Exp-Golomb part reaches 2\ :sup:`24`. Such a value is far
 past the level range and ends the tile with a decode error.
 
 The header parser stops the tile with a decode error on ``lw - 2`` or
-``lh - 2`` of 4 in a coded or a raw header. It sets tile status bit 7
-(``TS_LOSSY``) when a block reaches its cbf bin with a QP above 4, and
-together with bit 5 on a tail flag of 1. A QP below 4 does not set it, because
-the reconstruction is exact there too. ``scp_deq_out`` writes flags bit 1 in
-every block header of a lossless frame, zero and escaped blocks included.
+``lh - 2`` of 4 in a coded or a raw header. Tile status bit 7 (``TS_LOSSY``)
+is set when a block with a QP above 4 is written, and together with bit 5 on a
+tail flag of 1. A block that ends in a decode error does not set it, and
+neither does a QP below 4, where the reconstruction is exact too.
+``scp_deq_out`` writes flags bit 1 in every block header of a lossless frame,
+zero and escaped blocks included.
 
 The unit testbench counts 4,166 context-coded bins in 4,166 cycles and 10,536
 bins in 6,214 cycles on ten dense lossless blocks of ``k = 6`` with an
