@@ -46,9 +46,10 @@
   localparam int unsigned LL_FRAME_BAD_HEADER = 32'h0200;
   localparam int unsigned LL_CHECK_FIELD_RANGE = 2;
 
-  // Cap tables lie in the frame's region, apart from its other buffers and on a fault window
+  // Cap tables lie in the frame's region, apart from its other buffers and on a fault window.
+  // Frames that must stay exact take the model's generous budget, because the reserve of the
+  // cap check makes tiles of a few blocks lossy well above 100 percent of their content.
   localparam longint unsigned LL_CAP_TABLE_OFFSET = 64'h00A0_0000;
-  localparam int unsigned LL_GENEROUS_SHARE = 130;
 
   // Frame setup
 
@@ -301,7 +302,6 @@
         params[P_LH] = lh;
         params[P_BLOCKS] = rng.between(2, 4);
         params[LL_P_CAP_MODE] = modes[rng.below(3)];
-        if (params[LL_P_CAP_MODE] == LL_CAP_SIZED) params[LL_P_BUDGET_SHARE] = LL_GENEROUS_SHARE;
         $display("[tb] block shape %0dx%0d", 1 << lw, 1 << lh);
         ll_make(params, desc);
         batch.push_back(desc);
@@ -561,7 +561,6 @@
     // A clean frame with a table afterwards
     ll_params(params, LL_RESIDUAL);
     params[LL_P_CAP_MODE] = LL_CAP_SIZED;
-    params[LL_P_BUDGET_SHARE] = LL_GENEROUS_SHARE;
     ll_make(params, desc);
     ll_round_trip(desc, 1'b1);
   endtask
@@ -653,7 +652,6 @@
       else if (f == 2) ll_params(params, rng.below(7));
       else ll_lossy_params(params, rng.below(3), rng.chance(50));
       params[LL_P_CAP_MODE] = (f >= 2) ? LL_CAP_SIZED : LL_CAP_NONE;
-      if (f == 2) params[LL_P_BUDGET_SHARE] = LL_GENEROUS_SHARE;
       ll_make(params, desc);
       first.push_back(desc);
       decodes.push_back(1'b0);
