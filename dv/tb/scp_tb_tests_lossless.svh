@@ -607,6 +607,9 @@
         // A short budget leaves lossy and escaped blocks in the decoded frame
         params[LL_P_CAP_MODE] = LL_CAP_SIZED;
         params[LL_P_BUDGET_SHARE] = 70;
+
+        // Fall back to equal caps when no sized table fits the short budget
+        if (scp_model_make_encode(params, encoded) != 0) params[LL_P_CAP_MODE] = LL_CAP_NONE;
       end
       ll_make(params, encoded);
       run_frame(encoded, 1'b0);
