@@ -602,14 +602,19 @@
     int contents[3] = '{LL_RESIDUAL, LL_OVERLAY, LL_MIXED};
     ll_start();
     foreach (contents[i]) begin
-      ll_params(params, contents[i]);
-      if (i == 2) begin
-        // A short budget leaves lossy and escaped blocks in the decoded frame
+      // A short budget leaves lossy and escaped blocks in the decoded frame. Frames are drawn
+      // again while setup refuses the budget, and equal caps are taken when no sized table fits.
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        ll_params(params, contents[i]);
+        if (i != 2) break;
+        params[P_BLOCKS] = rng.between(4, 5);
         params[LL_P_CAP_MODE] = LL_CAP_SIZED;
         params[LL_P_BUDGET_SHARE] = 70;
-
-        // Fall back to equal caps when no sized table fits the short budget
         if (scp_model_make_encode(params, encoded) != 0) params[LL_P_CAP_MODE] = LL_CAP_NONE;
+        if (scp_model_make_encode(params, encoded) != 0) continue;
+        void'(scp_model_expect(encoded, 0));
+        if ((scp_model_result(R_FRAME_STATUS) & 32'h0F) == 0) break;
+        $display("[tb] short budget refused at setup, drawn again");
       end
       ll_make(params, encoded);
       run_frame(encoded, 1'b0);
