@@ -35,9 +35,10 @@ module scp_tb_cover_rice
   bit written[POOL_WORDS];
   int levels[];
 
-  // Coded blocks of lossless frames
-  covergroup ll_block_cg;
-    rice: coverpoint current.rice {
+  // Coded blocks of lossless frames. Values come in as sample arguments, because a covergroup
+  // of a module with several instances reads the variables of another instance in Verilator.
+  covergroup ll_block_cg with function sample (int rice_value, int qp_value);
+    rice: coverpoint rice_value {
       bins mt1 = {1};
       bins mt2 = {2};
       bins mt3 = {3};
@@ -47,18 +48,17 @@ module scp_tb_cover_rice
       bins mt7 = {7};
       bins mt8 = {8};
     }
-    qp: coverpoint current.qp {bins at_floor = {LOSSLESS_QP}; bins above_floor = {[LOSSLESS_QP + 1 : 63]};}
+    qp: coverpoint qp_value {bins at_floor = {LOSSLESS_QP}; bins above_floor = {[LOSSLESS_QP + 1 : 63]};}
   endgroup
 
   // A block back at QP 4 after a block of its tile above it
-  covergroup ll_fallback_cg;
-    back_to_floor: coverpoint current.after_raise {bins after_raise = {1};}
+  covergroup ll_fallback_cg with function sample (bit raised_before);
+    back_to_floor: coverpoint raised_before {bins after_raise = {1};}
   endgroup
 
   // Rice escapes (v >> mt of 6 or more) with a Rice parameter above 1
-  int escape_pass;
-  covergroup ll_escape_cg;
-    rice_escape: coverpoint escape_pass {bins pass3 = {3}; bins bypass_pass = {5};}
+  covergroup ll_escape_cg with function sample (int pass);
+    rice_escape: coverpoint pass {bins pass3 = {3}; bins bypass_pass = {5};}
   endgroup
 
   ll_block_cg ll_blocks = new;
@@ -200,16 +200,10 @@ module scp_tb_cover_rice
       if (block_start_i && queue.size() != 0) begin
         current = queue.pop_front();
         if (!block_escaped_i && current.lossless) begin
-          if (current.coded) ll_blocks.sample();
-          if (current.after_raise) ll_fallbacks.sample();
-          if (current.rice > 1 && current.pass3_escape) begin
-            escape_pass = 3;
-            ll_escapes.sample();
-          end
-          if (current.rice > 1 && current.bypass_escape) begin
-            escape_pass = 5;
-            ll_escapes.sample();
-          end
+          if (current.coded) ll_blocks.sample(current.rice, current.qp);
+          if (current.after_raise) ll_fallbacks.sample(1'b1);
+          if (current.rice > 1 && current.pass3_escape) ll_escapes.sample(3);
+          if (current.rice > 1 && current.bypass_escape) ll_escapes.sample(5);
         end
       end
     end
