@@ -340,17 +340,22 @@ that the model marks neither lossy nor in error. The model picks the frames
 and shares that show each case, and a test fails when none of the frames it
 tries shows it.
 
+The tiles hold 4x4 blocks, 120 to 400 of them. Rate control and the cap check
+keep a reserve of four block bounds, and the bound of a larger block of
+lossless content is a large part of a tile of a few kilobytes, so such tiles
+escape or go lossy at almost any budget.
+
 ======================== ============================================================
 Test                     Stimulus and checks
 ======================== ============================================================
 ``ll_fallback``          Burst tiles (blocks 0 to 5 at ten times the spread of the
-                         rest, design review finding 19) at 90% to 120% of the
+                         rest, design review finding 19) at 110% to 140% of the
                          lossless bits, until the model's block QPs of a tile rise
                          above 4 and come back to 4. The tile must be lossy in the
                          index and the record, and the frame status must carry bit
                          15 and no error.
-``ll_lossy_escape``      One frame with a tile lossy through its QP alone (70% to
-                         95% of the lossless bits) and one with a tile that escapes
+``ll_lossy_escape``      One frame with a tile lossy through its QP alone (80% to
+                         100% of the lossless bits) and one with a tile that escapes
                          (15% to 60%). Both tiles must carry the lossy bit, the
                          second also the escape bit, the bytes written must stay
                          within the budget, and ``IRQ_STATUS[1]`` must stay clear.

@@ -35,14 +35,16 @@
   localparam longint unsigned LLR_RECORD_STATUS = 5;
   localparam int unsigned LLR_ATTEMPTS = 8;
   localparam int unsigned LLR_MT_MAX = 8;
+  localparam int LLR_TILE_BLOCKS_LOW = 120;
+  localparam int LLR_TILE_BLOCKS_HIGH = 200;
   localparam int LLR_UNEVEN_BLOCKS_LOW = 300;
   localparam int LLR_UNEVEN_BLOCKS_HIGH = 400;
   localparam int LLR_DEGRADE_BLOCKS_LOW = 120;
   localparam int LLR_DEGRADE_BLOCKS_HIGH = 160;
 
   // Budget shares tried, in percent of the lossless bits
-  localparam int LlrFallbackShare[7] = '{100, 105, 110, 95, 115, 120, 90};
-  localparam int LlrLossyShare[6] = '{95, 90, 85, 80, 75, 70};
+  localparam int LlrFallbackShare[5] = '{120, 130, 115, 110, 140};
+  localparam int LlrLossyShare[5] = '{95, 90, 100, 85, 80};
   localparam int LlrEscapeShare[7] = '{60, 50, 40, 30, 25, 20, 15};
   localparam int LlrUnevenShare[5] = '{130, 125, 135, 120, 140};
   localparam int LlrDegradeShare[5] = '{90, 80, 95, 70, 60};
@@ -61,15 +63,9 @@
     params[LLR_P_RICE] = rice;
   endfunction
 
-  // Blocks of 4 and 8 samples a side, whose bit bounds stay small beside a tile's cap. The rate
-  // control and the cap check keep a reserve of four block bounds, which in tiles of a few
-  // kilobytes of lossless content would take most of the cap and make every tile lossy.
-  function void llr_small_blocks(ref params_t params);
-    params[P_SHAPE] = SHAPE_FIXED;
-    params[P_LW] = rng.between(2, 3);
-    params[P_LH] = rng.between(2, 3);
-  endfunction
-
+  // Tiles of 4x4 blocks, whose bit bounds stay small beside a tile's cap. The rate control and
+  // the cap check keep a reserve of four block bounds, which in tiles of a few kilobytes of
+  // larger blocks takes most of the cap, so that nearly every tile escapes.
   function void llr_4x4_blocks(ref params_t params, input int low, input int high);
     params[P_SHAPE] = SHAPE_FIXED;
     params[P_LW] = 2;
@@ -201,9 +197,8 @@
       llr_params(params, rng.between(8, 15), LLR_BURST, 0);
       params[P_TILE_COLS] = rng.between(1, 3);
       params[P_TILE_ROWS] = rng.between(1, 2);
-      params[P_BLOCKS] = rng.between(40, 63);
-      params[P_ROW_EVERY] = rng.between(2, 6);
-      llr_small_blocks(params);
+      params[P_ROW_EVERY] = rng.between(2, 8);
+      llr_4x4_blocks(params, LLR_TILE_BLOCKS_LOW, LLR_TILE_BLOCKS_HIGH);
       foreach (LlrFallbackShare[s]) begin
         share = LlrFallbackShare[s];
         if (!llr_try(params, share, encoded)) continue;
@@ -245,9 +240,8 @@
         llr_params(params, rng.between(8, 14), rng.chance(50) ? LLR_RESIDUAL : LLR_MIXED, 0);
         params[P_TILE_COLS] = rng.between(1, 4);
         params[P_TILE_ROWS] = rng.between(1, 2);
-        params[P_BLOCKS] = rng.between(24, 48);
         params[P_ROW_EVERY] = rng.between(1, 4);
-        llr_small_blocks(params);
+        llr_4x4_blocks(params, LLR_TILE_BLOCKS_LOW, LLR_TILE_BLOCKS_HIGH);
         for (int s = 0; s < ((kind == 0) ? $size(LlrLossyShare) : $size(LlrEscapeShare)) && tile < 0; s++) begin
           share = (kind == 0) ? LlrLossyShare[s] : LlrEscapeShare[s];
           if (!llr_try(params, share, encoded)) continue;
