@@ -32,7 +32,6 @@
   localparam int LL_R_CAP_TABLE = 15;
 
   // Descriptor fields, header bytes and status bits of the interface specification
-  localparam int unsigned LL_CTRL_QUANT_LSB = 4;
   localparam int unsigned LL_CTRL_DEPTH_LSB = 8;
   localparam int unsigned LL_CTRL_QP_LSB = 16;
   localparam int unsigned LL_CTRL_RICE_LSB = 24;
@@ -40,9 +39,6 @@
   localparam int unsigned LL_HDR_QUANT = 14;
   localparam int unsigned LL_HDR_CAP = 28;
   localparam int unsigned LL_FRAME_DESC_ERR = 32'h01;
-  localparam int unsigned LL_FRAME_BUDGET_ERR = 32'h02;
-  localparam int unsigned LL_FRAME_SETUP_READ_ERR = 32'h04;
-  localparam int unsigned LL_FRAME_SETUP_CHECK_ERR = 32'h08;
   localparam int unsigned LL_FRAME_BAD_HEADER = 32'h0200;
   localparam int unsigned LL_CHECK_FIELD_RANGE = 2;
 
