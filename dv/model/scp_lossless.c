@@ -46,7 +46,7 @@ int scp_model_check_lossless(const int enc_desc[16], const int dec_desc[16]) {
 
   if ((enc_desc[0] & 1) || !(dec_desc[0] & 1)) return -1;
   scp_model_expect(enc_desc, 0);
-  if (scp_last.frame_status & 0xFF & ~FS_WRITE_ERR) {
+  if (scp_last.frame_status & (FS_DESC_ERR | FS_BUDGET_ERR | FS_SETUP_READ_ERR | FS_SETUP_CHECK_ERR)) {
     scp_last.exact_tiles = 0;
     printf("scp_model: lossless check, encode status 0x%04x, no tile compared\n", scp_last.frame_status);
     return 0;
