@@ -593,7 +593,8 @@ module scp_sdh
       item_valid_i && item_ready_o |-> (item_rice >= RICE_W'(RICE_MIN)) && (item_rice <= RICE_W'(RICE_MAX)))
   `SCP_ASSERT(lossy_no_extra, a_valid_q && !lossless_q |-> a_body_q.rice_extra == '0)
   `SCP_ASSERT(extra_only_ts, pool_wr_valid_o && !f_body_q.meta.hdr.ts |-> f_extra_q == '0)
-  `SCP_COVER(ts_extra_widest, pool_wr_valid_o && group_coded && (f_extra_q == ExtraW'(16 * 7)))
+  // A coded group holds at most 15 zeros
+  `SCP_COVER(ts_extra_widest, pool_wr_valid_o && group_coded && (f_extra_q == ExtraW'(15 * 7)))
   `SCP_COVER(ts_bound_at_budget,
              pool_wr_valid_o && f_body_q.meta.hdr.ts && group_coded && ts_sum > ts_budget_bits)
   `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !group_coded)
