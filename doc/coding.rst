@@ -573,9 +573,10 @@ budget, so a block codes at most ``rem0`` of them. ``bypt(a)`` covers the
 bypass bins of a position in either pass: the pass-3 remainder, or ``|q|`` and
 its sign once the budget has run out, in the middle of a group too. With the
 block's Rice parameter ``mt`` (1 outside lossless frames, so ``bypt`` equals
-``byp`` there) a zero takes ``mt + 1`` bins, and a nonzero value ``v <= a``
-at most ``7 + mt`` below the escape and ``7 + 2 bitlen(a) - mt`` above it,
-its sign included. A group with flag 0
+``byp`` there) a zero takes ``mt + 1`` bins. A nonzero value ``v <= a`` takes
+``mt + 2`` bins with its sign when ``v < 2^mt``, at most ``7 + mt`` with
+``bitlen(a) > mt`` below the escape, and at most ``7 + 2 bitlen(a) - mt``
+above it, all within ``12 + 2 bitlen(a)``. A group with flag 0
 codes nothing but its flag. A context-coded bin takes at most 7 bits because
 ``rLPS`` is at least 4.
 
