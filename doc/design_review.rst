@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan was reviewed twice before and during design, and its transform-skip
-section once more, by reviewers who had no part in it, working concrete cases
+and lossless sections once more each, by reviewers who had no part in it, working concrete cases
 through it. This table keeps every finding,
 its severity, the fix now in the specification or the reason there is none, and
 the test or run that covers it. A row whose test does not exist yet says so.
@@ -333,6 +333,19 @@ transform-skip block.
      - Failing case
      - Fix
      - Covered by
+   * - 17
+     - Equal tile caps make uneven frames lossy far under budget
+     - high
+     - A 4K 4:2:2 10-bit frame of 8x8 tiles, the upper 32 tiles at about 3
+       bits a sample and the lower 32 at about 9, with a budget of 1.3 times
+       the content. Each lower tile fails the cap check at about 81% and
+       escapes its last fifth, while each upper tile leaves 1.24 Mbit unused.
+     - An optional per-tile cap table in the descriptor (words 14 and 15), in
+       every quantizer mode. Setup checks each cap and their sum and places
+       the slots at the prefix sums. The decoder does not change.
+     - ``ll_uneven`` (the failing case: lossless with a sized table, lower
+       tiles lossy with equal caps), ``cap_table_lossy``, ``ll_caps_lossy``,
+       ``cap_table_bad``, ``ll_cap_table_bad``
    * - 18
      - The transform-skip bit bound reserves about 78 kbit a tile whatever the
        content
@@ -351,4 +364,39 @@ transform-skip block.
        transform-skip block of synthetic overlay tiles, full-scale bit-depth-15
        blocks and overlay frames within the bound), ``ts_enc_frames``,
        ``ts_depth15``, ``tcq`` and ``tcq_trellis`` (the bound of every
-       transform-skip block against the reference)
+       transform-skip block against the reference), and for lossless blocks
+       with Rice parameters up to 8 the model self-test (largest bits over
+       ``W`` 0.611), ``ll_full_depth`` and ``ll_rice_escape``
+   * - 19
+     - With no row-start fall, one early burst leaves a tile lossy to its end
+     - medium
+     - 63 equal blocks, blocks 0 to 5 ten times the rest. The high-water rule
+       raises the QP to 6 by block 12 and it holds for 81% of a tile that ends
+       at 60% of its target.
+     - ``scp_rc`` keeps every rule in a lossless frame, with QP 4 as the floor
+       and the start.
+     - ``ll_fallback`` (the failing case: block QPs rise above 4 and come back
+       to 4), ``ll_lossy_escape``, unit test ``rc``
+   * - 20
+     - A Rice parameter fixed per frame makes the QP fallback nearly useless at
+       high bit depth
+     - medium
+     - 15-bit content with ``k = 8`` and levels near 512. At QP 28 the levels
+       drop 16 times, but a bypass position still costs at least 9 bits, so
+       the tile saves about 13% and escapes before the raise catches up.
+     - Each block uses ``max(1, k - (QP - 4) div 6)``, known at both ends.
+     - ``ll_degrade`` (the failing case, blocks at QP 10 and above coded with
+       Rice parameters below 8), ``ll_rice_escape``, unit tests ``bin`` and
+       ``bacd``
+   * - 21
+     - A decoded lossless frame cannot be encoded losslessly again, and the
+       exact-match check is gated on the design's own bit
+     - low
+     - Decoding writes zero and escaped blocks with the flag clear, which a
+       lossless encode refuses as a bad header. A tile cut short by a bad
+       header has its lossy bit clear and is not exact.
+     - In a lossless frame the decoder writes the flag on every block. The
+       tests gate their exact check on the model's lossy and error bits and
+       compare the design's bits with the model's.
+     - ``ll_reencode`` (the failing case), ``ll_bad_block`` (tiles after a
+       bad header), every lossless test's exact check, unit test ``deq``
