@@ -109,6 +109,13 @@ Table reload and reset with overlay  ``ts_busy_bank``, ``ts_reset_mid``
 frames
 Transform-skip rates                 ``ts_throughput``, ``ts_dec_bin_rate``,
                                      ``ts_tcq_rate``
+Lossless frames: shapes, bit         ``ll_shapes``, ``ll_full_depth``, ``ll_rice_escape``,
+depths 8 and 15, Rice parameters,    ``ll_reencode``, ``ll_back_to_back``,
+exact decode and encode again        ``ll_reset_mid``
+Lossless refusals, bad headers and   ``ll_refused``, ``ll_bad_block``,
+version 3 checks                     ``ll_dec_corrupt``
+Per-tile cap tables                  ``cap_table_lossy``, ``cap_table_bad``,
+                                     ``ll_caps_lossy``, ``ll_cap_table_bad``
 Lossless rate control: fallback to   ``ll_fallback``, ``ll_lossy_escape``
 QP 4, lossy and escaped tiles
 Per-tile caps on uneven tiles        ``ll_uneven``
@@ -339,6 +346,53 @@ register reads, with the AXI inputs idle. At every rising edge, every AXI
 valid and ready, ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o`` must be 0
 or 1, and in reset the valids, the readies and ``apb_pready_o`` must be 0. The
 test prints the first 20 breaks of either rule and fails if there is any.
+
+Lossless frames
+---------------
+
+Each lossless test encodes frames of the model's synthetic lossless content on
+the design, decodes the design's streams on the design, and checks both against
+the model, the tile and frame status bits included. ``scp_model_check_lossless``
+then compares the decoder's output with the encoder's input, sample for sample,
+in every tile that the model marks neither lossy nor in error, and every block
+header that the decoder writes must carry flags bit 1. A frame in which the
+model compares no tile fails the test unless the test asks for lossy tiles.
+
+======================== ============================================================
+Test                     Stimulus and checks
+======================== ============================================================
+``ll_shapes``            Every shape from 4x4 to 32x32, one frame a shape, with
+                         random bit depths, ``k`` and cap modes.
+``ll_full_depth``        Bit depths 8 and 15 with every sample at ``+/-(2^B - 1)``,
+                         signs alternating.
+``ll_rice_escape``       ``k`` of 1 and 8 on content that reaches the Rice escape in
+                         pass 3 and in the bypass pass.
+``ll_refused``           Bit depth 16, initial QP 0 and 5, ``k`` of 0 and 9, a bank of
+                         content version 0 and a cap table address off the 32-byte
+                         grid. Each must give a descriptor error and no record.
+``ll_bad_block``         An unflagged block, a flagged block with a dimension of 64
+                         and an unflagged one, in tile 0 of lossless frames: bad
+                         block header, the tile ends after its last good block, and
+                         the other tiles compare exact.
+``ll_cap_table_bad``     Cap tables off the grid, over the budget by one byte and
+                         below the tile check (budget error), a sum equal to the
+                         budget (taken), and a read error on the table (setup read
+                         error), in lossless and lossy frames.
+``ll_caps_lossy``        Sized, random and equal cap tables in frames of quantizers
+                         0 to 2, with and without transform skip.
+``ll_reencode``          A lossless frame decoded on the design is encoded again on
+                         the design (design review finding 21). The second stream
+                         must equal the model's and decode exact again, also with a
+                         short budget that makes tiles lossy.
+``ll_back_to_back``      Lossless and lossy frames of both directions queued four at
+                         a time on the ring.
+``ll_reset_mid``         A reset in the middle of a lossless encode and of a lossless
+                         decode, then a clean lossless frame.
+``ll_dec_corrupt``       Version 3 headers with a Rice byte of 0 and 9, initial QP 5,
+                         quantizer 3 with version 2 and the other field edits (check
+                         code 2), and a coded header with a dimension of 64 in tile 0
+                         (decode error in that tile only).
+======================== ============================================================
 
 Lossless rate control
 ---------------------
