@@ -362,7 +362,8 @@ change, since the index carries every slot offset. Setup fails with a budget
 error when any ``cap(t)`` is not a multiple of 32, is below 64 bytes or fails
 ``8 * (cap(t) - 4) >= 32 + 8 * blocks(t)``, or when ``budget / 8`` (rounded
 down) is below ``2304 + cap(0) + ... + cap(T - 1)``, the sum taken without
-overflow. A read error on the table is a setup read error. Firmware can size
+overflow. A read error on the table is a setup read error, and the caps are
+then not checked, so no budget error is reported with it. Firmware can size
 the caps from the tile bytes of the previous frame's record.
 
 Decode setup checks, in this order, and refuses the frame with a setup check
@@ -428,8 +429,9 @@ escape, or its start QP when it has none.
 
 Bit [7] is set only in a lossless frame, on a tile in which a block was coded
 with a QP above 4 or the tail escape was used. The encoder sets it from the
-blocks it codes, and the decoder from the block QPs and the tail flag it
-decodes. It is a status, not an error. A tile ended early by an input error or
+blocks it codes, and the decoder from the block QPs of the blocks it writes
+and the tail flag it decodes, so a block stopped by a decode error does not
+count. It is a status, not an error. A tile ended early by an input error or
 a decode error is not exact past its last good block, whatever bit [7] says.
 
 Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
