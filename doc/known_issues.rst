@@ -2,13 +2,41 @@ Known issues
 ============
 
 Every feature of the requirements' unit list is built and in both builds, as
-are transform skip and the retirement lag of four to eight blocks of the
-later work. Lossless mode with per-tile caps, the second item of the later
-work, is not built, so no descriptor can select it.
+are transform skip, the retirement lag of four to eight blocks and lossless
+mode with per-tile caps of the later work. The decoder with two context-coded
+bins a cycle, region-of-interest QP maps and per-tile encryption, the other
+items of the later work, are not built.
 Each entry below names one open item with its best figure and its reason, and
 the results document gives the figures in full. The runs listed in
 ``dv/tests/known_failing.txt`` are four soak seeds of the throughput tests
 (Missed targets).
+
+Lossless mode
+-------------
+
+- Rate control and the cap check keep four block bounds in reserve, and the
+  bound of a lossless block is several times its bits (7 bits for every
+  context-coded bin), so a tile of a few kilobytes goes lossy or escapes even
+  when its budget covers the content. In the model, uneven 4:2:2 10-bit tiles
+  of 400 4x4 blocks go lossy in every tile at a sized cap of 100% of their
+  lossless bits and in none at 130%, and tiles of 40 8x8 blocks need about
+  200%. The lossless tests therefore use tiles of 120 to 400 4x4 blocks or
+  the model's default budget, which adds the reserve.
+- Lossless content is coded far below the transform rates, because most of
+  its bins are bypass bins and each long Rice code leaves its last packet part
+  filled. ``throughput_lossless`` seed 1 on the large build gives 0.27
+  coefficients a counted cycle at bit depth 10 (``k = 4``) and 0.19 at bit
+  depth 15 (``k = 8``) through the coder, which codes 2.12 and 2.61 bins a
+  cycle. The requirements give no target, and lossless mode is meant for
+  archive recording and stills, not the 8K60 stream.
+- The cover point of a decode error on a dimension of 64 in a lossless frame
+  counts every decode error of a lossless frame, because the monitor would
+  need to decode the stream to tell them apart. ``ll_dec_corrupt`` checks
+  that such a header gives the decode error.
+- The formal proof of ``scp_pack`` assumes frames without a cap table,
+  because its harness sends no tile jobs. Slots at the cap table's prefix
+  sums are checked by simulation only (``cap_table_lossy``,
+  ``ll_caps_lossy``).
 
 Transform skip
 --------------
