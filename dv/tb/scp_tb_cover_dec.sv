@@ -22,36 +22,38 @@ module scp_tb_cover_dec
     input logic             write_error_i
 );
 
-  // Decoded blocks
-  covergroup decode_block_cg;
-    width: coverpoint block_i.hdr.log2w {
+  // Decoded blocks. Values come in as sample arguments, because a covergroup of a module with
+  // several instances reads the variables of another instance in Verilator.
+  covergroup decode_block_cg with function sample (dec_block_t block, quant_e quant);
+    width: coverpoint block.hdr.log2w {
       bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5}; bins w64 = {6};
     }
-    height: coverpoint block_i.hdr.log2h {
+    height: coverpoint block.hdr.log2h {
       bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};
     }
     shape: cross width, height;
-    component: coverpoint block_i.hdr.comp {
+    component: coverpoint block.hdr.comp {
       bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};
     }
-    qp: coverpoint block_i.qp {
+    qp: coverpoint block.qp {
       bins qp0 = {0};
       bins low = {[1 : 20]};
       bins middle = {[21 : 42]};
       bins high = {[43 : 62]};
       bins qp63 = {63};
     }
-    coded: coverpoint block_i.zero {bins coded_block = {0}; bins zero_block = {1};}
-    reconstruction: coverpoint cfg_i.quant {
+    coded: coverpoint block.zero {bins coded_block = {0}; bins zero_block = {1};}
+    reconstruction: coverpoint quant {
       bins uniform = {QUANT_UNIFORM, QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
-    transform_skip: coverpoint block_i.hdr.ts {bins transform = {0}; bins transform_skip = {1};}
+    transform_skip: coverpoint block.hdr.ts {bins transform = {0}; bins transform_skip = {1};}
   endgroup
 
   decode_block_cg decode_blocks = new;
 
   always @(posedge clk_i) begin
-    if (rst_ni && block_valid_i && block_ready_i && block_hdr_en_i) decode_blocks.sample();
+    if (rst_ni && block_valid_i && block_ready_i && block_hdr_en_i)
+      decode_blocks.sample(block_i, cfg_i.quant);
   end
 
   // Follow a coded transform-skip block to its commit

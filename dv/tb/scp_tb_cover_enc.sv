@@ -15,27 +15,28 @@ module scp_tb_cover_enc
   logic block_taken;
   assign block_taken = meta_valid_i && meta_ready_i && !meta_i.no_block;
 
-  // Coded blocks
-  covergroup encode_block_cg;
-    width: coverpoint meta_i.hdr.log2w {
+  // Coded blocks. Values come in as sample arguments, because a covergroup of a module with
+  // several instances reads the variables of another instance in Verilator.
+  covergroup encode_block_cg with function sample (block_meta_t meta, quant_e quant);
+    width: coverpoint meta.hdr.log2w {
       bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5}; bins w64 = {6};
     }
-    height: coverpoint meta_i.hdr.log2h {
+    height: coverpoint meta.hdr.log2h {
       bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5}; bins h64 = {6};
     }
     shape: cross width, height;
-    component: coverpoint meta_i.hdr.comp {
+    component: coverpoint meta.hdr.comp {
       bins y = {COMP_Y}; bins cb = {COMP_CB}; bins cr = {COMP_CR};
     }
-    qp: coverpoint meta_i.qp {
+    qp: coverpoint meta.qp {
       bins qp0 = {0};
       bins low = {[1 : 20]};
       bins middle = {[21 : 42]};
       bins high = {[43 : 62]};
       bins qp63 = {63};
     }
-    coded: coverpoint meta_i.cbf {bins zero_block = {0}; bins coded_block = {1};}
-    quantizer: coverpoint cfg_i.quant {
+    coded: coverpoint meta.cbf {bins zero_block = {0}; bins coded_block = {1};}
+    quantizer: coverpoint quant {
       bins uniform = {QUANT_UNIFORM}; bins sign_hiding = {QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
     quantizer_shape: cross quantizer, width, height;
@@ -54,7 +55,7 @@ module scp_tb_cover_enc
     end else if (tile_start_i) begin
       first_block_q <= 1'b1;
     end else if (block_taken) begin
-      encode_blocks.sample();
+      encode_blocks.sample(meta_i, cfg_i.quant);
       first_block_q <= 1'b0;
       last_qp_q <= meta_i.qp;
     end

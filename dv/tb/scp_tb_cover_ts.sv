@@ -43,17 +43,19 @@ module scp_tb_cover_ts
 
   ts_block_t queue[$];
   ts_block_t current;
-  walk_event_e walk_event;
 
   logic [GROUP_WORD_W-1:0] pool[POOL_WORDS];
   bit written[POOL_WORDS];
 
-  // Blocks coded with ts_flag 1
-  covergroup ts_block_cg;
-    width: coverpoint current.log2w {bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5};}
-    height: coverpoint current.log2h {bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5};}
+  // Blocks coded with ts_flag 1. Values come in as sample arguments, because a covergroup of a
+  // module with several instances reads the variables of another instance in Verilator.
+  covergroup ts_block_cg with function sample (
+      int log2w, int log2h, int depth, int qp, quant_e quant
+  );
+    width: coverpoint log2w {bins w4 = {2}; bins w8 = {3}; bins w16 = {4}; bins w32 = {5};}
+    height: coverpoint log2h {bins h4 = {2}; bins h8 = {3}; bins h16 = {4}; bins h32 = {5};}
     shape: cross width, height;
-    bit_depth: coverpoint current.bit_depth {
+    bit_depth: coverpoint depth {
       bins d8 = {8};
       bins d9 = {9};
       bins d10 = {10};
@@ -63,22 +65,20 @@ module scp_tb_cover_ts
       bins d14 = {14};
       bins d15 = {15};
     }
-    qp_below_floor: coverpoint current.qp {
-      bins qp0 = {0}; bins qp1 = {1}; bins qp2 = {2}; bins qp3 = {3};
-    }
-    quantizer: coverpoint current.quant {
+    qp_below_floor: coverpoint qp {bins qp0 = {0}; bins qp1 = {1}; bins qp2 = {2}; bins qp3 = {3};}
+    quantizer: coverpoint quant {
       bins uniform = {QUANT_UNIFORM}; bins sign_hiding = {QUANT_SDH}; bins tcq = {QUANT_TCQ};
     }
   endgroup
 
   // Blocks that code ts_flag, with either value
-  covergroup ts_flag_cg;
-    flag: coverpoint current.flag {bins transform = {0}; bins transform_skip = {1};}
-    component: coverpoint current.chroma {bins luma = {0}; bins chroma = {1};}
+  covergroup ts_flag_cg with function sample (bit ts_flag, bit chroma_block);
+    flag: coverpoint ts_flag {bins transform = {0}; bins transform_skip = {1};}
+    component: coverpoint chroma_block {bins luma = {0}; bins chroma = {1};}
     flag_component: cross flag, component;
   endgroup
 
-  covergroup ts_walk_cg;
+  covergroup ts_walk_cg with function sample (walk_event_e walk_event);
     walk: coverpoint walk_event {
       bins pass1_out_at_first = {WalkPassOneFirst};
       bins pass1_out_in_middle = {WalkPassOneMiddle};
@@ -252,13 +252,11 @@ module scp_tb_cover_ts
       if (block_start_i && queue.size() != 0) begin
         current = queue.pop_front();
         if (!block_escaped_i && current.eligible) begin
-          ts_flags.sample();
+          ts_flags.sample(current.flag, current.chroma);
           if (current.flag) begin
-            ts_blocks.sample();
-            foreach (current.events[i]) begin
-              walk_event = current.events[i];
-              ts_walks.sample();
-            end
+            ts_blocks.sample(current.log2w, current.log2h, current.bit_depth, current.qp,
+                             current.quant);
+            foreach (current.events[i]) ts_walks.sample(current.events[i]);
           end
         end
       end
