@@ -437,17 +437,17 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives every layout of ``make pnr`` (``make pnr-table``). The ten
-layouts whose RTL changed with the retirement lag, the transform-skip bound and
-the level buffer (``scp_tcq_quant``, ``scp_tcq_trellis_front``,
-``scp_tcq_trellis_trace``, ``scp_tcq_trellis_out``, ``scp_tcq_trellis_store``,
-``scp_sdh``, ``scp_bin``, ``scp_ctx``, ``scp_ctx_dec`` and ``scp_rc``) were
-laid out from the RTL of commit ``324bb6c``, and the other twenty from that of
-commit ``3ecd794``, whose RTL of those parts differs from ``324bb6c`` only in
-constants of the package that they do not use. Every routed netlist is proved
-equal to the RTL of ``324bb6c`` (Equivalence of routed netlists). The layouts
-ran five or three at a time with one core each on a machine shared with other
-work, so the minutes are only a rough guide. Slacks are in ps.
+The table gives every layout of ``make pnr`` (``make pnr-table``). The 14
+layouts whose RTL changed with lossless mode and the per-tile caps
+(``scp_regs``, ``scp_sched``, ``scp_dma_block_parse``, ``scp_dma_small``,
+``scp_tcq_ingest``, ``scp_sdh``, ``scp_bin``, ``scp_ctx`` and ``scp_ctx_dec``,
+whose frame parameters gained the new fields, ``scp_rc``, ``scp_pack_ctl``,
+``scp_pack_small``, ``scp_bacd`` and ``scp_deq``) were laid out from the RTL of
+commit ``a5326bb``, four at a time with one core each on a machine shared with
+the regression. The other 16 keep their layouts from the RTL of commits
+``324bb6c`` and ``3ecd794``, which differs from ``a5326bb`` in those parts
+only in package definitions that they do not use. The minutes are only a
+rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
 ``scp_dma_small`` meets with the setup margin of 50 ps in its line of
@@ -458,16 +458,16 @@ unchanged).
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
-scp_regs              scp_regs  whole              12,673      16,298       3,267     8      146      0      24      0      908      82      0        0   1       meets
-scp_sched             scp_sched whole              10,681      20,352       2,487     6      167      0      17      0      319      58      0        0   1       meets
+scp_regs              scp_regs  whole              13,066      18,539       3,311     8      168      0      20      0      921      82      0        0   3       meets
+scp_sched             scp_sched whole              19,359      30,337       4,895     6      110      0      7       0      298      59      0        0   3       meets
 scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   1       meets
 scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   1       meets
 scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   1       meets
-scp_dma_block_parse   scp_dma   part x17           1,267       1,711        215       0      40       0      10      0      254      21      0        0   1       meets
+scp_dma_block_parse   scp_dma   part x17           1,257       1,729        215       0      24       0      10      0      244      25      0        0   2       meets
 scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   1       meets
 scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   1       meets
-scp_dma_small         scp_dma   whole, small build 60,125      90,274       14,604    20     66       0      13      0      283      56      0        0   5       meets
-scp_tcq_ingest        scp_tcq   part x1            9,082       11,597       1,228     0      175      0      11      0      321      41      0        0   1       meets
+scp_dma_small         scp_dma   whole, small build 60,333      90,254       14,604    20     12       0      8       0      286      65      0        0   7       meets
+scp_tcq_ingest        scp_tcq   part x1            9,056       11,583       1,228     0      257      0      15      0      358      47      0        0   2       meets
 scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   3       meets
 scp_tcq_prep          scp_tcq   part x1            9,396       10,430       2,231     0      86       0      13      0      310      44      0        0   2       meets
 scp_tcq_quant         scp_tcq   part x1            33,047      39,335       8,157     0      27       0      10      0      246      39      0        0   4       meets
@@ -477,17 +477,17 @@ scp_tcq_trellis_trace scp_tcq   part x1            3,545       4,384        786 
 scp_tcq_trellis_out   scp_tcq   part x1            9,388       15,362       2,810     0      66       0      11      0      269      46      0        0   2       meets
 scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
 scp_tcq_trellis_store scp_tcq   part x1            5,367       14,180       1,344     24     526      0      27      0      1082     62      0        0   2       meets
-scp_sdh               scp_sdh   whole              15,166      20,048       3,200     0      134      0      12      0      302      38      0        0   1       meets
-scp_bin               scp_bin   whole              25,200      32,534       5,479     8      150      0      12      0      315      67      0        0   12      meets
-scp_ctx               scp_ctx   whole              127,605     156,920      33,094    0      198      0      27      0      336      72      0        0   18      meets
-scp_ctx_dec           scp_ctx   whole              72,767      82,577       20,139    0      479      0      25      0      1017     68      0        0   15      meets
+scp_sdh               scp_sdh   whole              15,246      20,066       3,228     0      121      0      13      0      296      49      0        0   2       meets
+scp_bin               scp_bin   whole              25,274      32,319       5,523     8      177      0      14      0      327      68      0        0   5       meets
+scp_ctx               scp_ctx   whole              127,691     157,841      33,094    0      29       0      28      0      259      72      0        0   12      meets
+scp_ctx_dec           scp_ctx   whole              72,775      80,872       20,139    0      426      0      25      0      1016     66      0        0   8       meets
 scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
-scp_rc                scp_rc    whole              16,139      18,605       2,804     0      38       0      27      0      843      65      0        0   11      meets
-scp_pack_ctl          scp_pack  part x1            33,513      40,942       9,079     3      134      0      7       0      299      66      0        0   4       meets
+scp_rc                scp_rc    whole              15,985      18,737       2,806     0      75       0      25      0      862      68      0        0   5       meets
+scp_pack_ctl          scp_pack  part x1            33,538      40,696       9,079     3      144      0      12      0      306      67      0        0   4       meets
 scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   2       meets
-scp_pack_small        scp_pack  whole, small build 46,548      57,199       12,415    3      114      0      14      0      298      68      0        0   11      meets
-scp_bacd              scp_bacd  whole              24,728      28,922       4,011     0      100      0      27      0      860      70      0        0   10      meets
-scp_deq               scp_deq   whole              14,197      17,225       3,185     8      143      0      13      0      303      45      0        0   4       meets
+scp_pack_small        scp_pack  whole, small build 46,658      56,404       12,415    3      31       0      12      0      395      71      0        0   5       meets
+scp_bacd              scp_bacd  whole              25,789      29,809       4,031     0      77       0      25      0      856      69      0        0   3       meets
+scp_deq               scp_deq   whole              14,232      17,329       3,185     8      152      0      14      0      310      46      0        0   2       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
 The unit table adds each part as many times as the unit holds it and leaves
@@ -497,20 +497,20 @@ summed apart.
 ===================== =========== ============ ========= ========
 unit                  synth cells routed cells registers layouts
 ===================== =========== ============ ========= ========
-scp_regs              12,673      16,298       3,267     1 of 1
-scp_sched             10,681      20,352       2,487     1 of 1
-scp_dma               124,382     209,159      27,737    6 of 6
-scp_dma, small build  60,125      90,274       14,604    1 of 1
-scp_tcq               217,932     286,067      30,847    10 of 10
-scp_sdh               15,166      20,048       3,200     1 of 1
-scp_bin               25,200      32,534       5,479     1 of 1
-scp_ctx               200,372     239,497      53,233    2 of 2
+scp_regs              13,066      18,539       3,311     1 of 1
+scp_sched             19,359      30,337       4,895     1 of 1
+scp_dma               124,212     209,465      27,737    6 of 6
+scp_dma, small build  60,333      90,254       14,604    1 of 1
+scp_tcq               217,906     286,053      30,847    10 of 10
+scp_sdh               15,246      20,066       3,228     1 of 1
+scp_bin               25,274      32,319       5,523     1 of 1
+scp_ctx               200,466     238,713      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
-scp_rc                16,139      18,605       2,804     1 of 1
-scp_pack              184,281     213,750      49,927    2 of 2
-scp_pack, small build 46,548      57,199       12,415    1 of 1
-scp_bacd              24,728      28,922       4,011     1 of 1
-scp_deq               14,197      17,225       3,185     1 of 1
+scp_rc                15,985      18,737       2,806     1 of 1
+scp_pack              184,306     213,504      49,927    2 of 2
+scp_pack, small build 46,658      56,404       12,415    1 of 1
+scp_bacd              25,789      29,809       4,031     1 of 1
+scp_deq               14,232      17,329       3,185     1 of 1
 ===================== =========== ============ ========= ========
 
 The own logic of ``scp_tcq`` and ``scp_tcq_trellis``, synthesized with their
