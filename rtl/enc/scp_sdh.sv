@@ -421,8 +421,42 @@ module scp_sdh
     fixed_bits = FixedW'(coded) * FixedW'(7) + FixedW'(40);
   end
 
+  // Bound the context bins of a transform-skip group, none when it is not coded. The sum is
+  // taken a stage early so that stage f only adds it to the block's total.
+  logic        group_coded;
+  logic [ 7:0] group_bins;
+  logic [10:0] group_ctx_bits;
+
+  always_comb begin
+    group_coded = |e_body_q.levels;
+    group_bins  = '0;
+    for (int n = 0; n < 16; n++) begin
+      logic [15:0] level;
+      logic [15:0] size;
+      level = e_body_q.levels[n*LEVEL_W+:LEVEL_W];
+      size  = level[15] ? 16'(-level) : level;
+      if (size == '0) begin
+        group_bins += 8'd1;
+      end else if (size == 16'd1) begin
+        group_bins += 8'd3;
+      end else if (size < 16'd4) begin
+        group_bins += 8'd5;
+      end else if (size < 16'd6) begin
+        group_bins += 8'd6;
+      end else if (size < 16'd8) begin
+        group_bins += 8'd7;
+      end else begin
+        group_bins += 8'd8;
+      end
+    end
+  end
+
+  assign group_ctx_bits = {group_bins, 3'b000} - 11'(group_bins);
+
   // Write the pool or hand over the metadata
   logic               f_valid_q;
+  logic               f_group_coded_q;
+  logic  [      10:0] f_group_ctx_q;
   body_t              f_body_q;
   logic  [  SumW-1:0] f_sum_q;
   logic  [ExtraW-1:0] f_extra_q;
@@ -440,10 +474,12 @@ module scp_sdh
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      f_body_q  <= e_body_q;
-      f_sum_q   <= bypass_sum;
+      f_body_q <= e_body_q;
+      f_sum_q <= bypass_sum;
       f_extra_q <= zero_extra;
       f_fixed_q <= fixed_bits;
+      f_group_coded_q <= group_coded;
+      f_group_ctx_q <= group_ctx_bits;
     end
   end
 
@@ -481,39 +517,12 @@ module scp_sdh
     end
   end
 
-  // Bound the context bins of a transform-skip group, none when it is not coded
-  logic              group_coded;
-  logic [       7:0] group_bins;
+  // Limit the block's context bins to its budget, 49 N / 4 bits
   logic [FixedW-1:0] ts_budget_bits;
   logic [FixedW-1:0] ts_sum;
 
-  always_comb begin
-    group_coded = |f_body_q.levels;
-    group_bins  = '0;
-    for (int n = 0; n < 16; n++) begin
-      logic [15:0] level;
-      logic [15:0] size;
-      level = f_body_q.levels[n*LEVEL_W+:LEVEL_W];
-      size  = level[15] ? 16'(-level) : level;
-      if (size == '0) begin
-        group_bins += 8'd1;
-      end else if (size == 16'd1) begin
-        group_bins += 8'd3;
-      end else if (size < 16'd4) begin
-        group_bins += 8'd5;
-      end else if (size < 16'd6) begin
-        group_bins += 8'd6;
-      end else if (size < 16'd8) begin
-        group_bins += 8'd7;
-      end else begin
-        group_bins += 8'd8;
-      end
-    end
-  end
-
-  // Limit the block's context bins to its budget, 49 N / 4 bits
   assign ts_budget_bits = FixedW'((16'(f_body_q.meta.hdr.stored) * 16'd49) >> 2);
-  assign ts_sum = ts_bits_acc_q + FixedW'({group_bins, 3'b000} - 11'(group_bins));
+  assign ts_sum = ts_bits_acc_q + FixedW'(f_group_ctx_q);
 
   // Send the block's metadata after its last group write
   block_meta_t meta_next;
@@ -550,7 +559,7 @@ module scp_sdh
         ts_bits_acc_q <= '0;
       end else if (pool_wr_valid_o && !f_body_q.meta.hdr.ts) begin
         bypass_acc_q <= bypass_acc_q + WBOUND_W'(f_sum_q);
-      end else if (pool_wr_valid_o && group_coded) begin
+      end else if (pool_wr_valid_o && f_group_coded_q) begin
         bypass_acc_q  <= bypass_acc_q + WBOUND_W'(f_sum_q) + WBOUND_W'(f_extra_q);
         ts_bits_acc_q <= (ts_sum > ts_budget_bits) ? ts_budget_bits : ts_sum;
       end
@@ -594,10 +603,10 @@ module scp_sdh
   `SCP_ASSERT(lossy_no_extra, a_valid_q && !lossless_q |-> a_body_q.rice_extra == '0)
   `SCP_ASSERT(extra_only_ts, pool_wr_valid_o && !f_body_q.meta.hdr.ts |-> f_extra_q == '0)
   // A coded group holds at most 15 zeros
-  `SCP_COVER(ts_extra_widest, pool_wr_valid_o && group_coded && (f_extra_q == ExtraW'(15 * 7)))
+  `SCP_COVER(ts_extra_widest, pool_wr_valid_o && f_group_coded_q && (f_extra_q == ExtraW'(15 * 7)))
   `SCP_COVER(ts_bound_at_budget,
-             pool_wr_valid_o && f_body_q.meta.hdr.ts && group_coded && ts_sum > ts_budget_bits)
-  `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !group_coded)
+             pool_wr_valid_o && f_body_q.meta.hdr.ts && f_group_coded_q && ts_sum > ts_budget_bits)
+  `SCP_COVER(ts_group_uncoded, pool_wr_valid_o && f_body_q.meta.hdr.ts && !f_group_coded_q)
   `SCP_COVER(
       ts_group_passed,
       advance && a_valid_q && a_body_q.meta.hdr.ts && (cfg_i.quant == QUANT_SDH) && (|nonzero) && (last - first > 4'd3) && (parity != level_neg[first]))
