@@ -443,10 +443,11 @@ layouts whose RTL changed with lossless mode and the per-tile caps
 ``scp_tcq_ingest``, ``scp_sdh``, ``scp_bin``, ``scp_ctx`` and ``scp_ctx_dec``,
 whose frame parameters gained the new fields, ``scp_rc``, ``scp_pack_ctl``,
 ``scp_pack_small``, ``scp_bacd`` and ``scp_deq``) were laid out from the RTL of
-commit ``a5326bb``, four at a time with one core each on a machine shared with
-the regression. The other 16 keep their layouts from the RTL of commits
-``324bb6c`` and ``3ecd794``, which differs from ``a5326bb`` in those parts
-only in package definitions that they do not use. The minutes are only a
+commit ``aa59ba8``, four at a time with one core each on a machine shared with
+the regression (all but ``scp_sdh`` from commit ``a5326bb``, whose RTL differs
+from ``aa59ba8`` only in ``scp_sdh``). The other 16 keep their layouts from the
+RTL of commits ``324bb6c`` and ``3ecd794``, which differs from ``aa59ba8`` in
+those parts only in package definitions that they do not use. The minutes are only a
 rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
@@ -477,7 +478,7 @@ scp_tcq_trellis_trace scp_tcq   part x1            3,545       4,384        786 
 scp_tcq_trellis_out   scp_tcq   part x1            9,388       15,362       2,810     0      66       0      11      0      269      46      0        0   2       meets
 scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
 scp_tcq_trellis_store scp_tcq   part x1            5,367       14,180       1,344     24     526      0      27      0      1082     62      0        0   2       meets
-scp_sdh               scp_sdh   whole              15,246      20,066       3,228     0      121      0      13      0      296      49      0        0   2       meets
+scp_sdh               scp_sdh   whole              14,934      19,750       3,240     0      147      0      11      0      306      39      0        0   4       meets
 scp_bin               scp_bin   whole              25,274      32,319       5,523     8      177      0      14      0      327      68      0        0   5       meets
 scp_ctx               scp_ctx   whole              127,691     157,841      33,094    0      29       0      28      0      259      72      0        0   12      meets
 scp_ctx_dec           scp_ctx   whole              72,775      80,872       20,139    0      426      0      25      0      1016     66      0        0   8       meets
@@ -502,7 +503,7 @@ scp_sched             19,359      30,337       4,895     1 of 1
 scp_dma               124,212     209,465      27,737    6 of 6
 scp_dma, small build  60,333      90,254       14,604    1 of 1
 scp_tcq               217,906     286,053      30,847    10 of 10
-scp_sdh               15,246      20,066       3,228     1 of 1
+scp_sdh               14,934      19,750       3,240     1 of 1
 scp_bin               25,274      32,319       5,523     1 of 1
 scp_ctx               200,466     238,713      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
@@ -534,35 +535,37 @@ RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
 every layout. The registers are taken as free rather than paired, and the
 proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
 (``EQUIV_BUDGET``), and only a proof passes. The table gives the verdict on
-every routed netlist of the layouts above against the RTL of commit
-``324bb6c``, two or three jobs at a time on one thread each, on a machine
-loaded past its cores. ``scp_tcq_trellis_acs`` ran on two threads with a
-budget of 3,600 s, which it needs.
+every routed netlist of the layouts above. The 14 layouts of lossless mode
+were proved against the RTL of commit ``aa59ba8``, two jobs at a time on one
+thread each beside the regression, and the other 16 against that of commit
+``324bb6c``, whose RTL of those parts differs from ``aa59ba8`` only in
+package definitions that they do not use. ``scp_tcq_trellis_acs`` ran on two
+threads with a budget of 3,600 s, which it needs.
 
 ========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
 ========================= ============ ========== =======
-``scp_bacd``              28,922       equivalent 147 s
+``scp_bacd``              29,809       equivalent 82 s
 ``scp_bace``              2,595        equivalent 2 s
-``scp_bin``               32,534       equivalent 45 s
-``scp_ctx``               156,920      equivalent 564 s
-``scp_ctx_dec``           82,577       equivalent 29 s
-``scp_deq``               17,225       equivalent 8 s
-``scp_dma_block_parse``   1,711        equivalent 2 s
+``scp_bin``               32,319       equivalent 91 s
+``scp_ctx``               157,841      equivalent 44 s
+``scp_ctx_dec``           80,872       equivalent 24 s
+``scp_deq``               17,329       equivalent 9 s
+``scp_dma_block_parse``   1,729        equivalent 1 s
 ``scp_dma_block_writer``  5,975        equivalent 2 s
 ``scp_dma_landing``       5,496        equivalent 1 s
 ``scp_dma_rd_issue``      21,999       equivalent 16 s
 ``scp_dma_rd_slots``      3,829        equivalent 2 s
-``scp_dma_small``         90,274       equivalent 18 s
+``scp_dma_small``         90,254       equivalent 17 s
 ``scp_dma_wr``            13,012       equivalent 10 s
-``scp_pack_ctl``          40,942       equivalent 749 s
+``scp_pack_ctl``          40,696       equivalent 43 s
 ``scp_pack_lane_writer``  21,601       equivalent 13 s
-``scp_pack_small``        57,199       equivalent 829 s
-``scp_rc``                18,605       equivalent 32 s
-``scp_regs``              16,298       equivalent 6 s
-``scp_sched``             20,352       equivalent 3 s
-``scp_sdh``               20,048       equivalent 329 s
-``scp_tcq_ingest``        11,597       equivalent 16 s
+``scp_pack_small``        56,404       equivalent 56 s
+``scp_rc``                18,737       equivalent 21 s
+``scp_regs``              18,539       equivalent 5 s
+``scp_sched``             30,337       equivalent 6 s
+``scp_sdh``               19,750       equivalent 58 s
+``scp_tcq_ingest``        11,583       equivalent 16 s
 ``scp_tcq_pool``          23,961       equivalent 9 s
 ``scp_tcq_prep``          10,430       equivalent 5 s
 ``scp_tcq_quant``         39,335       equivalent 27 s
