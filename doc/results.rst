@@ -339,16 +339,16 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 10 ps (1,157,072 cells)   324bb6c
+small build                     0 ps or more 66 ps (1,166,507 cells)   aa59ba8
 (``make synth-small``)
-large build, worst part         0 ps or more 6 ps, the top             324bb6c
-top, large build                0 ps or more 6 ps (345,615 cells)      324bb6c
+large build, worst part         0 ps or more 3 ps, the top             aa59ba8
+top, large build                0 ps or more 3 ps (354,693 cells)      aa59ba8
 (``make synth-large-top``)
 top, large build, lane models   0 ps or more 15 ps (349,186 cells)     324bb6c
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 83 ps (364,853 cells)     324bb6c
+``scp_enc_lane``, large build   0 ps or more 25 ps (396,581 cells)     aa59ba8
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 7 ps (112,215 cells)      324bb6c
+``scp_dec_lane``, large build   0 ps or more 69 ps (111,369 cells)     aa59ba8
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
 ``scp_tcq_trellis_trace`` alone 0 ps or more 30 ps                     8c5037d
@@ -357,33 +357,34 @@ top, large build, lane models   0 ps or more 15 ps (349,186 cells)     324bb6c
 ``scp_tcq_trellis_front`` alone 0 ps or more 4 ps (32,243 cells)       324bb6c
 ``scp_tcq_trellis`` alone       0 ps or more 22 ps (152,710 cells)     324bb6c
 ``scp_tcq`` alone               0 ps or more 60 ps (211,363 cells)     324bb6c
-``scp_sdh`` alone               0 ps or more 70 ps (15,166 cells)      d1521a8
-``scp_bin`` alone               0 ps or more 7 ps (25,200 cells)       324bb6c
-``scp_bacd`` alone              0 ps or more 25 ps (24,728 cells)      fa41937
-``scp_deq`` alone               0 ps or more 123 ps (14,197 cells)     fa41937
+``scp_sdh`` alone               0 ps or more 8 ps (14,934 cells)       aa59ba8
+``scp_bin`` alone               0 ps or more 22 ps (25,274 cells)      aa59ba8
+``scp_bacd`` alone              0 ps or more 9 ps (25,789 cells)       aa59ba8
+``scp_deq`` alone               0 ps or more 12 ps (14,232 cells)      aa59ba8
 ``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
-``scp_rc`` alone                0 ps or more 48 ps (16,139 cells)      324bb6c
+``scp_rc`` alone                0 ps or more 36 ps (15,985 cells)      aa59ba8
 =============================== ============ ========================= =======
 
 The small build and the large build's parts were synthesized from the RTL of
-commit ``324bb6c``, which holds transform skip, the retirement lag of four to
-eight blocks, the bound of transform-skip blocks over their coded groups and
-the level buffer of transform-skip blocks in TCQ frames. Later commits change
-no RTL. The small build took 579 s of CPU time and 6.6 GB. The figures of
-units alone name the commit that recorded them, and the RTL of each unit is
-unchanged from that commit to ``324bb6c``. The rate controller first missed by
-22 ps alone, on the path from the header on offer through the lag to the QP
-output, and meets since the lag is registered. The rate shadow of eight
-pending arrays grows ``scp_ctx`` from 99,201 to 127,605 cells, about 227,000
-cells over the eight encoder lanes of the large build.
+commit ``aa59ba8``, which holds lossless mode and the per-tile caps. The small
+build took 470 s of CPU time and 5.7 GB. The figures of units alone name the
+commit that recorded them, and the RTL of each unit is unchanged from that
+commit to ``aa59ba8``. The first synthesis of the small build with lossless
+mode missed the clock by 554 ps on one path of ``scp_sdh``, from a group's
+levels through the sum of its context bins into the transform-skip bound,
+although ``scp_sdh`` alone met. That sum is now taken one stage earlier, and
+the second synthesis meets. The rate shadow of eight pending arrays grows
+``scp_ctx`` from 99,201 to 127,605 cells, about 227,000 cells over the eight
+encoder lanes of the large build.
 
-The small build's worst path runs in the packer, from its tile register into
-its directory offsets (``u_pack.u_ctl.s2_tile_q`` to ``dir_off_q``). The
-large build's top has its worst path from an encoder lane's substream output
-into the packer's lane writer (``sub_o`` to ``len_q``), the encoder lane alone
-in the add-compare-select (``step_q`` to ``a_exit_q``), and the decoder lane
-alone in ``scp_bacd`` (``offset_q`` to ``status_q``). Figures move by tens of
-ps between runs after small RTL changes.
+The small build's worst path runs in the trellis's add-compare-select
+(``u_acs.step_q`` to ``a_first_q``). The large build's top has its worst path
+from the scheduler's setup phase, which now also selects the cap table's
+address, into the read issue of the DMA (``u_setup.phase_q`` to
+``u_rd_issue.last_q``), the encoder lane alone in the add-compare-select
+(``step_q`` to ``a_exit_q``), and the decoder lane alone in ``scp_bacd``
+(``offset_q`` to ``edge_valid_q``). Figures move by tens of ps between runs
+after small RTL changes.
 
 Register files
 ~~~~~~~~~~~~~~
