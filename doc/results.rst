@@ -344,7 +344,7 @@ small build                     0 ps or more 66 ps (1,166,507 cells)   aa59ba8
 large build, worst part         0 ps or more 3 ps, the top             aa59ba8
 top, large build                0 ps or more 3 ps (354,693 cells)      aa59ba8
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more 15 ps (349,186 cells)     324bb6c
+top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 (``make synth-large-crossing``)
 ``scp_enc_lane``, large build   0 ps or more 25 ps (396,581 cells)     aa59ba8
 (``make synth-large-parts``)
