@@ -84,6 +84,35 @@ decoder's counted cycles grow by exactly 4,096 on the small build. Of the
 frame's bins, 13% are context-coded on the large build (308,148 of
 2,330,326), so most of each coder cycle goes to its four bypass bins.
 
+Lossless frames
+~~~~~~~~~~~~~~~
+
+``throughput_lossless`` encodes and decodes one tile of 64 blocks a lane of
+the synthetic residual-like lossless content (coding specification, Lossless
+tiles) at bit depths 10 and 15 with the recommended Rice parameter (4 and 8),
+with an AXI latency of 150 cycles. Every frame is checked against the model and
+every tile compares exact. The requirements give no target. The figures are of
+seed 1 in ``make regression`` at commit ``aa59ba8``, each over its counted
+cycles.
+
+============================================ ============== ==============
+Figure                                       Large build    Small build
+============================================ ============== ==============
+depth 10, quantizer, coefficients a cycle    1.784 to 1.908 1.872 to 1.898
+depth 10, coder, bins a cycle                2.120 to 2.127 2.122
+depth 10, coder, coefficients a cycle        0.266 to 0.268 0.267 to 0.268
+depth 10, decoder, bins a cycle              1.760 to 1.790 1.789 to 1.790
+depth 15, quantizer, coefficients a cycle    1.815 to 1.930 1.829 to 1.900
+depth 15, coder, bins a cycle                2.611 to 2.614 2.611 to 2.612
+depth 15, coder, coefficients a cycle        0.193 to 0.194 0.193
+depth 15, decoder, bins a cycle              2.303 to 2.332 2.331 to 2.332
+============================================ ============== ==============
+
+Lossless blocks hold large levels, so most of their bins are bypass bins,
+and each long Rice code leaves its last packet to the coder part filled. The
+coder therefore sets the lane's rate on this content, at about an eighth of
+the transform rate.
+
 Small blocks
 ~~~~~~~~~~~~
 
@@ -585,49 +614,55 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` from the RTL of
-commit ``324bb6c`` (1,157,072 cells, 10 ps to spare by the layout estimate).
+commit ``aa59ba8`` (1,166,507 cells, 66 ps to spare by the layout estimate).
 The test plan (Netlist checks) describes the runs, which used the testbench of
 the same commit.
 
 =============================================== ======= ============== ======= ========
 Target                                          Result  Cycles         Time    Memory
 =============================================== ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)                 passed  19,608         146 s   2.7 GB
-``make gls GLS_TEST=ts_dec_frames`` (seed 1)    passed  175,722        1,667 s 2.8 GB
-``make gls GLS_TEST=reset_mid GLS_SEED=12``     passed  103,236        344 s   2.8 GB
-``make gls-reset``                              passed  524 checked    12 s    1.7 GB
+``make gls`` (``smoke`` seed 1)                 passed  19,608         138 s   2.7 GB
+``make gls GLS_TEST=ll_degrade`` (seed 1)       passed  23,525         265 s   2.5 GB
+``make gls GLS_TEST=ll_reencode`` (seed 1)      passed  61,078         287 s   2.5 GB
+``make gls-reset``                              passed  524 checked    5 s     1.8 GB
 =============================================== ======= ============== ======= ========
 
-``ts_dec_frames`` decodes twelve frames of transform-skip overlay tiles, each
-against the model, with the transform-skip flag of every written block header.
+``ll_degrade`` encodes and decodes lossless frames whose tiles raise their QP,
+so that blocks use Rice parameters below ``k``, and compares every tile that
+stays lossless with the encoder's input. ``ll_reencode`` encodes a lossless
+frame, decodes it, and encodes the decoded buffer again, with every stream,
+record and written block checked against the model. Both ran to their end.
 Every test took as many cycles on the netlist as on the RTL. The times are
-those of a machine loaded past its cores.
+those of a machine loaded past its cores. The earlier netlist of commit
+``324bb6c`` also passed ``ts_dec_frames`` seed 1 and ``reset_mid`` seed 12,
+which were not run again.
 
 Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from
-``make regression`` at commit ``0d6650a``, 186 runs. Lines and branches come
+``make regression`` at commit ``aa59ba8``, 286 runs. Lines and branches come
 from the small build's runs alone, and the cover points from the small and
 macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.13%
-branches             90%      97.51%
-cover points hit     all      481 of 490
+lines                90%      98.15%
+branches             90%      97.57%
+cover points hit     all      533 of 542
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
-(94.94%) and ``scp_bacd`` in branches (94.55%). Lines and branches that are
+(95.03%) and ``scp_bacd`` in branches (94.89%). Lines and branches that are
 elaborated only in the large or macro build are not counted. The nine cover
 points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues. The transform-skip
-paths are watched by the RTL's own cover points and by the testbench's
-monitors ``scp_tb_cover_ts`` and ``scp_tb_cover_parse`` and the
-transform-skip points of ``scp_tb_cover_dec`` and ``scp_tb_cover_top``, and
-every one is hit.
+``dv/coverage/known_misses.txt`` and in the known issues. The lossless paths
+are watched by the RTL's own cover points and by the testbench's monitors
+``scp_tb_cover_lossless`` and ``scp_tb_cover_rice``, and every one of their
+points is hit. The per-lane monitors now take every value as an argument of
+their covergroup's sample, because the simulator read the values of another
+lane's monitor when a covergroup sampled the module's own variables.
 
 Mutants
 -------
