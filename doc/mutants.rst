@@ -132,13 +132,17 @@ port, because the block-end output takes its end choice from the comparison
 of the end metrics, and in row 38 a half level equal to the cap gives the cap
 under either compare. In row 52 a QP of 4 is raised to 4 under either compare. The proofs hold for the units as they are now, so a
 change to a listed unit or to one of its parameters needs
-``make mutants-equiv`` to be run again.
+``make mutants-equiv`` to be run again. Rows 18, 23 and 52, whose units
+changed with lossless mode, were proved again on the RTL of commit
+``aa59ba8`` (``tools/equiv_row.sh``, as ``make mutants-equiv`` runs it), and
+the other six on that of commit ``324bb6c``, whose RTL of their units is
+unchanged.
 
 Waived and retargeted rows
 --------------------------
 
-One row survives with neither a test nor a proof, and is waived in
-``dv/mutants/waived.txt`` with its reason.
+Two rows survive with neither a test nor a proof, and are waived in
+``dv/mutants/waived.txt`` with their reasons.
 
 ===== ================ ================================================================
 Row   Unit             Reason
@@ -147,6 +151,13 @@ Row   Unit             Reason
                        count is 1 to 16, never 0 or 31, and both conditions pick the
                        sign pass. A proof of ``scp_bin`` would need that invariant
                        across the group record of ``scp_bin_prep``.
+60    ``scp_pack``     The packer steps a slot offset by the cap that it kept for
+                       the tile, and the fault takes that kept cap also without a
+                       cap table. Every tile of an encode frame is started before the
+                       index is written, and its kept cap is then the frame's equal
+                       cap, so both operands agree wherever the offset is used. A
+                       proof of ``scp_pack_ctl`` alone would need that invariant of
+                       its cap RAM.
 ===== ================ ================================================================
 
 Two rows left the table because their lines are gone. Row 34
@@ -154,6 +165,17 @@ Two rows left the table because their lines are gone. Row 34
 when the cap check was rewritten to check a block as it enters an empty queue,
 and row 30 (``scp_deq``, the TCQ choice of a block inverted) went when that
 choice began to leave out transform-skip blocks.
+
+Rows 58 to 67 cover lossless mode and the per-tile caps. They were drawn with
+``--since 8329192``, the commit before the feature, with seeds 311 to 318:
+two from ``scp_sched``, ``scp_bin`` and ``scp_bacd`` each, and one from
+``scp_pack``, ``scp_sdh``, ``scp_rc`` and ``scp_deq``. No line of ``scp_dma``
+took a fault of the operator list. Each was first run against a lossless test
+chosen before the run (``scripts/mutants.py run --rows``). Rows 59, 62, 65 and
+67 were killed. Rows 58, 61, 63, 64 and 66 survived, because their faults act
+on lossy frames or on a tail escape that their first tests do not reach, and
+were killed by ``smoke``, ``ll_lossy_escape``, ``dec_frames`` (63 and 64) and
+``rate_qp_min``, which the table now names. Row 60 survived and is waived.
 
 Row 51 (``scp_deq_out``, a block taken as nonzero from its start) survives
 ``ts_dec_frames``, whose streams are all written by an encoder, and is run
