@@ -122,10 +122,13 @@ Missed targets
 Sign-off
 --------
 
-The sign-off figures below are of the RTL of commit ``324bb6c``, which holds
-transform skip and the retirement lag of four to eight blocks, and the
-results document gives them in full. Every one of the 30 layouts of
-``make pnr`` meets, and every routed netlist is proved equal to that RTL.
+The sign-off figures below are of the RTL of commit ``aa59ba8``, which holds
+lossless mode and the per-tile caps, and the results document gives them in
+full. Every one of the 30 layouts of ``make pnr`` meets, and every routed
+netlist is proved equal to its RTL. The 14 layouts whose RTL changed with
+lossless mode were laid out again. The other 16 keep their layouts of
+commits ``324bb6c`` and ``3ecd794``, whose RTL of those parts differs only in
+package definitions that they do not use.
 
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
@@ -145,21 +148,25 @@ results document gives them in full. Every one of the 30 layouts of
   registers directly at the 20 ps minimum input delay, and the flow's own
   repair stops at a fifth of the cells.
 - The synthesis margins are thin. By the layout estimate the small build meets
-  2.78 ns with 10 ps to spare (``make synth-small``), the large build's top
-  with 6 ps and its decoder lane with 7 ps (``make synth-large-parts``), and
-  the trellis's front alone with 4 ps and ``scp_bin`` with 7 ps
-  (``make synth-unit``). Figures move by tens of ps between runs after small
-  RTL changes.
+  2.78 ns with 66 ps to spare (``make synth-small``), the large build's top
+  with 3 ps (``make synth-large-parts``), and the trellis's front alone with
+  4 ps, ``scp_sdh`` with 8 ps and ``scp_bacd`` with 9 ps (``make
+  synth-unit``). Figures move by tens of ps between runs after small RTL
+  changes. The first synthesis of the small build with lossless mode missed by
+  554 ps on one path of ``scp_sdh``, which alone met, and a stage moved in the
+  RTL mended it.
 - The lane boundary is registered only at the read requests and the reports.
   The other lane ports are timed across the boundary by
-  ``make synth-large-crossing`` (15 ps to spare), not by a layout.
+  ``make synth-large-crossing`` (33 ps to spare), not by a layout.
 - Tiling the 128-word register-file arrays from 64x64 files, which removed the
   router faults at the 128x64 file's pin edge, doubles the register files of
   those arrays. Counted from the wrapper's choice, the large build's macro
   area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
   build's by about 9,740 um\ :sup:`2`.
-- Only ``smoke`` seed 1, ``ts_dec_frames`` seed 1 and ``reset_mid`` seed 12
-  run on the small build's netlist (``make gls``). The netlist keeps no lane ports, so tests that
+- Only ``smoke``, ``ll_degrade`` and ``ll_reencode`` seed 1 ran on the small
+  build's netlist of commit ``aa59ba8`` (``make gls``), and ``ts_dec_frames``
+  seed 1 and ``reset_mid`` seed 12 on the earlier netlist of commit
+  ``324bb6c``. The netlist keeps no lane ports, so tests that
   compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.
   The runs have no delays and use the project's own RAM macro models.
 - ``make gls-reset`` starts from power-up with the AXI inputs idle. A reset in
@@ -173,8 +180,8 @@ results document gives them in full. Every one of the 30 layouts of
 Coverage
 --------
 
-481 of the 490 cover points were hit by ``make regression`` at
-commit ``0d6650a``. The others are listed with their reasons in
+533 of the 542 cover points were hit by ``make regression`` at
+commit ``aa59ba8``. The others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 
@@ -214,14 +221,20 @@ Mutants
 -------
 
 - Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive their tests and are
-  proved equivalent by ``make mutants-equiv`` on the RTL of commit
-  ``324bb6c``. CI runs no test for a proved or waived row and only checks that
+  proved equivalent, rows 18, 23 and 52 on the RTL of commit ``aa59ba8`` and
+  the others on that of commit ``324bb6c``, whose RTL of their units is
+  unchanged. CI runs no test for a proved or waived row and only checks that
   its line still holds the table's old text, so a later change in a unit that
   holds a proved row needs ``make mutants-equiv`` again, which CI does not
   run.
 - Row 20 (``scp_bin``) survives and is waived. A group reaches pass 2 only
   with a level above 3, so its sign count is never 0 or 31, and a proof would
   need that invariant across the group record of ``scp_bin_prep``.
+- Row 60 (``scp_pack_ctl``) survives and is waived. Without a cap table the
+  packer's kept cap of every tile equals the frame's equal cap when the index
+  is written, so the fault changes no output, and a proof of the unit alone
+  would need that invariant of its cap RAM. These are the two waivers that
+  the requirements allow.
 
 Weaknesses found by review
 --------------------------
