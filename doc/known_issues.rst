@@ -14,6 +14,11 @@ the results document gives the figures in full. The runs listed in
 Lossless mode
 -------------
 
+A lossless frame returns the encoder's input exactly in every tile whose
+status has neither bit 7 (lossy) nor an error bit. Tiles that raised their QP
+or used the tail escape are lossy, a tile cut short by an input or decode error
+is exact only up to its last good block, and bit depth 16 is refused.
+
 - Rate control and the cap check keep four block bounds in reserve, and the
   bound of a lossless block is several times its bits (7 bits for every
   context-coded bin), so a tile of a few kilobytes goes lossy or escapes even
