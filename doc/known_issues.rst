@@ -117,12 +117,13 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI on two cores misses the half-hour aim. It took 4,184 s with 8,357 s of
-  CPU time at commit ``1031eae`` (``taskset -c 0,1 .ci/run``), within the
-  5,400 s target and the 7,200 s that a landing allows. The test step alone
-  took 5,637 s of CPU time and the mutant step 2,520 s, so the CPU time needs
-  more than 4,000 s on two cores. On eight cores CI took 973 s with 6,485 s of
-  CPU time at commit ``0d6650a``.
+- CI misses the half-hour aim on two cores and its CPU time target of
+  7,000 s. On eight cores it took 1,208 s with 8,034 s of CPU time at commit
+  ``9cdeef7`` (``.ci/run``), of which the tests took 5,377 s and the mutant
+  rows 2,492 s. The lossless and cap-table tests added 26 runs and 962 s of
+  test CPU time, and ten mutant rows. On two cores the last run took 4,184 s
+  with 8,357 s of CPU time at commit ``1031eae``, before lossless mode, within
+  the 5,400 s target and the 7,200 s that a landing allows.
 
 Sign-off
 --------

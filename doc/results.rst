@@ -667,16 +667,18 @@ lane's monitor when a covergroup sampled the module's own variables.
 Mutants
 -------
 
-The 52 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
+The 62 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
 Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 44 and 55) run against the unit
 testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive
-and are proved equivalent to the design by ``make mutants-equiv`` on the RTL of
-commit ``324bb6c``, and row 20 is waived, so CI runs no test for these ten and
-checks only that their lines hold the table's old text. Rows 53 to 57 of the
-retirement lag and the level buffer were run once against their tests before
-CI (``scripts/mutants.py run --rows``): 53, 55, 56 and 57 are killed, and 54
-survives and is proved. In the CI run of commit ``0d6650a``, 42 rows are
-killed and ten run no test.
+and are proved equivalent to the design by ``make mutants-equiv``, rows 18,
+23 and 52 on the RTL of commit ``aa59ba8`` and the others on that of commit
+``324bb6c``, and rows 20 and 60 are waived, so CI runs no test for these
+eleven and checks only that their lines hold the table's old text. Rows 58 to
+67 of lossless mode and the per-tile caps were run once against their tests
+before CI (``scripts/mutants.py run --rows``): 59, 62, 65 and 67 were killed,
+58, 61, 63, 64 and 66 were killed by the tests that the table names since,
+and 60 survived and is waived (Mutants). In the CI run of commit ``9cdeef7``,
+51 rows are killed and eleven run no test.
 
 Example frame
 -------------

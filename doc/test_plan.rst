@@ -641,7 +641,9 @@ build and ``ts_throughput`` on both builds, with their large-build runs and
 second seeds deferred, and the dequantizer's unit testbench joined the unit
 group. ``report_together`` seed 9 replaced seed 5 in the list, because seed 5 no
 longer brings two decoder reports into one cycle on the present design and
-seed 9 does. No run had to be added for line and branch coverage, because every unit was
+seed 9 does. The lossless and cap-table tests joined in the same way, seed 1
+of each on the small build and eight of the functional lossless tests also on
+the large build, with their other seeds and builds deferred. No run had to be added for line and branch coverage, because every unit was
 above the target once these groups were in. Runs that add nothing were then
 taken out. A cover point that no run of the CI list reaches fails the coverage
 step until it is listed, with its reason, in ``dv/coverage/known_misses.txt``,
@@ -651,17 +653,18 @@ the CI list. The table compares the two lists.
 ======================================== ======================== ========================
 Figure                                   Regression               CI list
 ======================================== ======================== ========================
-Runs                                     186                      108
-CPU time of the runs (s)                 8,234                    3,914
-Lines                                    98.13%                   98.13%
-Branches                                 97.51%                   97.32%
-Lowest unit, lines                       94.94%, ``scp_bin``      94.94%, ``scp_bin``
-Lowest unit, branches                    94.55%, ``scp_bacd``     94.55%, ``scp_bacd``
-Cover points hit                         481 of 490               481 of 490
+Runs                                     286                      134
+CPU time of the runs (s)                 12,651                   4,876
+Lines                                    98.15%                   98.15%
+Branches                                 97.57%                   97.43%
+Lowest unit, lines                       95.03%, ``scp_bin``      95.03%, ``scp_bin``
+Lowest unit, branches                    94.89%, ``scp_bacd``     94.89%, ``scp_bacd``
+Cover points hit                         533 of 542               533 of 542
 ======================================== ======================== ========================
 
-The regression's figures are of ``make regression`` at commit ``0d6650a``, and
-those of the CI list of the eight-core CI run of the same commit.
+The regression's figures are of ``make regression`` at commit ``aa59ba8``, and
+those of the CI list of the eight-core CI run of commit ``9cdeef7``, whose RTL
+is that of ``aa59ba8``.
 
 Time and CPU time
 ~~~~~~~~~~~~~~~~~
