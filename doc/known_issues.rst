@@ -121,9 +121,9 @@ Missed targets
   7,000 s. On eight cores it took 1,208 s with 8,034 s of CPU time at commit
   ``9cdeef7`` (``.ci/run``), of which the tests took 5,377 s and the mutant
   rows 2,492 s. The lossless and cap-table tests added 26 runs and 962 s of
-  test CPU time, and ten mutant rows. On two cores the last run took 4,184 s
-  with 8,357 s of CPU time at commit ``1031eae``, before lossless mode, within
-  the 5,400 s target and the 7,200 s that a landing allows.
+  test CPU time, and ten mutant rows. On two cores (``taskset -c 0,1
+  .ci/run``) the same commit took 4,407 s with 8,806 s of CPU time, within the
+  5,400 s target and the 7,200 s that a landing allows.
 
 Sign-off
 --------
