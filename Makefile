@@ -92,7 +92,7 @@ UNIT_BUILD_JOBS ?= 2
 UNIT_RUN = env UNIT_BUILD_JOBS=$(UNIT_BUILD_JOBS) bash scripts/unit_test.sh {test} {seed} $(abspath $(BUILD_DIR))
 
 .PHONY: all lint test regression sim elab model-test rd soak coverage coverage-report FORCE mutant-gen mutants unit formal formal-cover \
-	example ctx-tables ctx-measure lossless-k clean $(addprefix lint-,$(BUILDS))
+	example ctx-tables ctx-measure lossless-k cap-share clean $(addprefix lint-,$(BUILDS))
 
 all: lint test
 
@@ -249,6 +249,10 @@ ctx-measure:
 # Recommended lossless Rice parameter per bit depth, from the model's synthetic lossless tiles
 lossless-k:
 	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) lossless-k
+
+# Cap share at which lossless tiles stay lossless, and title-card QP, from the model
+cap-share:
+	$(MAKE) -C dv/model BUILD=$(MODEL_DIR) cap-share
 
 # The requirements' example frame at full size on the large build, outside CI. QUANT is the
 # descriptor's quantizer (1 sign hiding, 2 TCQ), AMPLITUDE 0 picks the content from the budget,

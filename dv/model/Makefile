@@ -8,7 +8,7 @@ CTX_TABLES := ../../sw/scp_ctx_tables.h
 MODEL_SOURCES := scp_mem.c scp_coder.c scp_quant.c scp_trellis.c scp_syntax.c scp_frame.c scp_check.c scp_synth.c \
 	scp_table.c scp_unit.c scp_ctx_class.c scp_picture.c scp_lossless.c
 
-.PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure lossless-k clean
+.PHONY: all test table rd trellis-check ts-check ctx-tables ctx-measure lossless-k cap-share clean
 
 all: $(BUILD)/libscp_model.a
 
@@ -85,3 +85,11 @@ $(BUILD):
 
 clean:
 	rm -rf $(BUILD)
+
+$(BUILD)/cap_share: $(BUILD)/cap_share.o $(BUILD)/libscp_model.a
+	$(CC) $(CFLAGS) $^ -o $@ -lm
+
+# Cap share at which uneven lossless tiles stay lossless, and title-card QP, under the earlier
+# and the present reserve rules
+cap-share: $(BUILD)/cap_share
+	$(BUILD)/cap_share

@@ -16,6 +16,7 @@ int scp_opt_cap_check = 1;
 int scp_opt_max_print = 8;
 int scp_opt_verbose = 0;
 int scp_opt_ts_bound_all = 0;
+int scp_opt_cap_rule_earlier = 0;
 int scp_opt_exact_trellis = 0;
 int scp_opt_trellis_lambda = 256;
 scp_frame scp_last;
@@ -75,6 +76,9 @@ void scp_model_set_option(int option, int value) {
       break;
     case SCP_OPT_TS_BOUND_ALL:
       scp_opt_ts_bound_all = value;
+      break;
+    case SCP_OPT_CAP_RULE_EARLIER:
+      scp_opt_cap_rule_earlier = value;
       break;
     default:
       break;
@@ -275,6 +279,12 @@ long long scp_model_result(int what) {
       return scp_last.rice;
     case SCP_R_CAP_TABLE:
       return !scp_last.dir && scp_last.cap_table != 0;
+    case SCP_R_CAP_WAITS: {
+      int t;
+      long long waits = 0;
+      for (t = 0; t < scp_last.tiles && t < SCP_MAX_TILES; t++) waits += scp_last.tile[t].cap_waits;
+      return waits;
+    }
     default:
       return -1;
   }
@@ -317,6 +327,8 @@ long long scp_model_tile_result(int tile, int what) {
       return (long long)t->slot_offset;
     case SCP_T_MAX_QP:
       return t->max_qp;
+    case SCP_T_CAP_WAITS:
+      return t->cap_waits;
     default:
       if (what >= SCP_T_KIND_BINS && what < SCP_T_KIND_BINS + SCP_KINDS) {
         return (long long)t->kind_bins[what - SCP_T_KIND_BINS];

@@ -166,9 +166,14 @@ int scp_rate_step_floor(int qp, int row_start, int recent, int64_t bits, int64_t
   scp_wide planned = (scp_wide)target * done;
   scp_wide mark = (scp_wide)target * ((scp_wide)done * 9 + coef_count);
 
-  /* Step at row starts along the trajectory */
+  /*
+   * Step at row starts along the trajectory. From QP 4 or below a rise waits until the tile
+   * runs a sixteenth of its target ahead, P * Ctile * 16 > T * (16 D + Ctile), because leaving
+   * QP 4 makes transform-skip and lossless blocks lossy. The earlier rule has no such margin.
+   */
   if (row_start) {
-    if (spent > planned) {
+    int held = qp <= SCP_LL_QP && !scp_opt_cap_rule_earlier;
+    if (held ? spent * 16 > (scp_wide)target * ((scp_wide)done * 16 + coef_count) : spent > planned) {
       up = 1;
     } else if (spent * 8 < planned * 7) {
       down = 1;
@@ -315,10 +320,17 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       int recent = 0;
       for (j = 0; j <= back; j++) done += tile->blocks_data[j].stored;
 
-      /* Hold back four times the largest bound of blocks back - 3 to back */
+      /*
+       * Hold back the bounds that the cap check of block back added to the retirement it
+       * reads: blocks back - 3 to back, or block back alone in a lossless frame. The earlier
+       * rule held back four times the largest of blocks back - 3 to back.
+       */
       for (j = back - 3; j <= back; j++) {
-        if (j >= 0 && 4 * (int64_t)tile->blocks_data[j].wbound > reserve) {
-          reserve = 4 * (int64_t)tile->blocks_data[j].wbound;
+        int64_t bound = j >= 0 ? (int64_t)tile->blocks_data[j].wbound : 0;
+        if (scp_opt_cap_rule_earlier) {
+          if (4 * bound > reserve) reserve = 4 * bound;
+        } else if (!frame->lossless || j == back) {
+          reserve += bound;
         }
       }
 
@@ -358,6 +370,17 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
            RAW_HEADER_BITS * (int64_t)(count - 1 - k);
     for (j = k - SCP_CAP_LAG + 1; j <= k; j++) {
       if (j >= 0) need += tile->blocks_data[j].wbound;
+    }
+
+    /*
+     * In a lossless frame a block that fails waits for the retirement of block k - 1 and is
+     * checked again over its own bound. That check passes whenever the first does, so it
+     * decides alone.
+     */
+    if (frame->lossless && need > capacity && !scp_opt_cap_rule_earlier) {
+      need = (k >= 1 ? (int64_t)tile->blocks_data[k - 1].bitpos : 0) + ESCAPE_BITS +
+             RAW_HEADER_BITS * (int64_t)(count - 1 - k) + blk->wbound;
+      tile->cap_waits++;
     }
     if (scp_opt_cap_check && need > capacity) {
       scp_enc_term(&enc, 1);

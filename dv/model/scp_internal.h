@@ -363,6 +363,7 @@ typedef struct {
   uint32_t coded_coefs;
   uint32_t cap;
   int max_qp;
+  uint32_t cap_waits;
   scp_block *blocks_data;
 } scp_tile;
 
@@ -453,6 +454,7 @@ extern int scp_opt_max_print;
 extern int scp_opt_verbose;
 /* Transform-skip bounds over all groups and positions, to show what the earlier bound refused */
 extern int scp_opt_ts_bound_all;
+extern int scp_opt_cap_rule_earlier;
 /* Encode TCQ blocks with the floating-point reference, for the rate-distortion measurement */
 extern int scp_opt_exact_trellis;
 /* Both trellises' lambda in 1/256 of the specification's, for design attempts in the rate-distortion measurement */

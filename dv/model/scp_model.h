@@ -259,7 +259,8 @@ enum scp_result {
   SCP_R_LOSSY_TILES = 12,  /* tiles with status bit 7 */
   SCP_R_EXACT_TILES = 13,  /* tiles the last scp_model_check_lossless compared */
   SCP_R_RICE = 14,         /* lossless Rice parameter of the last frame */
-  SCP_R_CAP_TABLE = 15     /* 1 when the last encode read a cap table */
+  SCP_R_CAP_TABLE = 15,    /* 1 when the last encode read a cap table */
+  SCP_R_CAP_WAITS = 16     /* lossless blocks checked again at block k - 1, all tiles */
 };
 long long scp_model_result(int what);
 
@@ -280,6 +281,7 @@ enum scp_tile_result {
   SCP_T_CAP = 14,          /* cap of the tile's slot in bytes */
   SCP_T_SLOT = 15,         /* slot offset */
   SCP_T_MAX_QP = 16,       /* largest block QP coded */
+  SCP_T_CAP_WAITS = 17,    /* lossless blocks checked again at block k - 1 */
   SCP_T_KIND_BINS = 24     /* context-coded bins of 24 + kind: header flags, cbf, last prefix,
                               coded-group flag, sig, gt1, par, gt3, transform skip */
 };
@@ -458,7 +460,8 @@ enum scp_option {
   SCP_OPT_CAP_CHECK = 1,    /* 1 (default) applies the cap check and escape */
   SCP_OPT_MAX_PRINT = 2,    /* differences printed a check, default 8 */
   SCP_OPT_VERBOSE = 3,      /* 1 prints every tile result of a check */
-  SCP_OPT_TS_BOUND_ALL = 4  /* 1 bounds transform-skip blocks over all groups, as coded before */
+  SCP_OPT_TS_BOUND_ALL = 4, /* 1 bounds transform-skip blocks over all groups, as coded before */
+  SCP_OPT_CAP_RULE_EARLIER = 5 /* 1 takes the earlier reserve, row-start rise and lossless cap check */
 };
 void scp_model_set_option(int option, int value);
 

@@ -2907,8 +2907,14 @@ static void test_ll_rate(void) {
   EXPECT(scp_rate_step_floor(4, 1, 0, 0, 100000, 100, 10000, 4) == 4, "fall below the floor");
   EXPECT(scp_rate_step_floor(5, 1, 0, 0, 100000, 100, 10000, 4) == 4, "no fall to the floor");
   EXPECT(scp_rate_step_floor(4, 0, 0, 100001, 100000, 100, 10000, 4) == 5, "no rise from the floor");
+  /* T D = 100000 * 100, T (16 D + Ctile) / 16 = 100000 * 725: 725 bits a coefficient is the edge */
+  EXPECT(scp_rate_step_floor(4, 1, 1, 7250, 100000, 100, 10000, 4) == 4, "rise from QP 4 inside the margin");
+  EXPECT(scp_rate_step_floor(4, 1, 1, 7251, 100000, 100, 10000, 4) == 5, "no rise from QP 4 past the margin");
+  EXPECT(scp_rate_step_floor(5, 1, 1, 1001, 100000, 100, 10000, 4) == 6, "no rise from QP 5 above the trajectory");
+  EXPECT(scp_rate_step_floor(4, 1, 1, 7250, 100000, 100, 10000, 0) == 4, "rise from QP 4 of a lossy frame");
+  EXPECT(scp_rate_step_floor(3, 1, 1, 7251, 100000, 100, 10000, 0) == 4, "no rise from QP 3 past the margin");
 
-  /* Uneven tiles at 130% of the content, with and without sized caps */
+  /* Uneven tiles at 106% of the content, with and without sized caps */
   for (round = 0; round < 4; round++) {
     ll_params(p, 55000 + round, SCP_LL_UNEVEN);
     p[SCP_P_BIT_DEPTH] = 10 + round;
@@ -2918,7 +2924,7 @@ static void test_ll_rate(void) {
     p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
     p[SCP_P_LW] = 3;
     p[SCP_P_LH] = 3;
-    p[SCP_P_BUDGET_SHARE] = 130;
+    p[SCP_P_BUDGET_SHARE] = 106;
     p[SCP_P_CAP_MODE] = SCP_CAP_SIZED;
     EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
     scp_model_expect(desc, 0);
@@ -2928,35 +2934,48 @@ static void test_ll_rate(void) {
     scp_model_expect(desc, 0);
     equal_lossy += scp_model_result(SCP_R_LOSSY_TILES);
   }
-  printf("  uneven tiles at 130%%: %ld lossy of 16 with sized caps, %ld with equal caps\n", sized_lossy,
+  printf("  uneven tiles at 106%%: %ld lossy of 16 with sized caps, %ld with equal caps\n", sized_lossy,
          equal_lossy);
   EXPECT(sized_lossy == 0 && equal_lossy >= 8, "uneven tiles: %ld lossy sized, %ld equal", sized_lossy,
          equal_lossy);
 
-  /* One early burst raises the QP, and later row starts bring it back to 4 */
+  /*
+   * One early burst at 150%: under the earlier rule it raises the QP and later row starts bring
+   * it back to 4, and the sixteenth of the target that a rise from QP 4 now waits for holds it
+   */
   {
     int rose = 0;
     int back = 0;
-    for (round = 0; round < 4; round++) {
-      ll_params(p, 55100 + round, SCP_LL_BURST);
-      p[SCP_P_TILE_COLS] = 1;
-      p[SCP_P_TILE_ROWS] = 1;
-      p[SCP_P_BLOCKS] = 63;
-      p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
-      p[SCP_P_LW] = 4;
-      p[SCP_P_LH] = 4;
-      p[SCP_P_ROW_EVERY] = 4;
-      p[SCP_P_BUDGET_SHARE] = 150;
-      EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
-      scp_model_expect(desc, 0);
-      rose += scp_model_tile_result(0, SCP_T_MAX_QP) > 4;
-      back += scp_model_tile_result(0, SCP_T_MAX_QP) > 4 && scp_model_tile_result(0, SCP_T_FINAL_QP) == 4 &&
-              scp_model_result(SCP_R_ESCAPED) == 0;
-      printf("  burst seed %d: QP up to %lld, final QP %lld, %lld escaped\n", p[SCP_P_SEED],
-             scp_model_tile_result(0, SCP_T_MAX_QP), scp_model_tile_result(0, SCP_T_FINAL_QP),
-             scp_model_result(SCP_R_ESCAPED));
+    int held = 0;
+    int earlier;
+    for (earlier = 1; earlier >= 0; earlier--) {
+      scp_model_set_option(SCP_OPT_CAP_RULE_EARLIER, earlier);
+      for (round = 0; round < 4; round++) {
+        ll_params(p, 55100 + round, SCP_LL_BURST);
+        p[SCP_P_TILE_COLS] = 1;
+        p[SCP_P_TILE_ROWS] = 1;
+        p[SCP_P_BLOCKS] = 63;
+        p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+        p[SCP_P_LW] = 4;
+        p[SCP_P_LH] = 4;
+        p[SCP_P_ROW_EVERY] = 4;
+        p[SCP_P_BUDGET_SHARE] = 150;
+        EXPECT(scp_model_make_encode(p, desc) == 0, "make_encode refused");
+        scp_model_expect(desc, 0);
+        if (earlier) {
+          rose += scp_model_tile_result(0, SCP_T_MAX_QP) > 4;
+          back += scp_model_tile_result(0, SCP_T_MAX_QP) > 4 && scp_model_tile_result(0, SCP_T_FINAL_QP) == 4 &&
+                  scp_model_result(SCP_R_ESCAPED) == 0;
+        } else {
+          held += scp_model_tile_result(0, SCP_T_MAX_QP) == 4 && scp_model_result(SCP_R_ESCAPED) == 0;
+        }
+        printf("  burst seed %d, %s rule: QP up to %lld, final QP %lld, %lld escaped\n", p[SCP_P_SEED],
+               earlier ? "earlier" : "present", scp_model_tile_result(0, SCP_T_MAX_QP),
+               scp_model_tile_result(0, SCP_T_FINAL_QP), scp_model_result(SCP_R_ESCAPED));
+      }
     }
-    EXPECT(rose == 4 && back == 4, "burst: %d tiles rose, %d came back to QP 4", rose, back);
+    EXPECT(rose == 4 && back == 4, "burst, earlier rule: %d tiles rose, %d came back to QP 4", rose, back);
+    EXPECT(held == 4, "burst, present rule: %d tiles held at QP 4", held);
   }
 
   /* Levels near 512 at k = 8 under a tight budget: raised blocks take shorter Rice codes */

@@ -154,11 +154,13 @@ package scp_tb_pkg;
   localparam int R_CTX_BINS = 9;
   localparam int R_BYPASS_BINS = 10;
   localparam int R_TS_BLOCKS = 11;
+  localparam int R_CAP_WAITS = 16;
 
   localparam int OPT_RATE_CONTROL = 0;
   localparam int OPT_CAP_CHECK = 1;
   localparam int OPT_MAX_PRINT = 2;
   localparam int OPT_TS_BOUND_ALL = 4;
+  localparam int OPT_CAP_RULE_EARLIER = 5;
 
   // Model tile result slots
   localparam int T_STATUS = 0;
@@ -174,6 +176,7 @@ package scp_tb_pkg;
   localparam int T_COEFS = 10;
   localparam int T_CODED_COEFS = 11;
   localparam int T_TERM_BINS = 12;
+  localparam int T_CAP_WAITS = 17;
   localparam int T_KIND_BINS = 24;
 
   // Model block information slots
