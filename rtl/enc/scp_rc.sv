@@ -21,9 +21,9 @@ module scp_rc
 
   `include "scp_assert.svh"
 
-  // The bit capacity is below 2^32, so T needs 36 signed bits with four times a
-  // 24-bit bound taken off. The thresholds need 72 bits, and they are
-  // kept one bit wider so that 8 P Ctile stays positive beside them.
+  // T lies between -2^26 and 2^35, so it takes 36 signed bits. The largest
+  // threshold, T (16 D + Ctile), stays below 17 * 2^67 in size and 16 P Ctile
+  // below 2^68, so 73 signed bits hold both and their difference.
   localparam int unsigned TargetW = 36;
   localparam int unsigned CountW = 32;
   localparam int unsigned ProductW = TargetW + CountW + 1;
@@ -35,6 +35,7 @@ module scp_rc
   localparam int unsigned AheadW = 5;
 
   typedef struct packed {
+    logic above_lead;
     logic above_plan;
     logic below_plan;
     logic above_water;
@@ -42,6 +43,7 @@ module scp_rc
   } verdict_t;
 
   typedef struct packed {
+    logic signed [WideW-1:0]   lead;
     logic signed [WideW-1:0]   plan;
     logic signed [WideW-1:0]   low;
     logic signed [WideW-1:0]   water;
@@ -51,6 +53,7 @@ module scp_rc
   // Tile constants
   logic signed [TargetW-1:0] reserve_cap_q;
   logic [CountW-1:0] tile_coefs_q;
+  logic lossless_q;
 
   // Blocks taken, bounds, retirements and decisions of the tile
   logic [CountW-1:0] block_q;
@@ -112,21 +115,19 @@ module scp_rc
   logic [Slots-1:0] threshold_valid_q;
   verdict_t [Slots-1:0] verdict_q;
 
-  // Bound side: the largest bound of blocks j - 3 to j and D over blocks 0 to j
-  // as the bound of block j arrives
-  logic [2:0][WBOUND_W-1:0] recent_q;
-  logic [WBOUND_W-1:0] newer_max;
-  logic [WBOUND_W-1:0] older_max;
-  logic [WBOUND_W-1:0] window_max;
+  // Bound side: T and D over blocks 0 to j as the bound of block j arrives. The
+  // capacity less the last one, two and three bounds is kept, so the sum of the
+  // bounds of blocks j - 3 to j costs the new bound one subtract. A lossless
+  // frame reserves the bound of block j alone.
+  logic [2:0][TargetW-1:0] room_q;
+  logic [TargetW-1:0] room_base;
   logic [CountW-1:0] done_q;
   logic [CountW-1:0] done_next;
   logic signed [TargetW-1:0] target_next;
 
-  assign newer_max   = (wbound_i > recent_q[0]) ? wbound_i : recent_q[0];
-  assign older_max   = (recent_q[1] > recent_q[2]) ? recent_q[1] : recent_q[2];
-  assign window_max  = (newer_max > older_max) ? newer_max : older_max;
+  assign room_base   = lossless_q ? reserve_cap_q : room_q[2];
   assign done_next   = done_q + CountW'(stored_q[bound_slot]);
-  assign target_next = reserve_cap_q - TargetW'({window_max, 2'b00});
+  assign target_next = $signed(room_base - TargetW'(wbound_i));
 
   // Thresholds of block j, two stages after its bound. Only P(j) is missing
   // then, and the bound always comes before the retirement.
@@ -182,9 +183,10 @@ module scp_rc
     end
   end
 
-  // Scale to the three thresholds: T D, 7 T D and 9 T D + T Ctile
+  // Scale to the thresholds: T D, 7 T D, 9 T D + T Ctile and 16 T D + T Ctile
   assign plan_wide = WideW'(plan_product_q);
   assign cost_wide = WideW'(cost_product_q);
+  assign threshold_new.lead = (plan_wide <<< 4) + cost_wide;
   assign threshold_new.plan = plan_wide;
   assign threshold_new.low = (plan_wide <<< 3) - plan_wide;
   assign threshold_new.water = (plan_wide <<< 3) + plan_wide + cost_wide;
@@ -196,6 +198,7 @@ module scp_rc
   logic [BITPOS_W-1:0] position;
   threshold_t threshold;
   logic signed [WideW-1:0] load;
+  logic signed [WideW-1:0] lead_margin;
   logic signed [WideW-1:0] plan_margin;
   logic signed [WideW-1:0] low_margin;
   logic signed [WideW-1:0] water_margin;
@@ -208,11 +211,13 @@ module scp_rc
 
   // Compare P Ctile with the thresholds
   assign load = WideW'(position) * WideW'(tile_coefs_q);
+  assign lead_margin = $signed(threshold.lead) - (load <<< 4);
   assign plan_margin = $signed(threshold.plan) - load;
   assign low_margin = (load <<< 3) - $signed(threshold.low);
   assign water_margin = $signed(threshold.water) - (load <<< 3);
   assign target_margin = {threshold.target[TargetW-1], threshold.target} - (TargetW + 1)'(position);
 
+  assign verdict_new.above_lead = lead_margin[WideW-1];
   assign verdict_new.above_plan = plan_margin[WideW-1];
   assign verdict_new.below_plan = low_margin[WideW-1];
   assign verdict_new.above_water = water_margin[WideW-1];
@@ -232,6 +237,8 @@ module scp_rc
   logic live;
   logic result_load;
   verdict_t verdict;
+  logic qp_low;
+  logic row_rise;
   logic rise;
   logic fall;
   logic qp_top;
@@ -246,11 +253,16 @@ module scp_rc
   assign result_load = lag_valid_q && past_lag && block_valid_i && !result_valid_q &&
       !block_take_i && (live || verdict_ready);
 
+  // A row start from QP 4 or below rises only a sixteenth of the target ahead
+  // of the trajectory, in every frame
+  assign qp_low = (qp_q <= QP_W'(LOSSLESS_QP));
+  assign row_rise = qp_low ? verdict.above_lead : verdict.above_plan;
+
   // The high-water mark counts only when the QP rose at none of blocks j + 1 to
   // k - 1, because a rise shows in P only when its block retires
   assign window_mask = ~((LAG_MAX - 1)'('1) << (lag - 1'b1));
   assign rise = verdict.over_target || (verdict.above_water && ((rose_q & window_mask) == '0)) ||
-      (block_hdr_i.row_start && verdict.above_plan);
+      (block_hdr_i.row_start && row_rise);
   assign fall = block_hdr_i.row_start && verdict.below_plan;
   assign qp_top = (qp_q == QP_W'(QP_MAX));
 
@@ -282,10 +294,16 @@ module scp_rc
   assign qp_o = past_lag ? result_qp_q : qp_q;
 
   // Track the tile's blocks, bounds, retirements and decisions
+  logic [TargetW-1:0] reserve_cap_start;
+
+  assign reserve_cap_start = TargetW'({tile_job_i.dst_bytes, 3'b000}) -
+      TargetW'(8 * SLOT_PREFIX_BYTES + ESCAPE_BITS);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserve_cap_q <= '0;
       tile_coefs_q <= '0;
+      lossless_q <= 1'b0;
       block_q <= '0;
       wbounds_q <= '0;
       retired_q <= '0;
@@ -295,14 +313,14 @@ module scp_rc
       qp_floor_q <= '0;
       qp_at_floor_q <= 1'b1;
       rose_q <= '0;
-      recent_q <= '0;
+      room_q <= '0;
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
     end else if (tile_start_i) begin
-      reserve_cap_q <= TargetW'({tile_job_i.dst_bytes, 3'b000}) -
-          TargetW'(8 * SLOT_PREFIX_BYTES + ESCAPE_BITS);
+      reserve_cap_q <= reserve_cap_start;
       tile_coefs_q <= tile_job_i.coef_count;
+      lossless_q <= lossless_i;
       block_q <= '0;
       wbounds_q <= '0;
       retired_q <= '0;
@@ -314,7 +332,8 @@ module scp_rc
       qp_floor_q <= lossless_i ? QP_W'(LOSSLESS_QP) : '0;
       qp_at_floor_q <= (tile_job_i.qp <= (lossless_i ? QP_W'(LOSSLESS_QP) : '0));
       rose_q <= '0;
-      recent_q <= '0;
+      // Blocks below 0 have no bound
+      room_q <= {3{reserve_cap_start}};
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
@@ -328,7 +347,9 @@ module scp_rc
       end
       if (wbound_valid_i) begin
         wbounds_q <= wbounds_q + 1'b1;
-        recent_q <= {recent_q[1:0], wbound_i};
+        room_q[0] <= reserve_cap_q - TargetW'(wbound_i);
+        room_q[1] <= room_q[0] - TargetW'(wbound_i);
+        room_q[2] <= room_q[1] - TargetW'(wbound_i);
         done_q <= done_next;
       end
       if (retire_valid_i) begin
@@ -400,7 +421,52 @@ module scp_rc
       check_last_valid_q <= 1'b1;
     end
   end
+
+  // Keep the last three bounds to check the running difference
+  logic [2:0][WBOUND_W-1:0] check_bound_q;
+  logic [TargetW-1:0] check_reserve;
+  logic [TargetW-1:0] check_window;
+  logic [WideW-1:0] check_lead_gap;
+
+  assign check_reserve = reserve_cap_q - target_next;
+  assign check_window = TargetW'(wbound_i) + TargetW'(check_bound_q[0]) +
+      TargetW'(check_bound_q[1]) + TargetW'(check_bound_q[2]);
+  assign check_lead_gap = threshold_new.lead - threshold_new.plan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_bound_q <= '0;
+    end else if (tile_start_i) begin
+      check_bound_q <= '0;
+    end else if (wbound_valid_i) begin
+      check_bound_q <= {check_bound_q[1:0], wbound_i};
+    end
+  end
 `endif
+
+  // The reserve of block j is the sum of the bounds of blocks j - 3 to j, or the
+  // bound of block j in a lossless frame, and never above the four
+  `SCP_ASSERT(reserve_window_sum, wbound_valid_i && !lossless_q |-> (check_reserve == check_window))
+  `SCP_ASSERT(reserve_own_bound,
+              wbound_valid_i && lossless_q |-> (check_reserve == TargetW'(wbound_i)))
+  `SCP_ASSERT(reserve_at_most_window, wbound_valid_i |-> (check_reserve <= check_window))
+  // With T at or above 0 the lead threshold is at or above the plan, so a rise
+  // past the lead is a rise past the trajectory
+  `SCP_ASSERT(lead_above_plan,
+              product_valid_q && !product_target_q[TargetW-1] |-> !check_lead_gap[WideW-1])
+  `SCP_ASSERT(
+      lead_verdict_above_plan,
+      decide && !threshold.target[TargetW-1] && verdict_new.above_lead |-> verdict_new.above_plan)
+  // A row-start rise from QP 4 or below that neither the target nor the mark
+  // explains passed the lead
+  `SCP_ASSERT(
+      low_row_rise_past_lead,
+      block_take_i && past_lag && block_hdr_i.row_start && qp_low && ({1'b0, qp_o} > {1'b0, qp_q}) && !verdict.over_target && !verdict.above_water |-> verdict.above_lead)
+  `SCP_COVER(lead_holds_rise,
+             result_load && block_hdr_i.row_start && qp_low && verdict.above_plan && !rise)
+  `SCP_COVER(
+      lead_rise,
+      result_load && block_hdr_i.row_start && qp_low && verdict.above_lead && !verdict.over_target && !verdict.above_water)
 
   // Block k leaves only after block j(k) has retired and its verdict is in
   `SCP_ASSERT(retirement_wait, block_take_i && past_lag |-> (retired_q > check_back))

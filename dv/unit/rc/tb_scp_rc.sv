@@ -56,6 +56,8 @@ module tb_scp_rc;
   int at_max;
   int at_min;
   int floor_held;
+  int lead_rises;
+  int lead_held;
   int latency_max;
   int latency_checked;
   int lag_seen[5];
@@ -137,14 +139,20 @@ module tb_scp_rc;
     return k - lag[k];
   endfunction
 
-  // Target of block k: C - 32 less four times the largest bound of blocks j - 3 to j
-  function automatic wide_t target_of(int k);
+  // Reserve of block j: the bounds of blocks j - 3 to j, with blocks below 0 left out, or the
+  // bound of block j alone in a lossless tile
+  function automatic wide_t reserve_of(int back);
     wide_t reserve;
     reserve = 0;
-    for (int j = back_of(k) - 3; j <= back_of(k); j++) begin
-      if (j >= 0 && 4 * wide_t'(bound[j]) > reserve) reserve = 4 * wide_t'(bound[j]);
+    for (int j = back - 3; j <= back; j++) begin
+      if (j >= 0 && (!lossless || j == back)) reserve += wide_t'(bound[j]);
     end
-    return wide_t'(8 * (cap_bytes - 4)) - 32 - reserve;
+    return reserve;
+  endfunction
+
+  // Target of block k: C - 32 less the reserve of block j(k)
+  function automatic wide_t target_of(int k);
+    return wide_t'(8 * (cap_bytes - 4)) - 32 - reserve_of(back_of(k));
   endfunction
 
   // Reference QP of block k from the rate-control rule, with the QPs of blocks 0 to k - 1 in
@@ -154,11 +162,13 @@ module tb_scp_rc;
     wide_t target;
     wide_t load;
     wide_t plan;
+    wide_t lead;
     wide_t mark;
     wide_t bits;
     bit recent;
     bit up;
     bit down;
+    bit inside_lead;
     int back;
     back = back_of(k);
     if (back < 0) return start_qp;
@@ -168,18 +178,22 @@ module tb_scp_rc;
     bits = wide_t'(position[back]);
     load = bits * wide_t'(coef_count);
     plan = target * done;
+    lead = target * (done * 16 + wide_t'(coef_count));
     mark = target * (done * 9 + wide_t'(coef_count));
     recent = 1'b0;
     for (int j = back + 1; j < k; j++) begin
       if (expect_qp[j] > expect_qp[j-1]) recent = 1'b1;
     end
 
-    // Row start against the trajectory
+    // Row start against the trajectory, from QP 4 or below a sixteenth of the target ahead of it
     up = 1'b0;
     down = 1'b0;
+    inside_lead = 1'b0;
     if (row_start[k]) begin
-      if (load > plan) up = 1'b1;
+      if (previous <= 4 ? load * 16 > lead : load > plan) up = 1'b1;
       else if (load * 8 < plan * 7) down = 1'b1;
+      if (previous <= 4 && up) lead_rises++;
+      inside_lead = previous <= 4 && !up && load > plan;
     end
 
     // Past the target, or above the high-water mark with no rise since block j
@@ -189,6 +203,7 @@ module tb_scp_rc;
     end else if (recent && load * 8 > mark && !up) begin
       water_held++;
     end
+    if (inside_lead && !up) lead_held++;
     // A lossless tile never falls below QP 4
     if (up && previous < 63) return previous + 1;
     if (!up && down && previous > (lossless ? 4 : 0)) return previous - 1;
@@ -377,12 +392,13 @@ module tb_scp_rc;
   int hand_qp[MaxBlocks];
   longint target_bits;
 
-  // Tile of equal blocks with W = 264 everywhere and the cap that gives the target T
+  // Tile of equal blocks with W = 264 everywhere and the cap that gives the target T once four
+  // blocks have retired, or from block 0 in a lossless tile
   task automatic flat_tile(int blocks, int unsigned each, longint bits_target, longint unsigned ctile,
                            int qp);
     block_count = blocks;
     target_bits = bits_target;
-    cap_bytes = longint'((bits_target + 32 + 4 * 264) / 8 + 4);
+    cap_bytes = longint'((bits_target + 32 + (lossless ? 1 : 4) * 264) / 8 + 4);
     coef_count = ctile;
     start_qp = qp;
     for (int k = 0; k < blocks; k++) begin
@@ -404,20 +420,31 @@ module tb_scp_rc;
   endfunction
 
   function automatic longint unsigned trajectory_bits(int k);
-    return longint'(wide_t'(target_bits) * wide_t'(stored_before(k)) / wide_t'(coef_count));
+    return longint'(target_of(k) * wide_t'(stored_before(k)) / wide_t'(coef_count));
+  endfunction
+
+  function automatic longint unsigned lead_bits(int k);
+    wide_t sum;
+    sum = wide_t'(stored_before(k)) * 16 + wide_t'(coef_count);
+    return longint'(target_of(k) * sum / (wide_t'(coef_count) * 16));
   endfunction
 
   function automatic longint unsigned mark_bits(int k);
     wide_t sum;
     sum = wide_t'(stored_before(k)) * 9 + wide_t'(coef_count);
-    return longint'(wide_t'(target_bits) * sum / (wide_t'(coef_count) * 8));
+    return longint'(target_of(k) * sum / (wide_t'(coef_count) * 8));
   endfunction
 
   // Bits of block j, 50 above the mark at the block j + d that reads them and at most the target
   function automatic longint unsigned above_mark(int j, int d = 4);
     longint unsigned bits;
     bits = mark_bits(j + d) + 50;
-    return (bits > longint'(target_bits)) ? longint'(target_bits) : bits;
+    return (bits > longint'(target_of(j + d))) ? longint'(target_of(j + d)) : bits;
+  endfunction
+
+  // Whether 50 bits above the mark at block k stay at or under its target
+  function automatic bit mark_under_target(int k);
+    return mark_bits(k) + 50 <= longint'(target_of(k));
   endfunction
 
   // Rise by hand at block `from`, which lifts every later block
@@ -461,14 +488,15 @@ module tb_scp_rc;
     flat_tile(32, 64, 16000, 2048, 24);
     for (int j = 0; j < 32; j++) position[j] = above_mark(j);
     for (int k = 4; k < 32; k += 4) begin
-      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+      if (mark_under_target(k)) hand_rise(k);
     end
     run_directed("above the mark, once in four blocks");
 
-    // Past the target from block 0: a rise at every block, held at 63 in the second tile
+    // Past the target from block 0: a rise at every block, held at 63 in the second tile. The
+    // bits clear the targets of blocks 4 to 6 too, whose reserves hold fewer bounds.
     for (int t = 0; t < 2; t++) begin
       flat_tile(20, 64, 16000, 1280, (t == 0) ? 30 : 60);
-      for (int j = 0; j < 20; j++) position[j] = target_bits + 50 * (j + 1);
+      for (int j = 0; j < 20; j++) position[j] = target_bits + 3 * 264 + 50 * (j + 1);
       for (int k = 4; k < 20; k++) hand_rise(k);
       run_directed((t == 0) ? "past the target, every block" : "past the target, held at 63");
     end
@@ -509,13 +537,16 @@ module tb_scp_rc;
     run_directed("rise held at 63 is no rise");
 
     // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark.
-    // Blocks of 16 coefficients stretch the lag to eight, so block 8 decides first.
+    // Blocks of 16 coefficients stretch the lag to eight, so block 8 decides first, with the
+    // reserve of block 0 alone.
     flat_tile(9, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
+    bound[0] = 4 * 264;
     for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
     run_directed("on the mark at 67 bits");
 
     // One bit above it, with Ctile one less
     flat_tile(9, 16, 8 * 64'd4294967150, 64'd4294967150, 40);
+    bound[0] = 4 * 264;
     for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
     hand_rise(8);
     run_directed("above the mark at 67 bits");
@@ -524,7 +555,7 @@ module tb_scp_rc;
     flat_tile(48, 16, 16000, 768, 24);
     for (int j = 0; j < 48; j++) position[j] = (j + 8 < 48) ? above_mark(j, 8) : 0;
     for (int k = 8; k < 48; k += 8) begin
-      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+      if (mark_under_target(k)) hand_rise(k);
     end
     run_directed("above the mark, once in eight blocks");
 
@@ -535,7 +566,7 @@ module tb_scp_rc;
     flat_tile(24, 16, 16000, 1400, 24);
     stored[12] = 1024;
     find_lags();
-    for (int j = 0; j < 24; j++) position[j] = (j % 2 == 1) ? target_bits + 100 : 0;
+    for (int j = 0; j < 24; j++) position[j] = (j % 2 == 1) ? target_bits + 3 * 264 + 100 : 0;
     foreach (hand_qp[k]) begin
       if (k < 24) hand_qp[k] = 24;
     end
@@ -546,17 +577,86 @@ module tb_scp_rc;
     run_directed("lag held by its floor");
   endtask
 
+  // Row-start rise from QP 4 on the edge of the lead, 16 P Ctile = T (16 D + Ctile), at block 7.
+  // Block 3 holds P = 5000 with T = 16000, D = 256 and Ctile = 1024, which is 5/16 of T, above
+  // the trajectory and under the mark.
+  task automatic lead_tile(int qp, longint unsigned bits);
+    flat_tile(8, 64, 16000, 1024, qp);
+    row_start[7] = 1'b1;
+    position[3] = bits;
+  endtask
+
+  // Tile of one block of 1024 coefficients and empty blocks, which gives D = Ctile and keeps the
+  // mark clear of the target. The lag grows to 8 at block 7, so blocks 8 to 15 read blocks 0 to 7,
+  // each with its bits on its own target and `over` bits above it.
+  task automatic reserve_tile(int qp, int over);
+    int unsigned bounds[8] = '{3000, 700, 12000, 250, 40000, 5100, 900, 64000};
+    block_count = 16;
+    cap_bytes = 20000;
+    coef_count = 1024;
+    start_qp = qp;
+    for (int k = 0; k < block_count; k++) begin
+      stored[k] = (k == 0) ? 1024 : 0;
+      row_start[k] = (k == 0);
+      bound[k] = (k < 8) ? bounds[k] : 264;
+      position[k] = 0;
+      hand_qp[k] = qp;
+    end
+    find_lags();
+    for (int j = 0; j < 8; j++) position[j] = longint'(target_of(j + 8)) + over;
+    if (over > 0) begin
+      for (int k = 8; k < block_count; k++) hand_rise(k);
+    end
+  endtask
+
+  task automatic reserve_lead_cases();
+
+    // Held from QP 4 on the edge, rising one bit past it, and rising from QP 5 on the edge
+    lead_tile(4, 5000);
+    run_directed("QP 4 on the lead holds");
+    lead_tile(4, 5001);
+    hand_rise(7);
+    run_directed("QP 4 one bit past the lead rises");
+    lead_tile(5, 5000);
+    hand_rise(7);
+    run_directed("QP 5 on the lead rises");
+
+    // The same edge in a lossless tile, whose reserve is W(j) alone
+    lossless = 1'b1;
+    lead_tile(4, 5000);
+    run_directed("lossless: QP 4 on the lead holds");
+    lead_tile(4, 5001);
+    hand_rise(7);
+    run_directed("lossless: QP 4 one bit past the lead rises");
+
+    // Reserves of the sum of four unequal bounds, with blocks below 0 left out at the tile start:
+    // on the target no block rises, one bit above it every block from 8 rises
+    lossless = 1'b0;
+    reserve_tile(30, 0);
+    run_directed("reserve of four bounds, on the target");
+    reserve_tile(30, 1);
+    run_directed("reserve of four bounds, one bit past the target");
+
+    // A lossless reserve of the bound of block j alone
+    lossless = 1'b1;
+    reserve_tile(4, 0);
+    run_directed("lossless: reserve of one bound, on the target");
+    reserve_tile(4, 1);
+    run_directed("lossless: reserve of one bound, one bit past the target");
+    lossless = 1'b0;
+  endtask
+
   // Lossless tiles: every rule with QP 4 as the floor and the start
   task automatic lossless_cases();
     lossless = 1'b1;
 
-    // Ahead of the trajectory early, then below it: rises at rows 4 and 8, falls at rows 12
+    // Past the lead early, then below the trajectory: rises at rows 4 and 8, falls at rows 12
     // and 16 back to QP 4, where the falls at rows 20 to 28 are held
     for (int t = 0; t < 2; t++) begin
       lossless = (t == 0);
       flat_tile(32, 64, 16000, 2048, 4);
       for (int k = 4; k < 32; k += 4) row_start[k] = 1'b1;
-      for (int j = 0; j < 32; j++) position[j] = (j < 8) ? trajectory_bits(j + 4) + 100 : 0;
+      for (int j = 0; j < 32; j++) position[j] = (j < 8) ? lead_bits(j + 4) + 100 : 0;
       hand_rise(4);
       hand_rise(8);
       hand_fall(12);
@@ -578,7 +678,7 @@ module tb_scp_rc;
     flat_tile(32, 64, 16000, 2048, 4);
     for (int j = 0; j < 32; j++) position[j] = above_mark(j);
     for (int k = 4; k < 32; k += 4) begin
-      if (mark_bits(k) + 50 <= longint'(target_bits)) hand_rise(k);
+      if (mark_under_target(k)) hand_rise(k);
     end
     run_directed("lossless: above the mark, once in four blocks");
 
@@ -633,6 +733,7 @@ module tb_scp_rc;
 
     // Directed tiles of the rate rule
     directed_cases();
+    reserve_lead_cases();
 
     // Random timing, retirements back to back at times
     errors = 0;
@@ -644,6 +745,8 @@ module tb_scp_rc;
     at_min = 0;
     late_seen = 0;
     queued_seen = 0;
+    lead_rises = 0;
+    lead_held = 0;
     lag_seen = '{default: 0};
     for (int t = 0; t < 600; t++) run_tile(0);
     $display("[tb] random timing: %0d rises (%0d high-water, %0d held by a recent rise), %0d falls, %0d blocks at 63, %0d at 0",
@@ -652,9 +755,11 @@ module tb_scp_rc;
              late_seen, queued_seen);
     $display("[tb] random timing: decided blocks under lags 4 to 8: %0d %0d %0d %0d %0d", lag_seen[0],
              lag_seen[1], lag_seen[2], lag_seen[3], lag_seen[4]);
+    $display("[tb] random timing: %0d row-start rises from QP 4 or below past the lead, %0d held inside it",
+             lead_rises, lead_held);
     report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
            at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0 && lag_seen[1] > 0 &&
-           lag_seen[4] > 0);
+           lag_seen[4] > 0 && lead_rises > 0 && lead_held > 0);
 
     // Lossless directed tiles and random lossless tiles
     lossless_cases();
@@ -663,13 +768,17 @@ module tb_scp_rc;
     falls = 0;
     water_rises = 0;
     floor_held = 0;
+    lead_rises = 0;
+    lead_held = 0;
     lossless = 1'b1;
     for (int t = 0; t < 300; t++) run_tile(0);
     lossless = 1'b0;
     $display("[tb] lossless random timing: %0d rises (%0d high-water), %0d falls, %0d falls held at QP 4",
              rises, water_rises, falls, floor_held);
+    $display("[tb] lossless random timing: %0d row-start rises past the lead, %0d held inside it",
+             lead_rises, lead_held);
     report("lossless random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 &&
-           floor_held > 0);
+           floor_held > 0 && lead_rises > 0 && lead_held > 0);
 
     // Tiles cut short by the next tile's start
     errors = 0;
