@@ -668,8 +668,26 @@ coding block ``k`` the encoder checks
 
   P(k-4) + W(k-3) + W(k-2) + W(k-1) + W(k) + 32 + 8 (K - 1 - k) <= C
 
-with terms of blocks below 0 left out. When it fails, block ``k`` starts the tail
-escape. The setup budget check guarantees that block 0 can always escape.
+with terms of blocks below 0 left out. When it fails in a frame that is not
+lossless, block ``k`` starts the tail escape. The setup budget check guarantees
+that block 0 can always escape.
+
+In a lossless frame a failure does not start the escape at once. Block ``k``
+waits until block ``k - 1`` has retired and is checked again over its own
+bound:
+
+::
+
+  P(k-1) + W(k) + 32 + 8 (K - 1 - k) <= C
+
+Only a failure of this second form starts the tail escape. Since ``P(k-1)`` is
+at most ``P(k-4) + W(k-3) + W(k-2) + W(k-1)``, the second form passes
+whenever the first does, so the outcome is that of the second form alone and
+depends only on the input. The wait costs time only in tiles near their cap,
+and lossless blocks are coded at a fraction of the transform rate, so a wait
+for one block's retirement is short beside the block. A lossless block's bound
+is several times its bits, and with four bounds in the check a small lossless
+tile would escape or go lossy long before its cap.
 
 The check adds a bound for every block between the retirement it reads and
 block ``k``, and a bound is far above the bits of a small block. With the lag of
@@ -687,20 +705,28 @@ The QP of a block is the previous block's QP, changed only at blocks with
 ``j = k - d(k) >= 0``, with ``D`` the stored coefficients of blocks 0 to ``j``,
 ``Ctile`` those of the tile, ``R`` the reserve and ``T = C - 32 - R``:
 
-- when ``P(j) * Ctile > T * D``, the QP rises by one;
+- when ``P(j) * Ctile > T * D``, the QP rises by one, but from a QP of 4 or
+  below only when ``P(j) * Ctile * 16 > T * (16 D + Ctile)``;
 - when ``P(j) * Ctile * 8 < T * D * 7``, the QP falls by one;
 - when ``P(j) > T``, or when ``P(j) * Ctile * 8 > T * (D * 9 + Ctile)`` and
   the QP rose at none of blocks ``j + 1`` to ``k - 1`` (the high-water mark),
   the QP rises by one at every block with ``j >= 0``, not only at row starts.
 
-The reserve ``R`` is four times the largest ``W`` of blocks ``j - 3`` to ``j``,
-leaving out blocks below 0. These are the bounds that the cap check of block
-``j`` added to ``P(j - 4)``, so the target follows the blocks in flight and not
-the largest block of the whole tile. Every input of
+The reserve ``R`` is the sum of ``W`` over blocks ``j - 3`` to ``j``,
+leaving out blocks below 0, and in a lossless frame ``W(j)`` alone. These are
+the bounds that the cap check of block ``j`` added to the retirement it read,
+in its second form in a lossless frame, so the target follows the blocks in
+flight and not the largest block of the whole tile. Every input of
 the decision is known when block ``j`` retires. ``R`` is below ``2^26``, and
 ``T`` can be negative. The reserve is no guarantee. A tile that runs at its
 target when larger blocks enter the window can still fail the cap check, and the
 cap check alone keeps a tile inside its slot.
+
+A tile at QP 4 or below must run a sixteenth of its target ahead of the
+trajectory before a row start raises its QP. Transform-skip and lossless blocks
+are exact at QP 4, and content such as lines of text runs well ahead of the
+trajectory for a few rows of a tile that ends far below its cap. The
+high-water mark and the target still raise the QP of such a tile.
 
 A block's QP moves one step at most, and a rise takes precedence over a fall.
 ``Ctile`` is the directory's coefficient count of the tile. A rise of any
@@ -718,6 +744,11 @@ block retires, ``d`` blocks later. A tile past its target rises at every block. 
 products are exact integers.
 
 The QP stays within 0 to 63.
+
+The reserve, the margin at QP 4 and the second form of the cap check belong to
+the encoder. Streams coded under the earlier rules (a reserve of four times the
+largest bound of blocks ``j - 3`` to ``j``, no margin and no second form)
+differ only in block QPs and escapes, and decode as before.
 
 In a lossless frame every rule above applies with QP 4 as the floor instead
 of 0: the tile starts at the frame's initial QP, which is 4, and a fall never
