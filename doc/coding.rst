@@ -712,11 +712,15 @@ The QP of a block is the previous block's QP, changed only at blocks with
   the QP rose at none of blocks ``j + 1`` to ``k - 1`` (the high-water mark),
   the QP rises by one at every block with ``j >= 0``, not only at row starts.
 
-The reserve ``R`` is the sum of ``W`` over blocks ``j - 3`` to ``j``,
-leaving out blocks below 0, and in a lossless frame ``W(j)`` alone. These are
-the bounds that the cap check of block ``j`` added to the retirement it read,
-in its second form in a lossless frame, so the target follows the blocks in
-flight and not the largest block of the whole tile. Every input of
+The reserve ``R`` is four times the largest ``W`` of blocks ``j - 3`` to
+``j``, leaving out blocks below 0, so the target follows the blocks in flight
+and not the largest block of the whole tile. When block ``j`` was coded at QP 4
+or below, ``R`` is the sum of ``W`` over blocks ``j - 3`` to ``j``, the bounds
+that the cap check of block ``j`` added to ``P(j - 4)``. In a lossless frame
+``R`` is ``W(j)`` alone at every QP, the bound that the second form of the
+check adds to ``P(j - 1)``. A bound of a transform-skip block of text is
+several times its bits, and four times the largest of them can take most of
+the capacity after one line of text. Every input of
 the decision is known when block ``j`` retires. ``R`` is below ``2^26``, and
 ``T`` can be negative. The reserve is no guarantee. A tile that runs at its
 target when larger blocks enter the window can still fail the cap check, and the

@@ -98,6 +98,52 @@ static void title_cards(int *max_qp, double *used, long *escaped) {
   }
 }
 
+/* Blocks escaped in tight lossy tiles that start at QP 4 or 24, overlay and 4x4 content */
+static long tight_escapes(int qp, long *blocks) {
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  long escaped = 0;
+  int share;
+  int quant;
+  int seed;
+  for (share = 70; share <= 110; share += 20) {
+    for (quant = 0; quant < 3; quant++) {
+      for (seed = 0; seed < 4; seed++) {
+        memset(p, 0, sizeof(p));
+        p[SCP_P_SEED] = 950 + seed;
+        p[SCP_P_CHROMA] = 2;
+        p[SCP_P_BIT_DEPTH] = 10;
+        p[SCP_P_QUANT] = quant;
+        p[SCP_P_QP] = qp;
+        p[SCP_P_TILE_COLS] = 2;
+        p[SCP_P_TILE_ROWS] = 1;
+        p[SCP_P_ROW_EVERY] = 8;
+        p[SCP_P_BUDGET_SHARE] = share;
+        p[SCP_P_BLOCKS] = 48;
+        p[SCP_P_SHAPE] = SCP_SHAPE_OVERLAY;
+        p[SCP_P_TS] = 1;
+        if (scp_model_make_encode(p, desc) == 0) {
+          scp_model_expect(desc, 0);
+          escaped += scp_model_result(SCP_R_ESCAPED);
+          *blocks += 2 * p[SCP_P_BLOCKS];
+        }
+        p[SCP_P_TS] = 0;
+        p[SCP_P_BLOCKS] = 256;
+        p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+        p[SCP_P_LW] = 2;
+        p[SCP_P_LH] = 2;
+        p[SCP_P_AMPLITUDE] = 60;
+        if (scp_model_make_encode(p, desc) == 0) {
+          scp_model_expect(desc, 0);
+          escaped += scp_model_result(SCP_R_ESCAPED);
+          *blocks += 2 * p[SCP_P_BLOCKS];
+        }
+      }
+    }
+  }
+  return escaped;
+}
+
 int main(void) {
   int earlier;
   for (earlier = 1; earlier >= 0; earlier--) {
@@ -117,6 +163,14 @@ int main(void) {
     title_cards(&max_qp, &used, &escaped);
     printf("  title cards, %d frames: QP up to %d, at most %.3f of a cap used, %ld blocks escaped\n",
            TITLE_FRAMES, max_qp, used, escaped);
+    {
+      long blocks_low = 0;
+      long blocks_high = 0;
+      long low = tight_escapes(4, &blocks_low);
+      long high = tight_escapes(24, &blocks_high);
+      printf("  tight lossy tiles at 70%% to 110%% of their bits: %ld of %ld blocks escaped from QP 4, %ld of %ld "
+             "from QP 24\n", low, blocks_low, high, blocks_high);
+    }
     if (small < 0 || large < 0) {
       printf("cap-share: no share up to %d%% keeps every tile lossless\n", SHARE_HIGH);
       return 1;

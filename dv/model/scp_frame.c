@@ -321,13 +321,14 @@ static void encode_tile(scp_frame *frame, int t, const scp_qparams *qparams) {
       for (j = 0; j <= back; j++) done += tile->blocks_data[j].stored;
 
       /*
-       * Hold back the bounds that the cap check of block back added to the retirement it
-       * reads: blocks back - 3 to back, or block back alone in a lossless frame. The earlier
-       * rule held back four times the largest of blocks back - 3 to back.
+       * Hold back four times the largest bound of blocks back - 3 to back. Block back at QP 4
+       * or below holds back only the bounds that its cap check added to the retirement it
+       * read, the sum over blocks back - 3 to back, and a lossless frame the bound of block
+       * back alone. The earlier rule took four times the largest in every frame.
        */
       for (j = back - 3; j <= back; j++) {
         int64_t bound = j >= 0 ? (int64_t)tile->blocks_data[j].wbound : 0;
-        if (scp_opt_cap_rule_earlier) {
+        if (scp_opt_cap_rule_earlier || (!frame->lossless && tile->blocks_data[back].qp > SCP_LL_QP)) {
           if (4 * bound > reserve) reserve = 4 * bound;
         } else if (!frame->lossless || j == back) {
           reserve += bound;
