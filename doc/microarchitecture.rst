@@ -467,17 +467,31 @@ Every input of a decision that uses block ``j`` except ``P(j)`` and the row
 start of block ``k`` is known when the bound of block ``j`` arrives from
 ``scp_sdh``, which is always before that block retires. The controller
 therefore prepares a verdict for each block ``j`` at its bound and finishes it
-at its retirement. When the bound of block ``j`` arrives, it forms ``T`` from the
-largest bound of blocks ``j - 3`` to ``j``, which it keeps in a three-entry
-shift register beside the arriving bound, and ``D`` from the stored
-coefficient counts of blocks 0 to ``j``. The next cycle forms ``T D`` and ``T Ctile`` in two
-parallel multipliers (36 by 33 bits), and the cycle after that writes the
-three thresholds ``T D``, ``7 T D`` and ``9 T D + T Ctile``, with ``T``
-itself, into an eight-entry ring indexed by the block number modulo 8.
+at its retirement. When the bound of block ``j`` arrives, it forms ``T`` with
+the reserve of block ``j`` (see the coding specification, Rate control) and
+``D`` from the stored coefficient counts of blocks 0 to ``j``. The next cycle
+forms ``T D`` and ``T Ctile`` in two parallel multipliers (36 by 33 bits), and
+the cycle after that writes the four thresholds ``T D``, ``7 T D``,
+``9 T D + T Ctile`` and ``16 T D + T Ctile``, with ``T`` itself, into an
+eight-entry ring indexed by the block number modulo 8. The fourth threshold is
+made from the same two products by a shift and an add.
+
+Both reserves are formed in the cycle of the bound, and the QP of block ``j``
+picks one of them. Three registers hold the capacity less the last one, two
+and three bounds, so the sum of four bounds costs the arriving bound one
+subtract. In a lossless frame the capacity itself takes the place of the
+three. A fourth register holds the largest of the last three bounds, so four
+times the largest costs one compare and one subtract. The select is one bit
+for each of eight block slots, written with the result of ``qp <= 4`` when the
+QP of a block is handed out and read at the slot of the arriving bound. The QP
+of block ``j`` is always handed out before its bound arrives, and its slot is
+next written by block ``j + 8``, which is taken only after block ``j`` has
+retired. Because the bit comes from a register, the select adds only the last
+multiplexer to the path from the bound to ``T``.
 
 In the cycle in which block ``j`` retires, the controller multiplies the bit
 position on the retire port by ``Ctile`` (32 by 32 bits) and compares the
-product with the three thresholds, and the bit position with ``T``. The
+product with the four thresholds, and the bit position with ``T``. The
 verdict is kept in a second ring of eight until block ``j + 8`` overwrites it,
 by which time every block that reads it has been taken. A verdict serves
 several blocks in a row when the lag grows, and none when ``j`` moves on by two.
@@ -485,7 +499,8 @@ Whether the verdict of ``j(k)`` is in follows from the count of verdicts less
 ``j(k)``, which lies between -1 and 8 and is therefore formed on five bits.
 When a block that reads verdict ``j`` is already on offer, the cycle of the
 verdict steps the previous QP by it and the block's ``row_start``, so the QP is
-valid in the cycle after the retire pulse. A block offered later gets its QP
+valid in the cycle after the retire pulse. A row start from QP 4 or below
+rises on the fourth threshold instead of ``T D``. A block offered later gets its QP
 two cycles after it is offered, because the lag of the block on offer is
 registered from its header first, which keeps the lag's sums off the path to
 the QP output. Verdicts are made in block order, one a
@@ -522,8 +537,11 @@ and compares of the retirement cycle are the controller's longest paths.
 
 ``dv/unit/rc`` tests the controller on its own against a reference written
 from the coding specification, with exact wide products, under random lane
-timing, with tiles cut short and with directed tiles of the high-water rule,
-and measures the QP latency with spaced retirements.
+timing, with tiles cut short and with directed tiles of the high-water rule.
+Directed tiles also put a row start from QP 4 and 5 on the fourth threshold,
+and the bits of blocks with four unequal bounds on the targets of both
+reserves, first at one QP and then with the QP of block ``j`` moving between 4
+and 5. The testbench also measures the QP latency with spaced retirements.
 
 Trellis quantizer
 ~~~~~~~~~~~~~~~~~

@@ -115,19 +115,42 @@ module scp_rc
   logic [Slots-1:0] threshold_valid_q;
   verdict_t [Slots-1:0] verdict_q;
 
-  // Bound side: T and D over blocks 0 to j as the bound of block j arrives. The
-  // capacity less the last one, two and three bounds is kept, so the sum of the
-  // bounds of blocks j - 3 to j costs the new bound one subtract. A lossless
-  // frame reserves the bound of block j alone.
+  // Bound side: T and D over blocks 0 to j as the bound of block j arrives.
+  // Both reserves are formed and the QP of block j picks one, to keep the
+  // select off the path from the bound to T. The capacity less the last one,
+  // two and three bounds is kept, and the largest of the last three, so either
+  // reserve costs the new bound one compare or subtract.
+  logic [Slots-1:0] low_qp_q;
   logic [2:0][TargetW-1:0] room_q;
+  logic [1:0][WBOUND_W-1:0] recent_q;
+  logic [WBOUND_W-1:0] recent_max_q;
   logic [TargetW-1:0] room_base;
+  logic [WBOUND_W-1:0] newer_max;
+  logic [WBOUND_W-1:0] recent_max_next;
+  logic [WBOUND_W-1:0] window_max;
+  logic bound_low;
   logic [CountW-1:0] done_q;
   logic [CountW-1:0] done_next;
+  logic signed [TargetW-1:0] sum_target;
+  logic signed [TargetW-1:0] peak_target;
   logic signed [TargetW-1:0] target_next;
 
-  assign room_base   = lossless_q ? reserve_cap_q : room_q[2];
-  assign done_next   = done_q + CountW'(stored_q[bound_slot]);
-  assign target_next = $signed(room_base - TargetW'(wbound_i));
+  // Sum of the four bounds, or the bound of block j alone in a lossless frame
+  assign room_base = lossless_q ? reserve_cap_q : room_q[2];
+  assign sum_target = $signed(room_base - TargetW'(wbound_i));
+
+  // Four times the largest of the four bounds
+  assign window_max = (wbound_i > recent_max_q) ? wbound_i : recent_max_q;
+  assign peak_target = reserve_cap_q - TargetW'({window_max, 2'b00});
+
+  // Largest of the last three bounds for the next one
+  assign newer_max = (wbound_i > recent_q[0]) ? wbound_i : recent_q[0];
+  assign recent_max_next = (newer_max > recent_q[1]) ? newer_max : recent_q[1];
+
+  // Pick by the QP of block j, which was handed out before its bound
+  assign bound_low = low_qp_q[bound_slot];
+  assign target_next = (lossless_q || bound_low) ? sum_target : peak_target;
+  assign done_next = done_q + CountW'(stored_q[bound_slot]);
 
   // Thresholds of block j, two stages after its bound. Only P(j) is missing
   // then, and the bound always comes before the retirement.
@@ -313,7 +336,10 @@ module scp_rc
       qp_floor_q <= '0;
       qp_at_floor_q <= 1'b1;
       rose_q <= '0;
+      low_qp_q <= '0;
       room_q <= '0;
+      recent_q <= '0;
+      recent_max_q <= '0;
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
@@ -334,6 +360,8 @@ module scp_rc
       rose_q <= '0;
       // Blocks below 0 have no bound
       room_q <= {3{reserve_cap_start}};
+      recent_q <= '0;
+      recent_max_q <= '0;
       done_q <= '0;
       stored_q <= '0;
       bitpos_q <= '0;
@@ -344,12 +372,15 @@ module scp_rc
         qp_at_floor_q <= (qp_o <= qp_floor_q);
         rose_q <= {rose_q[LAG_MAX-3:0], past_lag && result_rose_q};
         stored_q[block_slot] <= block_hdr_i.stored;
+        low_qp_q[block_slot] <= (qp_o <= QP_W'(LOSSLESS_QP));
       end
       if (wbound_valid_i) begin
         wbounds_q <= wbounds_q + 1'b1;
         room_q[0] <= reserve_cap_q - TargetW'(wbound_i);
         room_q[1] <= room_q[0] - TargetW'(wbound_i);
         room_q[2] <= room_q[1] - TargetW'(wbound_i);
+        recent_q <= {recent_q[0], wbound_i};
+        recent_max_q <= recent_max_next;
         done_q <= done_next;
       end
       if (retire_valid_i) begin
@@ -422,16 +453,26 @@ module scp_rc
     end
   end
 
-  // Keep the last three bounds to check the running difference
+  // Keep the last three bounds to check both reserves
   logic [2:0][WBOUND_W-1:0] check_bound_q;
   logic [TargetW-1:0] check_reserve;
   logic [TargetW-1:0] check_window;
+  logic [WBOUND_W-1:0] check_recent_max;
+  logic [TargetW-1:0] check_peak;
   logic [WideW-1:0] check_lead_gap;
 
   assign check_reserve = reserve_cap_q - target_next;
   assign check_window = TargetW'(wbound_i) + TargetW'(check_bound_q[0]) +
       TargetW'(check_bound_q[1]) + TargetW'(check_bound_q[2]);
   assign check_lead_gap = threshold_new.lead - threshold_new.plan;
+
+  always_comb begin
+    check_recent_max = '0;
+    for (int i = 0; i < 3; i++) begin
+      if (check_bound_q[i] > check_recent_max) check_recent_max = check_bound_q[i];
+    end
+    check_peak = TargetW'((wbound_i > check_recent_max) ? wbound_i : check_recent_max) << 2;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,14 +483,65 @@ module scp_rc
       check_bound_q <= {check_bound_q[1:0], wbound_i};
     end
   end
+
+  // Record the block and QP handed out in each slot, and the last reserve picked
+  logic [Slots-1:0] check_qp_written_q;
+  logic [Slots-1:0][CountW-1:0] check_qp_block_q;
+  logic [Slots-1:0][QP_W-1:0] check_qp_q;
+  logic check_last_low_valid_q;
+  logic check_last_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_qp_written_q <= '0;
+      check_qp_block_q <= '0;
+      check_qp_q <= '0;
+      check_last_low_valid_q <= 1'b0;
+      check_last_low_q <= 1'b0;
+    end else if (tile_start_i) begin
+      check_qp_written_q <= '0;
+      check_last_low_valid_q <= 1'b0;
+    end else begin
+      if (block_take_i) begin
+        check_qp_written_q[block_slot] <= 1'b1;
+        check_qp_block_q[block_slot] <= block_q;
+        check_qp_q[block_slot] <= qp_o;
+      end
+      if (wbound_valid_i) begin
+        check_last_low_valid_q <= 1'b1;
+        check_last_low_q <= bound_low;
+      end
+    end
+  end
 `endif
 
-  // The reserve of block j is the sum of the bounds of blocks j - 3 to j, or the
-  // bound of block j in a lossless frame, and never above the four
-  `SCP_ASSERT(reserve_window_sum, wbound_valid_i && !lossless_q |-> (check_reserve == check_window))
+  // The QP of block j was handed out before its bound, and its slot still
+  // holds it, so the select bit is that of block j
+  `SCP_ASSERT(
+      qp_before_bound,
+      wbound_valid_i |-> check_qp_written_q[bound_slot] && (check_qp_block_q[bound_slot] == wbounds_q))
+  `SCP_ASSERT(low_slot_free, block_take_i |-> (block_q - wbounds_q < CountW'(Slots)))
+  `SCP_ASSERT(select_of_block,
+              wbound_valid_i |-> (bound_low == (check_qp_q[bound_slot] <= QP_W'(LOSSLESS_QP))))
+  // The reserve of block j is the sum of the bounds of blocks j - 3 to j at QP 4
+  // or below, four times their largest above QP 4, and the bound of block j in
+  // a lossless frame. It is never above four times the largest.
+  `SCP_ASSERT(reserve_window_sum,
+              wbound_valid_i && !lossless_q && bound_low |-> (check_reserve == check_window))
+  `SCP_ASSERT(reserve_window_peak,
+              wbound_valid_i && !lossless_q && !bound_low |-> (check_reserve == check_peak))
   `SCP_ASSERT(reserve_own_bound,
               wbound_valid_i && lossless_q |-> (check_reserve == TargetW'(wbound_i)))
-  `SCP_ASSERT(reserve_at_most_window, wbound_valid_i |-> (check_reserve <= check_window))
+  `SCP_ASSERT(recent_max_kept, recent_max_q == check_recent_max)
+  `SCP_ASSERT(reserve_at_most_peak, wbound_valid_i |-> (check_reserve <= check_peak))
+  `SCP_COVER(reserve_sum_below_peak,
+             wbound_valid_i && !lossless_q && bound_low && (check_window < check_peak))
+  `SCP_COVER(
+      reserve_to_sum,
+      wbound_valid_i && !lossless_q && check_last_low_valid_q && !check_last_low_q && bound_low)
+  `SCP_COVER(
+      reserve_to_peak,
+      wbound_valid_i && !lossless_q && check_last_low_valid_q && check_last_low_q && !bound_low)
   // With T at or above 0 the lead threshold is at or above the plan, so a rise
   // past the lead is a rise past the trajectory
   `SCP_ASSERT(lead_above_plan,

@@ -58,6 +58,9 @@ module tb_scp_rc;
   int floor_held;
   int lead_rises;
   int lead_held;
+  int sum_reserves;
+  int peak_reserves;
+  int reserve_switches;
   int latency_max;
   int latency_checked;
   int lag_seen[5];
@@ -83,7 +86,9 @@ module tb_scp_rc;
   int unsigned bound[MaxBlocks];
   longint unsigned position[MaxBlocks];
   int expect_qp[MaxBlocks];
+  int hand_qp[MaxBlocks];
   int lag[MaxBlocks];
+  bit running;
 
   // Lane timing of the tile
   longint take_cycle[MaxBlocks];
@@ -139,15 +144,27 @@ module tb_scp_rc;
     return k - lag[k];
   endfunction
 
-  // Reserve of block j: the bounds of blocks j - 3 to j, with blocks below 0 left out, or the
-  // bound of block j alone in a lossless tile
+  // QP of block j: the reference's own while the tile runs, the QPs by hand before it
+  function automatic int coded_qp(int j);
+    return running ? expect_qp[j] : hand_qp[j];
+  endfunction
+
+  // Reserve of block j over the bounds of blocks j - 3 to j, with blocks below 0 left out: their
+  // sum when block j is at QP 4 or below, else four times the largest, and the bound of block j
+  // alone in a lossless tile
   function automatic wide_t reserve_of(int back);
-    wide_t reserve;
-    reserve = 0;
+    wide_t sum;
+    wide_t peak;
+    if (lossless) return wide_t'(bound[back]);
+    sum  = 0;
+    peak = 0;
     for (int j = back - 3; j <= back; j++) begin
-      if (j >= 0 && (!lossless || j == back)) reserve += wide_t'(bound[j]);
+      if (j >= 0) begin
+        sum += wide_t'(bound[j]);
+        if (wide_t'(bound[j]) > peak) peak = wide_t'(bound[j]);
+      end
     end
-    return reserve;
+    return (coded_qp(back) <= 4) ? sum : 4 * peak;
   endfunction
 
   // Target of block k: C - 32 less the reserve of block j(k)
@@ -172,6 +189,14 @@ module tb_scp_rc;
     int back;
     back = back_of(k);
     if (back < 0) return start_qp;
+
+    // Count the reserves used and the changes between them
+    if (!lossless) begin
+      if (coded_qp(back) <= 4) sum_reserves++;
+      else peak_reserves++;
+      if (back > 0 && ((coded_qp(back) <= 4) != (coded_qp(back - 1) <= 4))) reserve_switches++;
+    end
+
     done = 0;
     for (int j = 0; j <= back; j++) done += wide_t'(stored[j]);
     target = target_of(k);
@@ -269,6 +294,7 @@ module tb_scp_rc;
 
     if (!directed) draw_tile(mode);
     find_lags();
+    running = 1'b1;
     qp_seen = '{default: 1'b0};
     abort = (mode == 1) && (below(4) == 0);
     abort_after = int'(between(1, block_count));
@@ -384,12 +410,12 @@ module tb_scp_rc;
     block_take = 1'b0;
     wbound_valid = 1'b0;
     retire_valid = 1'b0;
+    running = 1'b0;
     repeat (between(0, 3)) @(posedge clk);
   endtask
 
   // Directed tiles
 
-  int hand_qp[MaxBlocks];
   longint target_bits;
 
   // Tile of equal blocks with W = 264 everywhere and the cap that gives the target T once four
@@ -492,11 +518,10 @@ module tb_scp_rc;
     end
     run_directed("above the mark, once in four blocks");
 
-    // Past the target from block 0: a rise at every block, held at 63 in the second tile. The
-    // bits clear the targets of blocks 4 to 6 too, whose reserves hold fewer bounds.
+    // Past the target from block 0: a rise at every block, held at 63 in the second tile
     for (int t = 0; t < 2; t++) begin
       flat_tile(20, 64, 16000, 1280, (t == 0) ? 30 : 60);
-      for (int j = 0; j < 20; j++) position[j] = target_bits + 3 * 264 + 50 * (j + 1);
+      for (int j = 0; j < 20; j++) position[j] = target_bits + 50 * (j + 1);
       for (int k = 4; k < 20; k++) hand_rise(k);
       run_directed((t == 0) ? "past the target, every block" : "past the target, held at 63");
     end
@@ -537,16 +562,14 @@ module tb_scp_rc;
     run_directed("rise held at 63 is no rise");
 
     // Products near 2^67: a 2^32 - 5 byte cap, Ctile = T / 8 and P = 9 D + Ctile on the mark.
-    // Blocks of 16 coefficients stretch the lag to eight, so block 8 decides first, with the
-    // reserve of block 0 alone.
+    // Blocks of 16 coefficients stretch the lag to eight, so block 8 decides first, with four
+    // times the bound of block 0 as the reserve.
     flat_tile(9, 16, 8 * 64'd4294967151, 64'd4294967151, 40);
-    bound[0] = 4 * 264;
     for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
     run_directed("on the mark at 67 bits");
 
     // One bit above it, with Ctile one less
     flat_tile(9, 16, 8 * 64'd4294967150, 64'd4294967150, 40);
-    bound[0] = 4 * 264;
     for (int j = 0; j < 9; j++) position[j] = 64'hFFFF_FFFF;
     hand_rise(8);
     run_directed("above the mark at 67 bits");
@@ -566,7 +589,7 @@ module tb_scp_rc;
     flat_tile(24, 16, 16000, 1400, 24);
     stored[12] = 1024;
     find_lags();
-    for (int j = 0; j < 24; j++) position[j] = (j % 2 == 1) ? target_bits + 3 * 264 + 100 : 0;
+    for (int j = 0; j < 24; j++) position[j] = (j % 2 == 1) ? target_bits + 100 : 0;
     foreach (hand_qp[k]) begin
       if (k < 24) hand_qp[k] = 24;
     end
@@ -586,27 +609,54 @@ module tb_scp_rc;
     position[3] = bits;
   endtask
 
-  // Tile of one block of 1024 coefficients and empty blocks, which gives D = Ctile and keeps the
-  // mark clear of the target. The lag grows to 8 at block 7, so blocks 8 to 15 read blocks 0 to 7,
-  // each with its bits on its own target and `over` bits above it.
-  task automatic reserve_tile(int qp, int over);
-    int unsigned bounds[8] = '{3000, 700, 12000, 250, 40000, 5100, 900, 64000};
-    block_count = 16;
-    cap_bytes = 20000;
+  // Tile of one block of 1024 coefficients and empty blocks with unequal bounds. D = Ctile, so
+  // only the target raises the QP and only a row start below 7/8 of the trajectory lowers it.
+  // The lag grows to 8 at block 7, and from block 8 on block k reads block k - 8.
+  task automatic reserve_tile(int blocks, int qp);
+    int unsigned bounds[16] = '{
+        3000, 700, 12000, 250, 40000, 5100, 900, 64000,
+        1800, 26000, 350, 9000, 47000, 600, 15000, 2200
+    };
+    block_count = blocks;
+    cap_bytes = 40000;
     coef_count = 1024;
     start_qp = qp;
     for (int k = 0; k < block_count; k++) begin
       stored[k] = (k == 0) ? 1024 : 0;
       row_start[k] = (k == 0);
-      bound[k] = (k < 8) ? bounds[k] : 264;
+      bound[k] = bounds[k%16];
       position[k] = 0;
       hand_qp[k] = qp;
     end
     find_lags();
-    for (int j = 0; j < 8; j++) position[j] = longint'(target_of(j + 8)) + over;
-    if (over > 0) begin
-      for (int k = 8; k < block_count; k++) hand_rise(k);
+  endtask
+
+  // Put the bits of blocks `first` to `last` on the targets of the blocks that read them, or
+  // `over` bits above, where each of those blocks rises
+  task automatic on_targets(int first, int last, int over);
+    for (int j = first; j <= last; j++) begin
+      position[j] = longint'(target_of(j + 8)) + over;
+      if (over > 0) hand_rise(j + 8);
     end
+  endtask
+
+  // Lossy tile from QP 4 whose blocks 8 to 15 are coded at QP 5, 5, 4, 4, 5, 5, 4 and 4, by
+  // rises at blocks 8 and 12 and falls at the row starts 10 and 14. Blocks 16 to 23 read them,
+  // so their reserves switch between four times the largest bound and the sum.
+  task automatic switch_tile(int over);
+    reserve_tile(24, 4);
+    row_start[10] = 1'b1;
+    row_start[14] = 1'b1;
+    for (int j = 0; j < 8; j++) begin
+      position[j] = longint'(target_of(j + 8));
+      if (j % 4 == 0) position[j] += 1;
+      if (j % 4 == 2) position[j] /= 2;
+    end
+    hand_rise(8);
+    hand_fall(10);
+    hand_rise(12);
+    hand_fall(14);
+    on_targets(8, 15, over);
   endtask
 
   task automatic reserve_lead_cases();
@@ -629,20 +679,36 @@ module tb_scp_rc;
     hand_rise(7);
     run_directed("lossless: QP 4 one bit past the lead rises");
 
-    // Reserves of the sum of four unequal bounds, with blocks below 0 left out at the tile start:
-    // on the target no block rises, one bit above it every block from 8 rises
+    // Four unequal bounds before blocks 8 to 15, with blocks below 0 left out at the tile
+    // start. On the target no block rises, and one bit above it every block from 8 rises.
     lossless = 1'b0;
-    reserve_tile(30, 0);
-    run_directed("reserve of four bounds, on the target");
-    reserve_tile(30, 1);
-    run_directed("reserve of four bounds, one bit past the target");
+    for (int qp = 5; qp >= 4; qp--) begin
+      for (int over = 0; over < 2; over++) begin
+        string name;
+        if (qp == 5) name = "QP 5: reserve of four times the largest bound";
+        else name = "QP 4: reserve of the sum of four bounds";
+        if (over == 0) name = {name, ", on the target"};
+        else name = {name, ", one bit past the target"};
+        reserve_tile(16, qp);
+        on_targets(0, 7, over);
+        run_directed(name);
+      end
+    end
+
+    // Reserves that follow the QP of block j, not that of block k
+    switch_tile(0);
+    run_directed("reserves switching with the QP of block j, on the target");
+    switch_tile(1);
+    run_directed("reserves switching with the QP of block j, one bit past the target");
 
     // A lossless reserve of the bound of block j alone
     lossless = 1'b1;
-    reserve_tile(4, 0);
-    run_directed("lossless: reserve of one bound, on the target");
-    reserve_tile(4, 1);
-    run_directed("lossless: reserve of one bound, one bit past the target");
+    for (int over = 0; over < 2; over++) begin
+      reserve_tile(16, 4);
+      on_targets(0, 7, over);
+      run_directed((over == 0) ? "lossless: reserve of one bound, on the target" :
+                   "lossless: reserve of one bound, one bit past the target");
+    end
     lossless = 1'b0;
   endtask
 
@@ -727,6 +793,7 @@ module tb_scp_rc;
     wbound_valid = 1'b0;
     wbound = '0;
     lossless = 1'b0;
+    running = 1'b0;
     cycle = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -747,6 +814,9 @@ module tb_scp_rc;
     queued_seen = 0;
     lead_rises = 0;
     lead_held = 0;
+    sum_reserves = 0;
+    peak_reserves = 0;
+    reserve_switches = 0;
     lag_seen = '{default: 0};
     for (int t = 0; t < 600; t++) run_tile(0);
     $display("[tb] random timing: %0d rises (%0d high-water, %0d held by a recent rise), %0d falls, %0d blocks at 63, %0d at 0",
@@ -757,9 +827,12 @@ module tb_scp_rc;
              lag_seen[1], lag_seen[2], lag_seen[3], lag_seen[4]);
     $display("[tb] random timing: %0d row-start rises from QP 4 or below past the lead, %0d held inside it",
              lead_rises, lead_held);
+    $display("[tb] random timing: %0d reserves of the sum, %0d of four times the largest, %0d switches between them",
+             sum_reserves, peak_reserves, reserve_switches);
     report("random timing", errors == 0 && rises > 0 && falls > 0 && water_rises > 0 && water_held > 0 &&
            at_max > 0 && at_min > 0 && late_seen > 0 && queued_seen > 0 && lag_seen[1] > 0 &&
-           lag_seen[4] > 0 && lead_rises > 0 && lead_held > 0);
+           lag_seen[4] > 0 && lead_rises > 0 && lead_held > 0 && sum_reserves > 0 &&
+           peak_reserves > 0 && reserve_switches > 0);
 
     // Lossless directed tiles and random lossless tiles
     lossless_cases();
