@@ -108,6 +108,7 @@ module scp_bin_block
       .rst_ni         (rst_ni),
       .tile_start_i   (tile_start_i),
       .tile_job_i     (tile_job_i),
+      .lossless_i     (lossless_i),
       .head_valid_i   (meta_valid && !meta.no_block),
       .head_wbound_i  (meta.wbound),
       .arrive_valid_i (meta_valid_i && meta_ready_o && !meta_valid && !meta_i.no_block),
