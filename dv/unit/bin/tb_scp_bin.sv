@@ -1023,6 +1023,13 @@ module tb_scp_bin;
   int words_sent;
   int wbound_override;
 
+  // Bounds and cap of a directed cap-check tile. The bound of block edge_at is set once block
+  // edge_at - 1 has retired, edge_margin bits above the room of the second form.
+  int bound_plan[$];
+  int dst_plan;
+  int edge_at;
+  int edge_margin;
+
   task automatic send_block(const ref block_t blk, input bit tile_last, input int base);
     int ws;
     int hs;
@@ -1376,6 +1383,81 @@ module tb_scp_bin;
     run_tile(name, 16, 0, 0, QUANT_LOSSLESS, 4, 1'b0, rice);
   endtask
 
+  // Directed cap checks over twelve blocks: bounds of 300000 on blocks 3 to 5 and of 60000 on the
+  // others, above the bits of any block here, and a cap of 160000 bytes. Block 6 then fails the
+  // first form with any bound from 380000 up, while its second form has room for about 1270000.
+  task automatic cap_plan(input int bound);
+    bound_plan.delete();
+    for (int k = 0; k < 12; k++) bound_plan.push_back((k >= 3 && k <= 5) ? 300000 : 60000);
+    bound_plan[6] = bound;
+    dst_plan = 160000;
+  endtask
+
+  task automatic cap_expect(input string name, input int fits, input int escapes,
+                            input bit wait_seen, input int fits_before, input int escapes_before,
+                            input int waits_before);
+    if (cap_second_fits - fits_before < fits || cap_second_escapes - escapes_before != escapes ||
+        (wait_seen && cap_second_waits == waits_before)) begin
+      $display("ERROR: %s: %0d second checks fit and %0d escaped after %0d waiting cycles", name,
+               cap_second_fits - fits_before, cap_second_escapes - escapes_before,
+               cap_second_waits - waits_before);
+      failed++;
+    end
+  endtask
+
+  task automatic run_cap_directed();
+    int fits_before;
+    int escapes_before;
+    int waits_before;
+
+    // First form failed, second passes while block 5 is still in the coder
+    fits_before = cap_second_fits;
+    escapes_before = cap_second_escapes;
+    waits_before = cap_second_waits;
+    cap_plan(400000);
+    run_tile("ll_second_form_fits", 12, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 3);
+    cap_expect("ll_second_form_fits", 1, 0, 1'b1, fits_before, escapes_before, waits_before);
+
+    // Second form exactly full, then the blocks after it pass their second forms
+    fits_before = cap_second_fits;
+    cap_plan(0);
+    edge_at = 6;
+    edge_margin = 0;
+    run_tile("ll_second_form_edge", 12, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 5);
+    cap_expect("ll_second_form_edge", 4, 0, 1'b0, fits_before, escapes_before, waits_before);
+
+    // Second form one bit over
+    fits_before = cap_second_fits;
+    escapes_before = cap_second_escapes;
+    edge_margin = 1;
+    run_tile("ll_second_form_escapes", 12, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 5, 6);
+    cap_expect("ll_second_form_escapes", 0, 1, 1'b0, fits_before, escapes_before, waits_before);
+
+    // A lossy frame at the same edge escapes on the first form
+    fits_before = cap_second_fits;
+    escapes_before = cap_second_escapes;
+    edge_margin = 0;
+    run_tile("lossy_first_form_edge", 12, 40, 1, QUANT_UNIFORM, 20, 1'b0, 0, 6);
+    cap_expect("lossy_first_form_edge", 0, 0, 1'b0, fits_before, escapes_before, waits_before);
+    if (cap_second_fits != fits_before) begin
+      $display("ERROR: lossy_first_form_edge: a second check in a lossy frame");
+      failed++;
+    end
+    edge_at = -1;
+
+    // Block 0 one bit over its first form, which its second form repeats
+    fits_before = cap_second_fits;
+    escapes_before = cap_second_escapes;
+    bound_plan.delete();
+    bound_plan.push_back(
+        8 * 160000 - 8 * SLOT_PREFIX_BYTES - ESCAPE_BITS - 3 * RAW_HEADER_BITS + 1);
+    dst_plan = 160000;
+    run_tile("ll_first_block_escapes", 4, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 2, 0);
+    cap_expect("ll_first_block_escapes", 0, 1, 1'b0, fits_before, escapes_before, waits_before);
+    bound_plan.delete();
+    dst_plan = 0;
+  endtask
+
   task automatic run_tile(input string name, input int blocks, input int density, input int style,
                           input int quant, input int start_qp, input bit ts_en = 1'b0,
                           input int rice = 0, input int escape_at = -1);
@@ -1425,6 +1507,7 @@ module tb_scp_bin;
 
     // A tile that escapes has bounds of zero before the escape and a bound above its slot there
     if (escape_at >= 0) tile_job.dst_bytes = 32'd1 << 20;
+    if (dst_plan > 0) tile_job.dst_bytes = 32'(dst_plan);
     raw_expect.delete();
     @(negedge clk);
     tile_start = 1'b1;
@@ -1446,6 +1529,13 @@ module tb_scp_bin;
       end
       wbound_override = -1;
       if (escape_at >= 0) wbound_override = (k == escape_at) ? (1 << WBOUND_W) - 1 : 0;
+      if (k < bound_plan.size()) wbound_override = bound_plan[k];
+      if (k == edge_at) begin
+        while (cap_retired() < k) @(posedge clk);
+        wbound_override = int'(cap_room_second(k)) + edge_margin;
+        $display("  %s: bound of block %0d set to %0d after P(%0d) = %0d", name, k,
+                 wbound_override, k - 1, cap_bits(k - 1));
+      end
       if (escape_at >= 0 && k >= escape_at) begin
         if (k == escape_at) put(BinTerm, 1, 1'b1, 1'b1);
         raw_expect.push_back({1'(blk.row_start), 2'(blk.comp), 5'(5 * (blk.lw - 2) + blk.lh - 2)});
@@ -1480,6 +1570,10 @@ module tb_scp_bin;
     if (!ref_lossless) begin
       model_length = bin_model_finish();
       for (int i = 0; i < model_length; i++) model_bytes.push_back(byte'(bin_model_byte(i)));
+
+      // The model's tile ends with the same terminating bin and flush as a tail escape
+      foreach (raw_expect[i]) model_bytes.push_back(raw_expect[i]);
+      model_length += raw_expect.size();
     end
 
     // Wait for the last byte, then answer as the packer would
@@ -1712,7 +1806,9 @@ module tb_scp_bin;
 
   // Room of the cap check by the rule: C - 32 - 8 (K - 1 - k) - P(k-4) - W(k-3) - W(k-2) - W(k-1),
   // compared at every check with the room that the design holds for the bound of block k, and its
-  // verdict with W(k) against that room. The lag d(k) of the quantizer is followed for cover only.
+  // verdict with W(k) against that room. In a lossless frame a block that fails is checked again
+  // once block k - 1 has retired, with the room C - 32 - 8 (K - 1 - k) - P(k-1), and only that
+  // check is reported. The lag d(k) of the quantizer is followed for cover only.
   int unsigned cap_stored[$];
   longint unsigned cap_wbound[$];
   longint unsigned cap_position[$];
@@ -1725,6 +1821,10 @@ module tb_scp_bin;
   int cap_early_checks;
   int cap_most_pending;
   int cap_lag_seen[5];
+  int cap_second_fits;
+  int cap_second_escapes;
+  int cap_second_waits;
+  int cap_second_checked;
 
   function automatic int cap_next_lag(int k, int previous);
     longint unsigned sum;
@@ -1749,6 +1849,22 @@ module tb_scp_bin;
     return room;
   endfunction
 
+  function automatic int cap_retired();
+    return cap_position.size();
+  endfunction
+
+  function automatic longint cap_bits(int j);
+    return (j >= 0) ? longint'(cap_position[j]) : 0;
+  endfunction
+
+  function automatic longint cap_room_second(int k);
+    longint room;
+    room = 8 * longint'(tile_job.dst_bytes) - 8 * SLOT_PREFIX_BYTES - ESCAPE_BITS;
+    room -= RAW_HEADER_BITS * (longint'(tile_job.block_count) - 1 - k);
+    if (k >= 1) room -= longint'(cap_position[k-1]);
+    return room;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n || tile_start) begin
       cap_stored.delete();
@@ -1758,11 +1874,17 @@ module tb_scp_bin;
       cap_lag = 4;
       cap_escaped = 1'b0;
     end else begin
-      // Check the head, block k, once block k - 4 has retired in an earlier cycle
+      // Check the head, block k, once block k - 4 has retired in an earlier cycle, or block k - 1
+      // for the second form
       if (u_dut.u_block.u_cap.check_valid_o && !cap_escaped && !escape) begin
         longint room;
         bit fits;
+        bit second;
         cap_checks++;
+        second = 1'b0;
+        if (cap_wbound.size() > cap_popped) begin
+          second = ref_lossless && longint'(cap_wbound[cap_popped]) > cap_room(cap_popped);
+        end
         if (cap_popped >= 4 && cap_position.size() <= cap_popped - 4) begin
           if (errors < 10) begin
             $display("ERROR: cap check of block %0d with %0d blocks retired, before block %0d",
@@ -1774,8 +1896,14 @@ module tb_scp_bin;
             $display("ERROR: cap check of block %0d before its metadata arrived", cap_popped);
           end
           errors++;
+        end else if (second && cap_position.size() < cap_popped) begin
+          if (errors < 10) begin
+            $display("ERROR: second cap check of block %0d with %0d blocks retired", cap_popped,
+                     cap_position.size());
+          end
+          errors++;
         end else begin
-          room = cap_room(cap_popped);
+          room = second ? cap_room_second(cap_popped) : cap_room(cap_popped);
           fits = longint'(cap_wbound[cap_popped]) <= room;
           if (room != longint'(u_dut.u_block.u_cap.room_q) || fits != u_dut.u_block.u_cap.fits_o) begin
             if (errors < 10) begin
@@ -1787,6 +1915,17 @@ module tb_scp_bin;
             errors++;
           end
         end
+      end
+
+      // Count the second checks that decide, and the cycles that heads wait for them
+      if (u_dut.cap_pop && !cap_escaped && !escape && u_dut.u_block.u_cap.second_q) begin
+        if (u_dut.u_block.u_cap.fits_o) cap_second_fits++;
+        else cap_second_escapes++;
+        if (u_dut.u_block.u_cap.check_bounds_kept_q) cap_second_checked++;
+      end
+      if (u_dut.u_block.u_cap.second_q && !u_dut.u_block.u_cap.position_ready && !cap_escaped &&
+          !escape) begin
+        cap_second_waits++;
       end
 
       // Count the blocks started and not yet retired while a head waits
@@ -1866,6 +2005,14 @@ module tb_scp_bin;
     cap_early_checks = 0;
     cap_most_pending = 0;
     cap_lag_seen = '{default: 0};
+    cap_second_fits = 0;
+    cap_second_escapes = 0;
+    cap_second_waits = 0;
+    cap_second_checked = 0;
+    bound_plan.delete();
+    dst_plan = 0;
+    edge_at = -1;
+    edge_margin = 0;
     ref_ts_en = 1'b0;
     report_blocks = 1'b0;
     cycle_now = 0;
@@ -2000,6 +2147,7 @@ module tb_scp_bin;
     run_tile("ll_escape_first", 4, 60, 3, QUANT_LOSSLESS, 4, 1'b0, 2, 0);
     run_ll_full_scale("ll_full_scale_k1", 1);
     run_ll_full_scale("ll_full_scale_k8", 8);
+    run_cap_directed();
     ready_percent = 100;
     busy_cycles = 0;
     all_bins = 0;
@@ -2041,6 +2189,13 @@ module tb_scp_bin;
     $display("%0d checks at quantizer lag 8 from block 8 on, %0d made before block k - 3 retired",
              cap_deep_checks, cap_early_checks);
     $display("at most %0d blocks started and not retired behind a head", cap_most_pending);
+    $display(
+        "second cap checks: %0d fit, %0d escaped, %0d with every bound kept, %0d cycles waited",
+        cap_second_fits, cap_second_escapes, cap_second_checked, cap_second_waits);
+    if (cap_second_checked == 0) begin
+      $display("ERROR: no second cap check ran with every bound of its tile kept");
+      failed++;
+    end
     if (cap_popped_checks == 0 || cap_deep_checks == 0) begin
       $display("ERROR: the cap check never ran on a block of quantizer lag 8");
       failed++;
