@@ -105,6 +105,9 @@ module tb_scp_enc_lane;
   int qp_highest;
   int qps_taken;
 
+  // Blocks of a tile drawn from this seed when it is not zero, so that a tile can be repeated
+  int unsigned content_seed;
+
   function automatic int next_random();
     seed ^= seed << 13;
     seed ^= seed >> 17;
@@ -243,6 +246,98 @@ module tb_scp_enc_lane;
     end
   end
 
+  // Cap check reference. The first form of block k leaves the room
+  // C - 32 - 8 (K - 1 - k) - P(k-4) - W(k-3) - W(k-2) - W(k-1) for W(k). In a lossless frame a
+  // block that fails it is checked again once block k - 1 has retired, against the room
+  // C - 32 - 8 (K - 1 - k) - P(k-1), and only that check may start the tail escape.
+  longint cap_wbound[$];
+  longint cap_position[$];
+  longint cap_dst;
+  longint cap_blocks;
+  bit cap_lossless;
+  int cap_popped;
+  int cap_escape_at;
+  int cap_checks;
+  int cap_second_fits;
+  int cap_second_escapes;
+  int cap_second_first_block;
+  int cap_first_escapes;
+  int cap_second_waits;
+  int cap_second_kept;
+
+  function automatic longint cap_room(int k, bit second);
+    longint room;
+    room = 8 * cap_dst - 8 * SLOT_PREFIX_BYTES - ESCAPE_BITS - RAW_HEADER_BITS * (cap_blocks - 1 - k);
+    if (second) begin
+      if (k >= 1) room -= cap_position[k-1];
+    end else begin
+      if (k >= 4) room -= cap_position[k-4];
+      for (int j = k - 3; j < k; j++) begin
+        if (j >= 0) room -= cap_wbound[j];
+      end
+    end
+    return room;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || u_lane.tile_start) begin
+      cap_wbound.delete();
+      cap_position.delete();
+      cap_dst = longint'(u_lane.tile_job.dst_bytes);
+      cap_blocks = longint'(u_lane.tile_job.block_count);
+      cap_lossless = (cfg.quant == QUANT_LOSSLESS);
+      cap_popped = 0;
+      cap_escape_at = -1;
+    end else begin
+      // Check block k against the form that the rule picks, once that form's retirement is in
+      if (u_lane.u_bin.u_block.u_cap.check_valid_o && cap_escape_at < 0) begin
+        longint room;
+        bit second;
+        cap_checks++;
+        if (cap_wbound.size() <= cap_popped) begin
+          $error("cap check of block %0d before its bound", cap_popped);
+          failures++;
+        end else begin
+          second = cap_lossless && cap_wbound[cap_popped] > cap_room(cap_popped, 1'b0);
+          if (cap_position.size() < (second ? cap_popped : cap_popped - 3)) begin
+            $error("cap check of block %0d after %0d retirements", cap_popped, cap_position.size());
+            failures++;
+          end else begin
+            room = cap_room(cap_popped, second);
+            if (room != longint'(u_lane.u_bin.u_block.u_cap.room_q) ||
+                (cap_wbound[cap_popped] <= room) != u_lane.u_bin.u_block.u_cap.fits_o) begin
+              $error("cap check of block %0d: room %0d, fits %0d, expected room %0d (%s form)",
+                     cap_popped, longint'(u_lane.u_bin.u_block.u_cap.room_q),
+                     u_lane.u_bin.u_block.u_cap.fits_o, room, second ? "second" : "first");
+              failures++;
+            end
+          end
+        end
+      end
+
+      // Count the decisions of the taken blocks
+      if (u_lane.u_bin.cap_pop && cap_escape_at < 0) begin
+        bit second;
+        second = cap_lossless && cap_wbound[cap_popped] > cap_room(cap_popped, 1'b0);
+        if (second && u_lane.u_bin.u_block.u_cap.fits_o) cap_second_fits++;
+        if (second && !u_lane.u_bin.u_block.u_cap.fits_o) cap_second_escapes++;
+        if (second && cap_popped == 0) cap_second_first_block++;
+        if (second && u_lane.u_bin.u_block.u_cap.check_bounds_kept_q) cap_second_kept++;
+        if (!second && !u_lane.u_bin.u_block.u_cap.fits_o) cap_first_escapes++;
+        if (!u_lane.u_bin.u_block.u_cap.fits_o) cap_escape_at = cap_popped;
+        cap_popped++;
+      end
+      if (u_lane.u_bin.u_block.u_cap.second_q && !u_lane.u_bin.u_block.u_cap.position_ready &&
+          cap_escape_at < 0) begin
+        cap_second_waits++;
+      end
+      if (u_lane.meta_valid && u_lane.meta_ready && !u_lane.meta.no_block) begin
+        cap_wbound.push_back(longint'(u_lane.meta.wbound));
+      end
+      if (u_lane.retire_valid) cap_position.push_back(longint'(u_lane.retire.bitpos));
+    end
+  end
+
   // Queue one 4x4 luma block with a few nonzero coefficients, flagged in a lossless frame
   function automatic void push_block(bit row_start);
     rd_item_t item;
@@ -267,13 +362,17 @@ module tb_scp_enc_lane;
   // report leaves, as the scheduler does for a free lane.
   task automatic run_tile(string name, int blocks, int error_after, int delay, int percent);
     int failures_before = failures;
+    int unsigned kept_seed;
     rd_item_t last;
     grant_delay  = delay;
     beat_percent = percent;
     items.delete();
+    kept_seed = seed;
+    if (content_seed != 0) seed = content_seed;
     for (int k = 0; k < blocks && k != error_after; k++) begin
       push_block(k == 0 || lossless);
     end
+    if (content_seed != 0) seed = kept_seed;
     last.kind = (error_after >= 0) ? RD_ITEM_RERR : RD_ITEM_END;
     last.data = '0;
     items.push_back(last);
@@ -314,9 +413,23 @@ module tb_scp_enc_lane;
       $error("%s: read error missing from the report, status %b", name, report.status);
       failures++;
     end
-    // The tail escape and the lossy bit of a lossless tile depend on its bits, which the lane's
-    // coder settles
-    if (lossless) report.status[TS_ESCAPED] = 1'b0;
+    // The tail escape follows the cap check reference, and an escape makes a lossless tile lossy.
+    // Otherwise the lossy bit of a lossless tile depends on the QPs that rate control chose.
+    if (error_after < 0 && report.status[TS_ESCAPED] != (cap_escape_at >= 0)) begin
+      $error("%s: escape bit %0d, the cap checks escaped at block %0d", name,
+             report.status[TS_ESCAPED], cap_escape_at);
+      failures++;
+    end
+    if (error_after < 0 && cap_escape_at >= 0 && report.escaped != 32'(blocks - cap_escape_at)) begin
+      $error("%s: report counts %0d escaped blocks from block %0d of %0d", name, report.escaped,
+             cap_escape_at, blocks);
+      failures++;
+    end
+    if (lossless && cap_escape_at >= 0 && !report.status[TS_LOSSY]) begin
+      $error("%s: an escaped lossless tile is not marked lossy", name);
+      failures++;
+    end
+    report.status[TS_ESCAPED] = 1'b0;
     if (lossless) report.status[TS_LOSSY] = 1'b0;
     if (error_after < 0 && report.status != '0) begin
       $error("%s: unexpected report status %b", name, report.status);
@@ -332,6 +445,10 @@ module tb_scp_enc_lane;
     end
     $display("[%0d] %s: read error at %0d, substream end at %0d, copy end at %0d, report at %0d",
              cycle, name, error_cycle, tile_end_cycle, copy_end_cycle, report_cycle);
+    if (cap_escape_at >= 0) begin
+      $display("[%0d] %s: %0d bytes, tail escape at block %0d", cycle, name, report.bytes,
+               cap_escape_at);
+    end
     if (qps_taken != 0) begin
       $display("[%0d] %s: block QPs %0d to %0d", cycle, name, qp_lowest, qp_highest);
     end
@@ -345,6 +462,78 @@ module tb_scp_enc_lane;
     end else begin
       tiles_failed++;
     end
+  endtask
+
+  // The same 40 blocks lossless at a large cap, which gives their length L, then at caps from
+  // 0.5 L to 1.3 L, where the four bounds of the first form no longer fit and the second form
+  // decides, and at 48 bytes, where block 0 fails both forms. The lossy frames repeat the caps.
+  localparam int CapTiles = 17;
+  localparam int CapPercent[7] = '{50, 70, 85, 95, 105, 115, 130};
+
+  task automatic run_cap_tiles();
+    int length;
+    int second_fits;
+    int second_escapes;
+    int second_first_block;
+    int second_kept;
+    int first_escapes;
+    int waits;
+    string name;
+    content_seed = seed | 1;
+    cfg.quant = QUANT_LOSSLESS;
+    cfg.rice = RICE_W'(pick(1, 8));
+    lossless = 1'b1;
+    tile_cap = 65536;
+    run_tile("cap length, lossless", 40, -1, pick(0, 100), pick(20, 100));
+    length = int'(report.bytes);
+    second_fits = cap_second_fits;
+    second_escapes = cap_second_escapes;
+    second_first_block = cap_second_first_block;
+    second_kept = cap_second_kept;
+    first_escapes = cap_first_escapes;
+    waits = cap_second_waits;
+    foreach (CapPercent[i]) begin
+      tile_cap = length * CapPercent[i] / 100;
+      name = $sformatf("lossless at %0d%% of %0d bytes", CapPercent[i], length);
+      run_tile(name, 40, -1, pick(0, 100), pick(20, 100));
+    end
+    tile_cap = 48;
+    run_tile("lossless at 48 bytes", 40, -1, pick(0, 100), pick(20, 100));
+    $display("lossless near the cap: %0d second checks fit, %0d escaped, %0d at block 0",
+             cap_second_fits - second_fits, cap_second_escapes - second_escapes,
+             cap_second_first_block - second_first_block);
+    $display("lossless near the cap: %0d cycles waited, %0d second checks with every bound kept",
+             cap_second_waits - waits, cap_second_kept - second_kept);
+    if (cap_second_fits == second_fits || cap_second_escapes == second_escapes ||
+        cap_second_first_block == second_first_block || cap_first_escapes != first_escapes ||
+        cap_second_kept == second_kept) begin
+      $error("lossless tiles near the cap missed a case of the second form");
+      failures++;
+      tiles_failed++;
+    end
+
+    // Lossy frames at the same caps
+    lossless = 1'b0;
+    cfg.quant = QUANT_SDH;
+    second_fits = cap_second_fits;
+    second_escapes = cap_second_escapes;
+    foreach (CapPercent[i]) begin
+      tile_cap = length * CapPercent[i] / 100;
+      name = $sformatf("lossy at %0d%% of %0d bytes", CapPercent[i], length);
+      run_tile(name, 40, -1, pick(0, 100), pick(20, 100));
+    end
+    tile_cap = 48;
+    run_tile("lossy at 48 bytes", 40, -1, pick(0, 100), pick(20, 100));
+    $display("lossy near the cap: %0d escapes on the first form",
+             cap_first_escapes - first_escapes);
+    if (cap_second_fits != second_fits || cap_second_escapes != second_escapes ||
+        cap_first_escapes == first_escapes) begin
+      $error("lossy tiles near the cap took a second form or never escaped");
+      failures++;
+      tiles_failed++;
+    end
+    content_seed = 0;
+    tile_cap = 65536;
   endtask
 
   initial begin
@@ -363,6 +552,14 @@ module tb_scp_enc_lane;
     beat_percent = 100;
     lossless = 1'b0;
     tile_cap = 65536;
+    content_seed = 0;
+    cap_checks = 0;
+    cap_second_fits = 0;
+    cap_second_escapes = 0;
+    cap_second_first_block = 0;
+    cap_first_escapes = 0;
+    cap_second_waits = 0;
+    cap_second_kept = 0;
     grant_delay = 0;
     for (int i = 0; i < 4 * TableRows; i++) begin
       table_words[i] = 32'(next_random());
@@ -425,12 +622,15 @@ module tb_scp_enc_lane;
     cfg.quant = QUANT_SDH;
     run_tile("small tile after lossless", 2, -1, pick(0, 100), pick(20, 100));
 
+    run_cap_tiles();
+
     repeat (20) @(posedge clk);
-    if (copy_count != 16) begin
-      $error("%0d table copies for 16 tiles", copy_count);
+    if (copy_count != 16 + CapTiles) begin
+      $error("%0d table copies for %0d tiles", copy_count, 16 + CapTiles);
       failures++;
     end
     $display("%0d checks, %0d substreams ended while their copy streamed", checks, early_ends);
+    $display("%0d cycles of cap checks", cap_checks);
     if (failures != 0 && tiles_failed == 0) tiles_failed = 1;
     $display("%0d passed, %0d failed", tiles_passed, tiles_failed);
     $finish;
