@@ -26,6 +26,12 @@
   // Blocks between the retirement that the cap check reads and the block it checks
   localparam int unsigned CAP_CHECK_LAG = 4;
 
+  // QP at or below which a row-start rise needs the margin, the lossless floor, and the tile cap
+  // slot of the model
+  localparam int RULE_MARGIN_QP = 4;
+  localparam int RULE_LOSSLESS_QUANT = 3;
+  localparam int RULE_T_CAP = 14;
+
   // Stream header and index offsets
   localparam longint unsigned HDR_CAP = 28;
   localparam longint unsigned HDR_BYTES = 32;
@@ -195,34 +201,145 @@
     return count;
   endfunction
 
-  // Cap check margin, C minus the checked sum, at each coded block and at the escape. The check
-  // reads the retirement of block k - 4 whatever the lag d(k) of the quantizer's decisions. A tile
-  // without an escape gets the largest margin at its escape, so that no test takes it for one.
-  function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
-                            output longint escape_margin);
+  // Quantizer 3 in the control word selects a lossless frame
+  function bit desc_lossless(desc_t desc);
+    return ((desc[D_CTRL] >> 4) & 3) == RULE_LOSSLESS_QUANT;
+  endfunction
+
+  // Bit capacity C of one tile of the frame the model ran last, from its own cap
+  function longint tile_capacity(int tile);
+    return 8 * (scp_model_tile_result(tile, RULE_T_CAP) - 4);
+  endfunction
+
+  // Results of the last cap walk of a tile
+  int cap_walk_escape;
+  int cap_walk_waits;
+  int cap_walk_wait_fits;
+  int cap_walk_faults;
+  longint cap_walk_first_least;
+  longint cap_walk_second_least;
+  longint cap_walk_escape_first;
+  longint cap_walk_escape_second;
+
+  // Cap check of every block of a tile up to its escape, worked again from the coding
+  // specification with the model's bit positions and bounds. Block k is checked over
+  // P(k-4) + W(k-3) + ... + W(k) + 32 + 8 (K - 1 - k). In a lossless frame a block that fails
+  // waits and is checked again over P(k-1) + W(k) + 32 + 8 (K - 1 - k), and only that check
+  // escapes. A coded block must pass its deciding check and the escape must fail it. The least
+  // margins of each form count coded blocks alone, and a form not met keeps the largest value.
+  function void cap_walk(int tile, int blocks, bit lossless, bit quiet = 1'b0);
     int info[8];
     longint wbound[$];
     longint bitpos[$];
-    longint need;
     longint capacity;
-    int blocks;
+    longint tail;
+    longint first;
+    longint second;
+    bit fits;
+    bit waited;
     int back;
-    blocks = int'(scp_model_tile_result(tile, T_BLOCKS));
-    capacity = 8 * (longint'(cap) - 4);
-    smallest_coded = 64'h7FFF_FFFF_FFFF_FFFF;
-    escape_margin = 64'h7FFF_FFFF_FFFF_FFFF;
+    capacity = tile_capacity(tile);
+    cap_walk_escape = -1;
+    cap_walk_waits = 0;
+    cap_walk_wait_fits = 0;
+    cap_walk_faults = 0;
+    cap_walk_first_least = 64'h7FFF_FFFF_FFFF_FFFF;
+    cap_walk_second_least = 64'h7FFF_FFFF_FFFF_FFFF;
+    cap_walk_escape_first = 64'h7FFF_FFFF_FFFF_FFFF;
+    cap_walk_escape_second = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int b = 0; scp_model_block_info(tile, b, info) >= 0; b++) begin
       wbound.push_back(longint'(info[B_WBOUND]));
       bitpos.push_back(longint'(unsigned'(info[B_BITPOS])));
+
+      // First form over the bounds since block k - 4
       back = b - int'(CAP_CHECK_LAG);
-      need = ((back >= 0) ? bitpos[back] : 0) + 32 + 8 * longint'(blocks - b - 1);
-      for (int j = back + 1; j <= b; j++) if (j >= 0) need += wbound[j];
+      tail = 32 + 8 * longint'(blocks - b - 1);
+      first = tail;
+      if (back >= 0) first += bitpos[back];
+      for (int j = back + 1; j <= b; j++) if (j >= 0) first += wbound[j];
+      fits = first <= capacity;
+
+      // Second form after block k - 1 retires, lossless frames alone
+      waited = lossless && !fits;
+      second = tail + wbound[b];
+      if (b >= 1) second += bitpos[b-1];
+      if (waited) begin
+        cap_walk_waits++;
+        fits = second <= capacity;
+        if (fits) cap_walk_wait_fits++;
+      end
+
       if (info[B_ESCAPED] != 0) begin
-        escape_margin = capacity - need;
+        cap_walk_escape = b;
+        cap_walk_escape_first = capacity - first;
+        if (waited) cap_walk_escape_second = capacity - second;
+        if (fits) begin
+          if (!quiet && cap_walk_faults < MAX_BLOCK_REPORTS) begin
+            $display("[tb] tile %0d block %0d: escaped, but the cap check passes (first form %0d, second %0d, C %0d)",
+                     tile, b, first, waited ? second : -1, capacity);
+          end
+          cap_walk_faults++;
+        end
         break;
       end
-      if (capacity - need < smallest_coded) smallest_coded = capacity - need;
+      if (!fits) begin
+        if (!quiet && cap_walk_faults < MAX_BLOCK_REPORTS) begin
+          $display("[tb] tile %0d block %0d: coded, but the cap check fails (first form %0d, second %0d, C %0d)",
+                   tile, b, first, waited ? second : -1, capacity);
+        end
+        cap_walk_faults++;
+      end
+      if (!waited && capacity - first < cap_walk_first_least) cap_walk_first_least = capacity - first;
+      if (waited && capacity - second < cap_walk_second_least) cap_walk_second_least = capacity - second;
     end
+  endfunction
+
+  // Cap check margin, C minus the checked sum, at each coded block and at the escape, for the
+  // check that decides each block. A tile without an escape gets the largest margin at its
+  // escape, so that no test takes it for one.
+  function void cap_margins(int tile, int unsigned cap, output longint smallest_coded,
+                            output longint escape_margin, input bit lossless = 1'b0);
+    if (tile_capacity(tile) != 8 * (longint'(cap) - 4)) begin
+      fail($sformatf("tile %0d: model cap %0d bytes, %0d expected", tile,
+                     scp_model_tile_result(tile, RULE_T_CAP), cap));
+    end
+    cap_walk(tile, int'(scp_model_tile_result(tile, T_BLOCKS)), lossless, 1'b1);
+    smallest_coded = (cap_walk_first_least < cap_walk_second_least) ? cap_walk_first_least :
+        cap_walk_second_least;
+    escape_margin = lossless && cap_walk_escape_second != 64'h7FFF_FFFF_FFFF_FFFF ? cap_walk_escape_second :
+        cap_walk_escape_first;
+  endfunction
+
+  // Blocks checked again, in every tile, and the model's count of them
+  int cap_rule_waits;
+  int cap_rule_wait_fits;
+  int cap_rule_wait_escapes;
+
+  // Cap decisions of the model against the rule in every tile of the frame it ran last, and its
+  // count of blocks checked again in each tile
+  function int cap_check_faults(desc_t desc, bit quiet = 1'b0);
+    int faults;
+    bit lossless;
+    lossless = desc_lossless(desc);
+    faults = 0;
+    cap_rule_waits = 0;
+    cap_rule_wait_fits = 0;
+    cap_rule_wait_escapes = 0;
+    for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      cap_walk(t, int'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 8)), lossless, quiet);
+      faults += cap_walk_faults;
+      cap_rule_waits += cap_walk_waits;
+      cap_rule_wait_fits += cap_walk_wait_fits;
+      if (cap_walk_waits != cap_walk_wait_fits) cap_rule_wait_escapes++;
+      if (scp_model_tile_result(t, T_CAP_WAITS) != longint'(cap_walk_waits)) begin
+        if (!quiet) begin
+          $display("[tb] tile %0d: the model checked %0d blocks again, the rule %0d", t,
+                   scp_model_tile_result(t, T_CAP_WAITS), cap_walk_waits);
+        end
+        faults++;
+      end
+    end
+    return faults;
   endfunction
 
   // Decisions of the last rule check, for the log
@@ -231,10 +348,40 @@
   int rule_target_rises;
   int rule_water_held;
   int rule_falls;
+  int rule_margin_rises;
+  int rule_margin_held;
+
+  // Decisions of a lossy frame whose reserve was the sum of four unequal bounds, and whose
+  // reserve was four times the largest
+  int rule_sum_reserves;
+  int rule_max_reserves;
+
+  // Tiles in which a row-start rise from QP 4 or below was held by the margin and a later one
+  // passed it
+  int rule_margin_tiles;
+
+  // Reserve R at the retirement of block j: four times the largest bound of blocks j - 3 to j.
+  // When block j was coded at QP 4 or below it is the sum of those bounds, which the cap check
+  // of block j added to P(j - 4), and in a lossless frame the bound of block j alone, which the
+  // second form of the check added to P(j - 1). Blocks below 0 are left out.
+  function longint rate_reserve(longint wbound[$], int back, int back_qp, bit lossless);
+    longint reserve;
+    reserve = 0;
+    if (lossless) return wbound[back];
+    for (int j = back - 3; j <= back; j++) begin
+      if (j < 0) continue;
+      if (back_qp <= RULE_MARGIN_QP) reserve += wbound[j];
+      else if (4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+    end
+    return reserve;
+  endfunction
 
   // QP of every coded block of the frame the model ran last, worked again from the rule of the
   // coding specification with the model's bit positions, bounds and stored counts. A rise is a QP
-  // above the block before, whatever its cause.
+  // above the block before, whatever its cause. At a row start from QP 4 or below the tile must
+  // run a sixteenth of its target ahead, P * Ctile * 16 > T * (16 D + Ctile). A margin hold is a
+  // row start at which the trajectory alone would have raised the QP and nothing raised it. A
+  // lossless frame never falls below QP 4, and every tile takes its own cap.
   function int rate_rule_faults(desc_t desc);
     int info[8];
     int lags[$];
@@ -250,11 +397,17 @@
     logic signed [95:0] spent;
     logic signed [95:0] planned;
     logic signed [95:0] mark;
+    logic signed [95:0] ahead;
+    bit lossless;
     bit recent;
+    bit margin;
     bit row_up;
     bit water;
     bit up;
     bit down;
+    bit held_tile;
+    bit rise_after_hold;
+    int floor_qp;
     int count;
     int qp;
     int back;
@@ -266,12 +419,21 @@
     rule_target_rises = 0;
     rule_water_held = 0;
     rule_falls = 0;
-    capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
+    rule_margin_rises = 0;
+    rule_margin_held = 0;
+    rule_margin_tiles = 0;
+    rule_sum_reserves = 0;
+    rule_max_reserves = 0;
+    lossless = desc_lossless(desc);
+    floor_qp = lossless ? RULE_MARGIN_QP : 0;
     for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
+      capacity = tile_capacity(t);
       ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
       qp = desc_qp(desc);
       done = 0;
       summed = -1;
+      held_tile = 1'b0;
+      rise_after_hold = 1'b0;
       tile_lags(t, lags);
       stored.delete();
       qps.delete();
@@ -291,15 +453,18 @@
             summed++;
             done += longint'(stored[summed]);
           end
-          reserve = 0;
-          for (int j = back - 3; j <= back; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+          reserve = rate_reserve(wbound, back, qps[back], lossless);
+          if (!lossless && qps[back] > RULE_MARGIN_QP) rule_max_reserves++;
+          else if (!lossless && reserve != rate_reserve(wbound, back, RULE_MARGIN_QP + 1, 1'b0)) rule_sum_reserves++;
           target  = capacity - 32 - reserve;
           spent   = $signed(96'(bitpos[back])) * $signed(96'(ctile));
           planned = $signed(96'(target)) * $signed(96'(done));
           mark    = $signed(96'(target)) * ($signed(96'(done)) * 9 + $signed(96'(ctile)));
+          ahead   = $signed(96'(target)) * ($signed(96'(done)) * 16 + $signed(96'(ctile)));
           recent  = 1'b0;
           for (int j = back + 1; j < b; j++) if (qps[j] > qps[j-1]) recent = 1'b1;
-          row_up = info[B_ROW_START] != 0 && spent > planned;
+          margin = qp <= RULE_MARGIN_QP;
+          row_up = info[B_ROW_START] != 0 && (margin ? spent * 16 > ahead : spent > planned);
           water = longint'(bitpos[back]) > target || (!recent && spent * 8 > mark);
           up = row_up || water;
           down = info[B_ROW_START] != 0 && spent * 8 < planned * 7;
@@ -308,11 +473,19 @@
             if (row_up) rule_row_rises++;
             else if (longint'(bitpos[back]) > target) rule_target_rises++;
             else rule_mark_rises++;
-          end else if (!up && down && qp > 0) begin
+            if (row_up && margin) begin
+              rule_margin_rises++;
+              if (held_tile) rise_after_hold = 1'b1;
+            end
+          end else if (!up && down && qp > floor_qp) begin
             qp--;
             rule_falls++;
           end
           if (recent && !up && spent * 8 > mark) rule_water_held++;
+          if (info[B_ROW_START] != 0 && margin && !up && spent > planned) begin
+            rule_margin_held++;
+            held_tile = 1'b1;
+          end
         end
         if (info[B_QP] != qp) begin
           if (faults < MAX_BLOCK_REPORTS) begin
@@ -323,6 +496,7 @@
         end
         qps.push_back(qp);
       end
+      if (rise_after_hold) rule_margin_tiles++;
       if (scp_model_tile_result(t, T_FINAL_QP) != longint'(qp)) begin
         $display("[tb] tile %0d: model final QP %0d, the rule gives %0d", t,
                  scp_model_tile_result(t, T_FINAL_QP), qp);
@@ -341,8 +515,17 @@
     faults = rate_rule_faults(desc);
     $display("[tb] rule: %0d row-start rises, %0d rises at the mark, %0d past the target, %0d held by a recent rise, %0d falls",
              rule_row_rises, rule_mark_rises, rule_target_rises, rule_water_held, rule_falls);
+    $display("[tb] rule: %0d row-start rises from QP %0d or below past the margin, %0d held by it",
+             rule_margin_rises, RULE_MARGIN_QP, rule_margin_held);
     if (faults != 0) fail($sformatf("%0d block QPs of the model differ from the rate rule", faults));
     else $display("[tb] model QPs follow the rate rule in every tile");
+    faults = cap_check_faults(desc);
+    if (desc_lossless(desc)) begin
+      $display("[tb] cap rule: %0d blocks checked again at block k - 1, %0d of them coded",
+               cap_rule_waits, cap_rule_wait_fits);
+    end
+    if (faults != 0) fail($sformatf("%0d cap decisions of the model differ from the cap rule", faults));
+    else $display("[tb] model cap decisions follow the cap rule in every tile");
     if ($test$plusargs("rate_log")) print_rate_log(desc, $test$plusargs("rate_log_all"));
   endfunction
 
@@ -362,12 +545,13 @@
     longint reserve;
     longint trajectory;
     longint mark;
+    longint ahead;
     string cause;
     int back;
     int summed;
-    capacity = 8 * (longint'(scp_model_result(R_CAP)) - 4);
     for (int t = 0; t < int'(desc_tiles(desc)); t++) begin
       if (!every_tile && scp_model_tile_result(t, T_FINAL_QP) != 63) continue;
+      capacity = tile_capacity(t);
       ctile = longint'(mem_read32(desc_addr(desc, D_COEF_LO) + 16 * t + 12));
       $display("[tb] log tile %0d: %0d coefficients, capacity %0d bits, %0d bytes written", t, ctile, capacity,
                scp_model_tile_result(t, T_BYTES));
@@ -392,23 +576,24 @@
           summed++;
           done += longint'(stored[summed]);
         end
-        reserve = 0;
-        for (int j = back - 3; j <= back; j++) if (j >= 0 && 4 * wbound[j] > reserve) reserve = 4 * wbound[j];
+        reserve = rate_reserve(wbound, back, qps[back], desc_lossless(desc));
         target = capacity - 32 - reserve;
         trajectory = longint'(real'(target) * real'(done) / real'(ctile));
         mark = longint'(real'(target) * real'(9 * done + ctile) / real'(8 * ctile));
+        ahead = longint'(real'(target) * real'(16 * done + ctile) / real'(16 * ctile));
+        if (qps[b-1] > RULE_MARGIN_QP) ahead = trajectory;
         cause = "";
         if (qps[b] > qps[b-1]) begin
-          if (info[B_ROW_START] != 0 && longint'(bitpos[back]) > trajectory) cause = "rise at the row start";
+          if (info[B_ROW_START] != 0 && longint'(bitpos[back]) > ahead) cause = "rise at the row start";
           else if (longint'(bitpos[back]) > target) cause = "rise past the target";
           else cause = "rise at the mark";
         end else if (qps[b] < qps[b-1]) begin
           cause = "fall";
         end
         if (cause != "" || info[B_ROW_START] != 0) begin
-          $display("[tb] log tile %0d block %0d: QP %0d, %s, lag %0d, P(j) %0d, trajectory %0d, mark %0d, T %0d, R %0d, W %0d",
+          $display("[tb] log tile %0d block %0d: QP %0d, %s, lag %0d, P(j) %0d, trajectory %0d, row-start rise above %0d, mark %0d, T %0d, R %0d, W %0d",
                    t, b, qps[b], (cause == "") ? "held at the row start" : cause, lags[b], bitpos[back], trajectory,
-                   mark, target, reserve, wbound[b]);
+                   ahead, mark, target, reserve, wbound[b]);
         end
       end
       $display("[tb] log tile %0d: %0d blocks coded, last bit position %0d", t, bitpos.size(),
