@@ -755,6 +755,8 @@ class scp_tb_env;
     $display("[tb] tight budget that forces the tail escape");
     make_frame(params, 1'b0, desc);
     check_rate_rule(desc);
+    $display("[tb] model: %0d blocks escaped", scp_model_result(R_ESCAPED));
+    if (scp_model_result(R_ESCAPED) == 0) fail("the tight budget forces no escape in the model");
     run_frame(desc, 1'b0);
   endtask
 

@@ -39,11 +39,15 @@
   localparam int LLR_TILE_BLOCKS_HIGH = 200;
   localparam int LLR_UNEVEN_BLOCKS_LOW = 300;
   localparam int LLR_UNEVEN_BLOCKS_HIGH = 400;
+  localparam int LLR_FALLBACK_DEPTH = 8;
+  localparam int LLR_FALLBACK_BLOCKS_LOW = 30;
+  localparam int LLR_FALLBACK_BLOCKS_HIGH = 60;
+  localparam int unsigned LLR_FALLBACK_ATTEMPTS = 12;
   localparam int LLR_DEGRADE_BLOCKS_LOW = 120;
   localparam int LLR_DEGRADE_BLOCKS_HIGH = 160;
 
   // Budget shares tried, in percent of the lossless bits
-  localparam int LlrFallbackShare[5] = '{120, 130, 115, 110, 140};
+  localparam int LlrFallbackShare[8] = '{116, 114, 118, 120, 122, 124, 126, 128};
   localparam int LlrLossyShare[5] = '{95, 90, 100, 85, 80};
   localparam int LlrEscapeShare[7] = '{60, 50, 40, 30, 25, 20, 15};
   localparam int LlrUnevenShare[5] = '{130, 125, 135, 120, 140};
@@ -181,6 +185,9 @@
 
   // Tests
 
+  // A rise from QP 4 at a row start waits until the tile runs a sixteenth of its target ahead.
+  // The six burst blocks pass that margin only in short tiles at bit depth 8, where their extra
+  // bits are the largest share of the tile.
   task test_ll_fallback();
     params_t params;
     desc_t encoded;
@@ -193,12 +200,12 @@
     string qps;
     start_tests();
     tile = -1;
-    for (int attempt = 0; attempt < LLR_ATTEMPTS && tile < 0; attempt++) begin
-      llr_params(params, rng.between(8, 15), LLR_BURST, 0);
+    for (int attempt = 0; attempt < LLR_FALLBACK_ATTEMPTS && tile < 0; attempt++) begin
+      llr_params(params, LLR_FALLBACK_DEPTH, LLR_BURST, 0);
       params[P_TILE_COLS] = rng.between(1, 3);
       params[P_TILE_ROWS] = rng.between(1, 2);
       params[P_ROW_EVERY] = rng.between(2, 8);
-      llr_4x4_blocks(params, LLR_TILE_BLOCKS_LOW, LLR_TILE_BLOCKS_HIGH);
+      llr_4x4_blocks(params, LLR_FALLBACK_BLOCKS_LOW, LLR_FALLBACK_BLOCKS_HIGH);
       foreach (LlrFallbackShare[s]) begin
         share = LlrFallbackShare[s];
         if (!llr_try(params, share, encoded)) continue;
