@@ -1327,6 +1327,7 @@ class scp_tb_env;
   `include "scp_tb_tests_lag.svh"
   `include "scp_tb_tests_caps.svh"
   `include "scp_tb_tests_lossless_rate.svh"
+  `include "scp_tb_tests_rule.svh"
 
   task run_test(string name);
     case (name)
@@ -1426,6 +1427,11 @@ class scp_tb_env;
       "ll_uneven": test_ll_uneven();
       "ll_degrade": test_ll_degrade();
       "throughput_lossless": test_throughput_lossless();
+      "ll_cap_share": test_ll_cap_share();
+      "ts_title_qp": test_ts_title_qp();
+      "ll_cap_edge": test_ll_cap_edge();
+      "rate_reserve_edge": test_rate_reserve_edge();
+      "rate_qp4_margin": test_rate_qp4_margin();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
