@@ -118,8 +118,11 @@ Per-tile cap tables                  ``cap_table_lossy``, ``cap_table_bad``,
                                      ``ll_caps_lossy``, ``ll_cap_table_bad``
 Lossless rate control: fallback to   ``ll_fallback``, ``ll_lossy_escape``
 QP 4, lossy and escaped tiles
-Per-tile caps on uneven tiles        ``ll_uneven``
+Per-tile caps on uneven tiles        ``ll_uneven``, ``ll_cap_share``
 Rice parameter per block QP          ``ll_degrade``
+Reserve of rate control, row-start   ``rate_reserve_edge``, ``rate_qp4_margin``,
+margin from QP 4 and the second      ``ll_cap_edge``, ``ll_cap_share``,
+form of the lossless cap check       ``ts_title_qp``
 Lossless rates                       ``throughput_lossless``
 ==================================== =====================================================
 
@@ -407,20 +410,22 @@ that the model marks neither lossy nor in error. The model picks the frames
 and shares that show each case, and a test fails when none of the frames it
 tries shows it.
 
-The tiles hold 4x4 blocks, 120 to 400 of them. Rate control and the cap check
-keep a reserve of four block bounds, and the bound of a larger block of
-lossless content is a large part of a tile of a few kilobytes, so such tiles
-escape or go lossy at almost any budget.
+The tiles hold 4x4 blocks, 30 to 400 of them. The cap check's first form adds
+four block bounds, and the bound of a larger block of lossless content is a
+large part of a tile of a few kilobytes, so such tiles wait for the second form
+at almost any budget.
 
 ======================== ============================================================
 Test                     Stimulus and checks
 ======================== ============================================================
 ``ll_fallback``          Burst tiles (blocks 0 to 5 at ten times the spread of the
-                         rest, design review finding 19) at 110% to 140% of the
-                         lossless bits, until the model's block QPs of a tile rise
-                         above 4 and come back to 4. The tile must be lossy in the
-                         index and the record, and the frame status must carry bit
-                         15 and no error.
+                         rest, design review finding 19) of 30 to 60 blocks at bit
+                         depth 8 and 114% to 128% of the lossless bits, until the
+                         model's block QPs of a tile rise above 4 and come back to
+                         4. The tile must be lossy in the index and the record, and
+                         the frame status must carry bit 15 and no error. Longer
+                         tiles and deeper samples do not run the sixteenth of the
+                         target ahead that a rise from QP 4 needs.
 ``ll_lossy_escape``      One frame with a tile lossy through its QP alone (80% to
                          100% of the lossless bits) and one with a tile that escapes
                          (15% to 60%). Both tiles must carry the lossy bit, the
@@ -444,6 +449,65 @@ Test                     Stimulus and checks
                          fails when a frame differs from the model, a tile is not
                          exact or a lane did no work.
 ======================== ============================================================
+
+Reserve, margin and second form
+-------------------------------
+
+The testbench works out every rate-control decision and every cap check of a
+frame again from the coding specification (Rate control, Cap check and tail
+escape), with the model's bit positions, bounds, stored counts and lags, and
+fails when a block QP, a final QP, an escape or a count of blocks checked again
+(``SCP_T_CAP_WAITS``) differs from the model's. Each rate test and lag test
+runs this check on its frames before the design does. It also counts the
+row-start rises that the margin held, those that passed it and the decisions
+taken on each reserve, which the tests below use to pick their frames. Model
+option 5 (``OPT_CAP_RULE_EARLIER``) gives the earlier reserve, rise and cap
+check for comparison. The design has no such switch.
+
+Each test below compares the design's stream, levels and registers with the
+model's, requires every tile of the stream to lie inside its slot with the
+model's status byte and escaped count in the index, and fails when its search
+finds no frame.
+
+========================== ==========================================================
+Test                       Stimulus and checks
+========================== ==========================================================
+``ll_cap_share``           Uneven 4:2:2 10-bit lossless tiles (one above the other)
+                           with caps sized at 104% of their lossless bits for 400 4x4
+                           blocks a tile and 114% for 40 8x8 blocks, the shares of
+                           ``make cap-share``. No tile may be lossy, every tile must
+                           decode exact and some block must take the second form of
+                           the cap check. The model under the earlier rule must leave
+                           a tile of the same frame lossy, and both results are
+                           printed.
+``ts_title_qp``            Three title cards of the set that ``make cap-share``
+                           measures, built as ``ts_title_card`` builds them, whose
+                           tiles use 25% to 75% of their cap. No block of the model
+                           or of the design's stream may rise above QP 4. The largest
+                           QP of the earlier rule is printed.
+``ll_cap_edge``            Lossless tiles of 16 4x4 blocks at the caps, searched from
+                           the smallest that setup accepts up to 2,048 bytes, where a
+                           block is coded after the second form with its sum equal to
+                           ``C`` and where a block escapes one bit over it. Then tiles
+                           that escape at block 0 at the smallest cap, each counted as
+                           checked again once, and a frame at a share of its lossless
+                           bits with tiles that wait and fit and tiles that wait and
+                           escape.
+``rate_reserve_edge``      Lossy tiles of mixed block sizes from QP 4, one frame of
+                           each quantizer, at the largest cap at which a tile escapes
+                           and at the next. Both frames must take decisions on the sum
+                           of four unequal bounds and on four times the largest, and
+                           differ in block QPs from the earlier rule.
+``rate_qp4_margin``        Lossy tiles at QP 4 at the largest cap below their need,
+                           and lossless tiles at the largest share, at which the
+                           margin holds a row-start rise and a later one passes it in
+                           the same tile. The block QPs of the design's stream are
+                           compared with the model's block by block.
+========================== ==========================================================
+
+The title-card figure holds for the frames that ``make cap-share`` measures.
+Over other seeds of the title card a few tiles meet the high-water mark, which
+the margin does not hold, and rise above QP 4.
 
 Cover points
 ------------
