@@ -755,6 +755,8 @@ class scp_tb_env;
     $display("[tb] tight budget that forces the tail escape");
     make_frame(params, 1'b0, desc);
     check_rate_rule(desc);
+    $display("[tb] model: %0d blocks escaped", scp_model_result(R_ESCAPED));
+    if (scp_model_result(R_ESCAPED) == 0) fail("the tight budget forces no escape in the model");
     run_frame(desc, 1'b0);
   endtask
 
@@ -1325,6 +1327,7 @@ class scp_tb_env;
   `include "scp_tb_tests_lag.svh"
   `include "scp_tb_tests_caps.svh"
   `include "scp_tb_tests_lossless_rate.svh"
+  `include "scp_tb_tests_rule.svh"
 
   task run_test(string name);
     case (name)
@@ -1424,6 +1427,11 @@ class scp_tb_env;
       "ll_uneven": test_ll_uneven();
       "ll_degrade": test_ll_degrade();
       "throughput_lossless": test_throughput_lossless();
+      "ll_cap_share": test_ll_cap_share();
+      "ts_title_qp": test_ts_title_qp();
+      "ll_cap_edge": test_ll_cap_edge();
+      "rate_reserve_edge": test_rate_reserve_edge();
+      "rate_qp4_margin": test_rate_qp4_margin();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
