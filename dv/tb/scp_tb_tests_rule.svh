@@ -105,6 +105,10 @@
     int faults;
     load_class_table(desc);
     check_rate_rule(desc);
+
+    // Forget the writes of the frame before, which used the same buffers under another cap
+    scp_mem_clear_marks(desc_addr(desc, D_STREAM_LO), 2 * (longint'(unsigned'(desc[D_BUDGET])) / 8) + 4096);
+    scp_mem_clear_marks(desc_addr(desc, D_RECORD_LO), RECORD_BYTES);
     encode_index = int'(fw_prod);
     run_frame(desc, 1'b0);
     rule_check_slots(desc);
