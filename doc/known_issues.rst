@@ -19,14 +19,17 @@ status has neither bit 7 (lossy) nor an error bit. Tiles that raised their QP
 or used the tail escape are lossy, a tile cut short by an input or decode error
 is exact only up to its last good block, and bit depth 16 is refused.
 
-- Rate control and the cap check keep four block bounds in reserve, and the
-  bound of a lossless block is several times its bits (7 bits for every
-  context-coded bin), so a tile of a few kilobytes goes lossy or escapes even
-  when its budget covers the content. In the model, uneven 4:2:2 10-bit tiles
-  of 400 4x4 blocks go lossy in every tile at a sized cap of 100% of their
-  lossless bits and in none at 130%, and tiles of 40 8x8 blocks need about
-  200%. The lossless tests therefore use tiles of 120 to 400 4x4 blocks or
-  the model's default budget, which adds the reserve.
+- A lossless tile needs some room above its lossless bits, because the second
+  form of the cap check still adds the block's own bound, several times its
+  bits, and rate control holds that bound back. In the model, uneven 4:2:2
+  10-bit tiles of 400 4x4 blocks stay lossless from 104% of their lossless bits
+  and tiles of 40 8x8 blocks from 114% (``make cap-share``, against 138% and
+  174% under the earlier rule of four bounds).
+- In a lossless tile near its cap, each block whose first form of the cap check
+  fails waits for the retirement of the block before it, so the binarizer and
+  the coder idle between such blocks. ``ll_cap_edge`` checks these tiles
+  against the model, but their coding rate is not measured, and the
+  throughput tests code far from the cap.
 - Lossless content is coded far below the transform rates, because most of
   its bins are bypass bins and each long Rice code leaves its last packet part
   filled. ``throughput_lossless`` seed 1 on the large build gives 0.27
@@ -38,11 +41,7 @@ is exact only up to its last good block, and bit depth 16 is refused.
   counts every decode error of a lossless frame, because the monitor would
   need to decode the stream to tell them apart. ``ll_dec_corrupt`` checks
   that such a header gives the decode error.
-- The formal proof of ``scp_pack`` assumes frames without a cap table,
-  because its harness sends no tile jobs. Slots at the cap table's prefix
-  sums are checked by simulation only (``cap_table_lossy``,
-  ``ll_caps_lossy``).
-
+PACKF_PLACEHOLDER
 Transform skip
 --------------
 
@@ -62,13 +61,16 @@ Transform skip
   group after empty groups are hit in ``make regression`` only by a few
   blocks of ``ts_enc_frames``, ``ts_enc_dec`` and ``ts_throughput``, so a
   change of their content can lose them.
-- The transform-skip bound over coded groups still counts 7 bits for every
-  context-coded bin, so a text block bounds to 4 to 8 times its coded bits.
-  On the title cards of ``ts_title_card`` no tile escapes, but the rate
-  controller's reserve of four bounds can take most of the target after a line
-  of text, and the QP then rises above 4 in tiles that use less than half their
-  cap (up to QP 11 over the 40 tiles of 20 model frames), so the text is no
-  longer lossless.
+- Tiles that sit at QP 4 or below on a budget below their content escape more
+  blocks than under the earlier rule, because rate control there holds back
+  only the four bounds of the cap check and a row start rises only a sixteenth
+  of the target past the trajectory. The margin keeps title cards and other
+  transform-skip content exact at QP 4 (no title-card tile of
+  ``make cap-share`` leaves QP 4, against QP 10 before), and tiles above QP 4
+  keep the earlier reserve. Over the tight tiles of ``make cap-share`` (70% to
+  110% of their bits, overlay and 4x4 content), 4,225 of 21,888 blocks escape
+  from an initial QP of 4 against 3,186 under the earlier rule, and 1,158
+  against 1,119 from QP 24.
 - A legal stream can code ``ts_flag = 1`` on a block whose coded levels are
   all zero (every ``sig`` of its groups 0), which the encoder never writes,
   so only crafted streams reach it. ``ts_dec_crafted`` codes one such block

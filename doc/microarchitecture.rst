@@ -350,6 +350,17 @@ retirement wait loses no cycle to its check.
 The quantizer can run up to eight blocks ahead of the retirements, so block
 ``k`` can reach the head before block ``k - 4`` has retired. The check then
 waits (``position_ready``) and is ready three cycles after that retirement.
+
+In a lossless frame a head that fails this first form is not reported to
+``scp_bin``. The check marks the second form (``second_q``), waits until
+block ``k - 1`` has retired, and forms the room again from ``P(k-1)`` with no
+bounds of earlier blocks. Only that result can start the escape. The position
+of each form comes from a register that is zero while the form is not in use
+(``first_read_q``, ``second_bitpos_q``), so the form's select is an OR in
+front of the subtraction and not a multiplexer behind it. Block ``k - 1`` is
+already in the binarizer when block ``k`` reaches the head, so it retires
+without the head, and the wait cannot hang the lane. Outside lossless frames
+the check is the same cycle for cycle as before.
 Block ``k - 1`` left the queue only after block ``k - 5`` retired, so the head
 waits for one retirement at most (assertion ``wait_one_retirement``). The wait
 holds only the loop through ``scp_bin`` and ``scp_bace``: a 4x4 block retires

@@ -341,6 +341,36 @@ tile coded on from sign hiding's blocks, trellis run from copies 62.1%
 Neither the lag of four blocks nor a trellis that matches the reference would
 therefore reach 90% on this content.
 
+Cap share and title cards
+-------------------------
+
+``make cap-share`` runs the C model under the present rule and under the
+earlier one (a reserve of four times the largest bound in every frame, no
+margin at QP 4 and no second form of the cap check). Each lossless share is
+the smallest cap, in steps of 2% of the tiles' lossless bits with the caps
+sized by the cap table, at which no tile of eight 2x2-tile frames goes lossy.
+The title cards are the 20 frames of two tiles that the transform-skip tests
+build, each tile using about half of its cap. The tight lossy tiles are
+overlay tiles with transform skip and tiles of 4x4 blocks, every quantizer, at
+budgets of 70% to 110% of their bits.
+
+========================================================= ============ ============
+Figure                                                    Earlier rule Present rule
+========================================================= ============ ============
+uneven lossless tiles, 400 4x4 blocks, lossless from      138%         104%
+uneven lossless tiles, 40 8x8 blocks, lossless from       174%         114%
+title cards, largest block QP                             10           4
+title cards, blocks escaped                               0            0
+tight tiles from QP 4, blocks escaped of 21,888           3,186        4,225
+tight tiles from QP 24, blocks escaped of 21,888          1,119        1,158
+========================================================= ============ ============
+
+The design codes the same frames as the model. ``ll_cap_share`` encodes
+uneven lossless tiles at 104% (4x4) and 114% (8x8) of their lossless bits and
+finds every tile exact, ``ts_title_qp`` finds every block of its title cards
+at QP 4, and ``ll_cap_edge``, ``rate_reserve_edge`` and ``rate_qp4_margin``
+code tiles at the cap edge of each rule, both builds (``make regression``).
+
 Synthesis
 ---------
 
