@@ -567,6 +567,55 @@ module scp_pack_ctl #(
   `SCP_ASSERT(
       index_in_tile_order,
       s2_take && (region_q == RegHeader) && (32'(s2_word_q) >= IndexWord) |-> (32'(s2_tile_q) == ((32'(s2_word_q) - IndexWord) >> 2)))
+
+  // Follow the jobs and reports of an encode frame
+  logic obs_enc_start;
+  logic [TILE_CNT_W-1:0] obs_jobs_q;
+  logic [31:0] obs_cap_sum_q;
+  logic [INDEX_ENTRIES-1:0][31:0] obs_slot_q;
+  logic [INDEX_ENTRIES-1:0][31:0] obs_bytes_q;
+  logic obs_offset_word;
+
+  assign obs_enc_start = start_valid_i && (cfg_i.dir == DIR_ENCODE);
+  assign obs_offset_word = s2_take && (region_q == RegHeader) && (32'(s2_word_q) >= IndexWord) &&
+      (s2_word_q[1:0] == 2'd0) && entry_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_jobs_q <= '0;
+      obs_cap_sum_q <= '0;
+    end else if (frame_clear) begin
+      obs_jobs_q <= '0;
+      obs_cap_sum_q <= '0;
+    end else if (obs_enc_start) begin
+      obs_jobs_q <= obs_jobs_q + 1'b1;
+      obs_cap_sum_q <= obs_cap_sum_q + start_i.dst_bytes;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obs_enc_start) begin
+      obs_slot_q[start_i.tile[TileW-1:0]] <= 32'(start_i.dst_addr - cfg_i.stream_base);
+    end
+    if (rpt_valid_q) begin
+      obs_bytes_q[rpt_q.tile[TileW-1:0]] <= rpt_q.bytes;
+    end
+  end
+
+  // Check that slots follow each other in tile order from the header, each at the sum of the caps
+  // before it, that the last ends inside the budget and that the index points at them
+  `SCP_ASSERT(job_in_tile_order, obs_enc_start |-> (TILE_CNT_W'(start_i.tile) == obs_jobs_q))
+  `SCP_ASSERT(
+      slot_at_cap_sum,
+      obs_enc_start |-> (start_i.dst_addr == cfg_i.stream_base + addr_t'(HeaderBytes) + addr_t'(obs_cap_sum_q)))
+  `SCP_ASSERT(
+      slot_in_budget,
+      obs_enc_start |-> (33'(HeaderBytes) + 33'(obs_cap_sum_q) + 33'(start_i.dst_bytes) <= 33'(cfg_i.budget_bits >> 3)))
+  `SCP_ASSERT(
+      every_tile_started,
+      finish_take && !finish_i.setup_failed && (cfg_i.dir == DIR_ENCODE) |-> (obs_jobs_q == cfg_i.tile_count))
+  `SCP_ASSERT(index_entry_at_slot,
+              obs_offset_word |-> (word == {obs_bytes_q[s2_tile_q], obs_slot_q[s2_tile_q]}))
 `endif
 
   `SCP_ASSERT(start_region_free, region_start |-> addr_free)

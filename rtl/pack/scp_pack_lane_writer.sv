@@ -287,6 +287,43 @@ module scp_pack_lane_writer #(
       .wr_last_o      (wr_last_o)
   );
 
+`ifndef SYNTHESIS
+  // Track the slot of the job and the next body burst
+  localparam int unsigned AddrW = $bits(addr_t);
+
+  logic [31:0] obs_slot_bytes_q;
+  addr_t obs_next_q;
+  logic [AddrW:0] obs_slot_end;
+  logic [AddrW:0] obs_cmd_end;
+
+  assign obs_slot_end = (AddrW + 1)'(slot_addr_q) + (AddrW + 1)'(obs_slot_bytes_q);
+  assign obs_cmd_end = (AddrW + 1)'(wr_cmd_o.addr) +
+      ((AddrW + 1)'(wr_cmd_o.beats_m1) + 1'b1) * (AddrW + 1)'(BeatBytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_slot_bytes_q <= '0;
+      obs_next_q <= '0;
+    end else if ((state_q == StIdle) && start_valid_i) begin
+      obs_slot_bytes_q <= start_i.dst_bytes;
+      obs_next_q <= start_i.dst_addr;
+    end else if (wr_cmd_valid_o && wr_cmd_ready_i && (state_q != StDrain)) begin
+      obs_next_q <= addr_t'(obs_cmd_end);
+    end
+  end
+
+  // Keep every burst inside the slot, body bursts in order and the length beat at its start
+  `SCP_ASSERT(burst_in_slot,
+              wr_cmd_valid_o |-> (wr_cmd_o.addr >= slot_addr_q) && (obs_cmd_end <= obs_slot_end))
+  `SCP_ASSERT(body_bursts_in_order,
+              wr_cmd_valid_o && (state_q != StDrain) |-> (wr_cmd_o.addr == obs_next_q))
+  `SCP_ASSERT(
+      length_beat_at_slot_start,
+      wr_cmd_valid_o && (state_q == StDrain) |-> (wr_cmd_o.addr == slot_addr_q) && (wr_cmd_o.beats_m1 == '0))
+  `SCP_ASSERT(length_in_slot,
+              sub_done_o |-> (sub_len_o + 32'(SLOT_PREFIX_BYTES) <= obs_slot_bytes_q))
+`endif
+
   `SCP_ASSERT(start_when_idle, start_valid_i |-> (state_q == StIdle))
   `SCP_ASSERT(sub_only_in_tile, sub_valid_i |-> (state_q != StIdle))
   `SCP_ASSERT(sub_count_legal, sub_valid_i |-> (sub_i.count <= 3'(SubBytes)))
