@@ -228,7 +228,7 @@ unit:
 formal:
 	@mkdir -p $(abspath $(BUILD_DIR))/formal
 	cd formal/sched && sby -f --prefix $(abspath $(BUILD_DIR))/formal/sched sched_order.sby
-	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby order content
+	cd formal/pack && sby -f --prefix $(abspath $(BUILD_DIR))/formal/pack scp_pack.sby order content order_caps content_caps
 
 # Reachability of a whole encode frame in the packer proof, which takes minutes
 formal-cover:

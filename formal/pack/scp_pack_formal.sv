@@ -1,23 +1,36 @@
-// Packer index order proof
+// Packer index and slot proof
 
-module scp_pack_formal (
-    input logic                        clk_i,
-    input scp_pkg::frame_cfg_t         cfg_i,
-    input logic                        rpt_valid_i,
-    input scp_pkg::tile_report_t       rpt_i,
-    input logic                        finish_valid_i,
-    input scp_pkg::pack_finish_t       finish_i,
-    input logic                        wr_idle_i,
-    input logic                        wr_cmd_ready_i,
-    input logic                        wr_data_ready_i,
-    input logic                  [1:0] probe_tile_i
+module scp_pack_formal #(
+`ifdef CAP_TABLE
+    localparam int unsigned Lanes   = 2,
+`else
+    localparam int unsigned Lanes   = 1,
+`endif
+    localparam int unsigned Entries = 4
+) (
+    input logic                                      clk_i,
+    input scp_pkg::frame_cfg_t                       cfg_i,
+    input logic                                      rpt_valid_i,
+    input scp_pkg::tile_report_t                     rpt_i,
+    input logic                                      finish_valid_i,
+    input scp_pkg::pack_finish_t                     finish_i,
+    input logic                                      wr_idle_i,
+    input logic                                      wr_cmd_ready_i,
+    input logic                                      wr_data_ready_i,
+    input logic                  [        1:0]       probe_tile_i,
+    input logic                  [Entries-1:0][31:0] caps_i,
+    input logic                  [  Lanes-1:0]       start_valid_i,
+    input scp_pkg::tile_job_t                        start_i,
+    input logic                  [  Lanes-1:0]       sub_valid_i,
+    input scp_pkg::sub_bytes_t   [  Lanes-1:0]       sub_i,
+    input logic                  [  Lanes-1:0]       lane_cmd_ready_i,
+    input logic                  [  Lanes-1:0]       lane_data_ready_i,
+    input logic                  [  Lanes-1:0]       lane_resp_i
 );
 
   import scp_pkg::*;
 
-  localparam int unsigned Lanes = 1;
   localparam int unsigned DataW = 128;
-  localparam int unsigned Entries = 4;
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned HeaderBytes = STREAM_HDR_FIXED_BYTES + SCALING_BYTES +
       INDEX_ENTRY_BYTES * Entries;
@@ -58,6 +71,26 @@ module scp_pack_formal (
   logic [Lanes-1:0] sub_done;
   logic [Lanes-1:0][31:0] sub_len;
   logic [Lanes-1:0] sub_overflow;
+  logic [Lanes-1:0] start_valid;
+  logic [Lanes-1:0] sub_valid;
+  logic [Lanes:0] cmd_ready;
+  logic [Lanes:0] data_ready;
+  logic [Lanes:0] resp;
+
+  // Tile jobs and lane writes only in the cap table tasks
+`ifdef CAP_TABLE
+  assign start_valid = start_valid_i;
+  assign sub_valid = sub_valid_i;
+  assign cmd_ready = {wr_cmd_ready_i, lane_cmd_ready_i};
+  assign data_ready = {wr_data_ready_i, lane_data_ready_i};
+  assign resp = {1'b0, lane_resp_i};
+`else
+  assign start_valid = '0;
+  assign sub_valid = '0;
+  assign cmd_ready = {wr_cmd_ready_i, 1'b0};
+  assign data_ready = {wr_data_ready_i, 1'b0};
+  assign resp = '0;
+`endif
 
   scp_pack #(
       .NUM_LANES    (Lanes),
@@ -69,11 +102,11 @@ module scp_pack_formal (
       .cfg_i           (cfg_i),
       .scale_wr_valid_i(1'b0),
       .scale_wr_i      ('0),
-      .start_valid_i   ('0),
-      .start_i         ('0),
-      .sub_valid_i     ('0),
+      .start_valid_i   (start_valid),
+      .start_i         (start_i),
+      .sub_valid_i     (sub_valid),
       .sub_ready_o     (sub_ready),
-      .sub_i           ('0),
+      .sub_i           (sub_i),
       .sub_done_o      (sub_done),
       .sub_len_o       (sub_len),
       .sub_overflow_o  (sub_overflow),
@@ -86,13 +119,13 @@ module scp_pack_formal (
       .bytes_o         (bytes),
       .wr_idle_i       (wr_idle_i),
       // Write responses carry no error here, so tile status comes from the reports alone
-      .wr_resp_i       ('0),
+      .wr_resp_i       (resp),
       .wr_err_i        ('0),
       .wr_cmd_valid_o  (cmd_valid),
-      .wr_cmd_ready_i  ({wr_cmd_ready_i, 1'b0}),
+      .wr_cmd_ready_i  (cmd_ready),
       .wr_cmd_o        (cmd),
       .wr_data_valid_o (data_valid),
-      .wr_data_ready_i ({wr_data_ready_i, 1'b0}),
+      .wr_data_ready_i (data_ready),
       .wr_data_o       (data),
       .wr_strb_o       (strb),
       .wr_last_o       (last)
@@ -191,6 +224,32 @@ module scp_pack_formal (
     end
   end
 
+  // Caps and dispatched tiles of the frame
+  // A slot runs from slot_start[t] to slot_start[t + 1], both offsets from the stream base. Caps
+  // past the tile count are held at zero, so that these sums stop at the last tile.
+  logic [Entries-1:0][31:0] caps_q;
+  logic [2:0] jobs_q;
+  logic [Entries:0][31:0] slot_start;
+  logic [35:0] caps_total;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || (phase_q == PhDone)) begin
+      caps_q <= caps_i;
+      jobs_q <= '0;
+    end else if (start_valid != '0) begin
+      jobs_q <= jobs_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    slot_start[0] = 32'(HeaderBytes);
+    caps_total = '0;
+    for (int t = 0; t < Entries; t++) begin
+      slot_start[t+1] = slot_start[t] + caps_q[t];
+      caps_total = caps_total + 36'(caps_q[t]);
+    end
+  end
+
   // Body length in beats
   logic [7:0] body_beats;
   assign body_beats = (cfg_q.dir == DIR_ENCODE) ? 8'(HeaderBeats) :
@@ -211,7 +270,11 @@ module scp_pack_formal (
   logic [7:0] probe_beat;
 
   assign probe_live = probe_seen_q && (32'(probe_q) < 32'(cfg_q.tile_count));
+`ifdef CAP_TABLE
+  assign probe_slot = slot_start[probe_q];
+`else
   assign probe_slot = 32'(HeaderBytes) + 32'(probe_q) * finish_q.cap_bytes;
+`endif
   assign entry_low = probe_live ? {probe_rpt_q.decoded_bytes, probe_rpt_q.blocks,
                                    probe_rpt_q.bytes, probe_slot} : '0;
   assign entry_high = probe_live ? {64'h0, probe_rpt_q.escaped, 8'h0, probe_rpt_q.status,
@@ -224,8 +287,10 @@ module scp_pack_formal (
       assume (cfg_i == cfg_q);
       assume (probe_tile_i == probe_q);
       assume ((cfg_i.tile_count != '0) && (32'(cfg_i.tile_count) <= Entries));
+`ifndef CAP_TABLE
       // Slots of equal caps only, since no job reaches the packer here
       assume (cfg_i.cap_table == '0);
+`endif
       assume ((cfg_i.stream_base[4:0] == '0) && (cfg_i.coef_base[4:0] == '0) &&
               (cfg_i.record_base[4:0] == '0));
       assume ((cfg_i.stream_base[39:12] == '0) && (cfg_i.coef_base[39:12] == '0) &&
@@ -237,6 +302,48 @@ module scp_pack_formal (
       assume (!(finish_valid_i && finish_i.setup_failed) || (reported_q == '0));
     end
   end
+
+`ifdef CAP_TABLE
+  // Send jobs in tile order with caps that pass setup
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      assume ((cfg_i.dir == DIR_ENCODE) && (cfg_i.cap_table != '0));
+      assume (36'(HeaderBytes) + caps_total <= 36'(cfg_q.budget_bits >> 3));
+      assume ((start_valid_i & (start_valid_i - 1'b1)) == '0);
+      assume ((start_valid_i == '0) ||
+              ((phase_q == PhCollect) && !finish_valid_i &&
+               (32'(jobs_q) < 32'(cfg_q.tile_count)) &&
+               (32'(start_i.tile) == 32'(jobs_q)) &&
+               (start_i.dst_addr == cfg_q.stream_base + addr_t'(slot_start[jobs_q])) &&
+               (start_i.dst_bytes == caps_q[jobs_q])));
+      assume (!rpt_valid_i || (32'(rpt_i.tile) < 32'(jobs_q)));
+      assume (!finish_valid_i || (jobs_q == (finish_i.setup_failed ? 3'd0 : 3'(cfg_q.tile_count))));
+      assume ((lane_resp_i & (lane_resp_i - 1'b1)) == '0);
+      assume ((lane_resp_i & ~u_pack.owner_valid) == '0);
+    end
+  end
+
+  // Count of dispatched tiles
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      assert (32'(jobs_q) <= 32'(cfg_q.tile_count));
+      assert (!(phase_q != PhCollect) ||
+              (jobs_q == (finish_q.setup_failed ? 3'd0 : 3'(cfg_q.tile_count))));
+    end
+  end
+
+  for (genvar t = 0; t < Entries; t++) begin : gen_cap
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        if (t < 32'(cfg_q.tile_count)) begin
+          assume ((caps_q[t][4:0] == '0) && (caps_q[t] >= 32'd64));
+        end else begin
+          assume (caps_q[t] == '0);
+        end
+      end
+    end
+  end
+`endif
 
   // Relate the harness counters to the packer state
   logic in_body;
@@ -333,8 +440,19 @@ module scp_pack_formal (
               ((32'(u_pack.u_ctl.s2_tile_q) == ((32'(u_pack.u_ctl.s2_word_q) - IndexWord) >> 2)) &&
                (u_pack.u_ctl.u_reports.rdata_q ==
                 u_pack.u_ctl.u_reports.mem_q[u_pack.u_ctl.s2_tile_q])));
+`ifdef CAP_TABLE
+      assert (!(index_region && (entries_taken <= 32'(cfg_q.tile_count))) ||
+              (u_pack.u_ctl.slot_off_q == slot_start[entries_taken[2:0]]));
+      assert (!(index_region && (entries_taken <= 32'(cfg_q.tile_count))) ||
+              (u_pack.u_ctl.slot_off_q <= (cfg_q.budget_bits >> 3)));
+      assert (!(index_region && u_pack.u_ctl.s2_valid_q &&
+                (32'(u_pack.u_ctl.s2_word_q) >= IndexWord)) ||
+              (u_pack.u_ctl.u_regions.rdata_q ==
+               u_pack.u_ctl.u_regions.mem_q[u_pack.u_ctl.s2_tile_q]));
+`else
       assert (!index_region || (u_pack.u_ctl.slot_off_q ==
                                 32'(HeaderBytes) + entries_taken * finish_q.cap_bytes));
+`endif
       assert (!(index_region && u_pack.u_ctl.s2_valid_q &&
                 (u_pack.u_ctl.s2_word_q == probe_word + 9'd1)) ||
               (u_pack.u_ctl.word == entry_low[127:64]));
@@ -347,6 +465,17 @@ module scp_pack_formal (
               (u_pack.u_ctl.pack_data_q[63:0] == entry_high[63:0]));
     end
   end
+
+`ifdef CAP_TABLE
+  // The region store holds the cap of every dispatched tile
+  for (genvar t = 0; t < Entries; t++) begin : gen_region
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+        assert (!(t < 32'(jobs_q)) || (u_pack.u_ctl.u_regions.mem_q[t] == caps_q[t]));
+      end
+    end
+  end
+`endif
 
   // Strobes and data of the burst former move in lockstep
   always_ff @(posedge clk_i) begin
@@ -442,11 +571,78 @@ module scp_pack_formal (
   end
 `endif
 
+`ifdef CHECK_SLOTS
+  // Lane 0 is checked while lane 1 takes any share of the jobs. The lanes are copies of one
+  // module, so the proof of lane 0 holds for lane 1, and the second lane is left out of the model.
+  logic lane_busy;
+  logic [1:0] lane_tile;
+
+  // A lane takes a job only when it is free, and the frame ends only after every lane
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      assume (!(start_valid_i[0] && lane_busy));
+      assume (!finish_valid_i || !lane_busy);
+    end
+  end
+
+  scp_pack_lane_formal #(
+      .Entries  (Entries),
+      .BeatBytes(BeatBytes)
+  ) u_lane_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .stream_base_i     (cfg_q.stream_base),
+      .budget_bits_i     (cfg_q.budget_bits),
+      .tile_count_i      (cfg_q.tile_count),
+      .collect_i         (phase_q == PhCollect),
+      .jobs_i            (jobs_q),
+      .caps_i            (caps_q),
+      .slot_start_i      (slot_start),
+      .start_valid_i     (start_valid[0]),
+      .start_i           (start_i),
+      .sub_done_i        (sub_done[0]),
+      .sub_len_i         (sub_len[0]),
+      .cmd_valid_i       (cmd_valid[0]),
+      .cmd_ready_i       (lane_cmd_ready_i[0]),
+      .cmd_i             (cmd[0]),
+      .data_valid_i      (data_valid[0]),
+      .data_ready_i      (lane_data_ready_i[0]),
+      .last_i            (last[0]),
+      .state_i           (3'(u_pack.gen_lane[0].u_lane_writer.state_q)),
+      .slot_addr_i       (u_pack.gen_lane[0].u_lane_writer.slot_addr_q),
+      .beats_left_i      (u_pack.gen_lane[0].u_lane_writer.beats_left_q),
+      .full_i            (u_pack.gen_lane[0].u_lane_writer.full_q),
+      .len_i             (u_pack.gen_lane[0].u_lane_writer.len_q),
+      .fill_i            (u_pack.gen_lane[0].u_lane_writer.fill_q),
+      .beat_strb_i       (u_pack.gen_lane[0].u_lane_writer.beat_strb_q),
+      .pending_i         (u_pack.gen_lane[0].u_lane_writer.u_burst.pending_q),
+      .last_pending_i    (u_pack.gen_lane[0].u_lane_writer.u_burst.last_pending_q),
+      .burst_left_i      (u_pack.gen_lane[0].u_lane_writer.u_burst.burst_left_q),
+      .former_cmd_valid_i(u_pack.gen_lane[0].u_lane_writer.u_burst.cmd_valid_q),
+      .former_cmd_i      (u_pack.gen_lane[0].u_lane_writer.u_burst.cmd_q),
+      .next_addr_i       (u_pack.gen_lane[0].u_lane_writer.u_burst.next_addr_q),
+      .fifo_count_i      (u_pack.gen_lane[0].u_lane_writer.u_burst.fifo_count),
+      .busy_o            (lane_busy),
+      .tile_o            (lane_tile)
+  );
+`endif
+
   // Reach the end of an encode frame with a live probed entry
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       cover (done && (cfg_q.dir == DIR_ENCODE) && !finish_q.setup_failed && probe_live);
     end
   end
+
+`ifdef CHECK_SLOTS
+  // Reach a second slot that differs from the first, written by lane 0 and indexed
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      cover (sub_done[0] && (lane_tile == 2'd1) && (sub_len[0] != '0) && (caps_q[0] != caps_q[1]));
+      cover (done && !finish_q.setup_failed && probe_live && (probe_q == 2'd1) &&
+             (caps_q[0] != caps_q[1]));
+    end
+  end
+`endif
 
 endmodule
