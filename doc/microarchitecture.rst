@@ -127,6 +127,18 @@ and writes them at consecutive 8-byte addresses, and ``BW_ITEM_END`` flushes the
 last partial beat. ``wr_idle`` is high when no write is queued, in flight or
 awaiting its response.
 
+The packer's proofs (``formal/pack``, run by ``make formal``) also take frames
+with a cap table. The caps are free apart from the setup rules, and jobs arrive
+in tile order as the scheduler sends them. The proofs show that index entry
+``t`` carries tile ``t``'s report and the offset of the header plus
+``cap(0) + ... + cap(t - 1)``, that no slot ends past ``budget / 8``, and that
+every burst of a lane stays in the slot of its tile. A lane's body bursts
+follow each other from the slot start, and its length beat is written once, at
+the slot start. The proofs run with four index entries, so the header is 384
+bytes there instead of 2,304, and they check lane 0 while lane 1 takes any
+share of the jobs. In simulation the same rules are checked by the assertions
+of ``scp_pack_ctl`` and ``scp_pack_lane_writer``, against the slot of each job.
+
 Encoder lane
 ------------
 

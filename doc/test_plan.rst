@@ -123,6 +123,10 @@ Rice parameter per block QP          ``ll_degrade``
 Lossless rates                       ``throughput_lossless``
 ==================================== =====================================================
 
+The slot placement of cap table frames is also proved: ``make formal`` runs the
+packer tasks ``order_caps`` and ``content_caps``, and the cap table tests
+check the same rules with the packer's assertions.
+
 Throughput
 ----------
 
