@@ -41,7 +41,13 @@ is exact only up to its last good block, and bit depth 16 is refused.
   counts every decode error of a lossless frame, because the monitor would
   need to decode the stream to tell them apart. ``ll_dec_corrupt`` checks
   that such a header gives the decode error.
-PACKF_PLACEHOLDER
+- The packer's proofs of frames with a cap table (``make formal``, tasks
+  ``order_caps`` and ``content_caps``) run at four index entries, so with a
+  384-byte header, on a 128-bit bus, and check the writes of lane 0 alone,
+  because more lanes and entries did not finish. Lane 1 is a copy of the same
+  module. In simulation the encoder never fills a slot to its end, so the
+  assertions at the slot edge (``burst_in_slot``, ``length_in_slot``) are only
+  reached by the proof.
 Transform skip
 --------------
 

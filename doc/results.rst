@@ -398,16 +398,16 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 66 ps (1,166,507 cells)   aa59ba8
+small build                     0 ps or more 47 ps (1,167,232 cells)   12c4a84
 (``make synth-small``)
-large build, worst part         0 ps or more 3 ps, the top             aa59ba8
-top, large build                0 ps or more 3 ps (354,693 cells)      aa59ba8
+large build, worst part         0 ps or more 3 ps, the top             12c4a84
+top, large build                0 ps or more 3 ps (354,693 cells)      12c4a84
 (``make synth-large-top``)
 top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 25 ps (396,581 cells)     aa59ba8
+``scp_enc_lane``, large build   0 ps or more 57 ps (400,042 cells)     12c4a84
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 69 ps (111,369 cells)     aa59ba8
+``scp_dec_lane``, large build   0 ps or more 69 ps (111,369 cells)     12c4a84
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
 ``scp_tcq_trellis_trace`` alone 0 ps or more 30 ps                     8c5037d
@@ -421,20 +421,21 @@ top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 ``scp_bacd`` alone              0 ps or more 9 ps (25,789 cells)       aa59ba8
 ``scp_deq`` alone               0 ps or more 12 ps (14,232 cells)      aa59ba8
 ``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
-``scp_rc`` alone                0 ps or more 36 ps (15,985 cells)      aa59ba8
+``scp_rc`` alone                0 ps or more 48 ps (19,809 cells)      12c4a84
 =============================== ============ ========================= =======
 
 The small build and the large build's parts were synthesized from the RTL of
-commit ``aa59ba8``, which holds lossless mode and the per-tile caps. The small
-build took 470 s of CPU time and 5.7 GB. The figures of units alone name the
-commit that recorded them, and the RTL of each unit is unchanged from that
-commit to ``aa59ba8``. The first synthesis of the small build with lossless
-mode missed the clock by 554 ps on one path of ``scp_sdh``, from a group's
-levels through the sum of its context bins into the transform-skip bound,
-although ``scp_sdh`` alone met. That sum is now taken one stage earlier, and
-the second synthesis meets. The rate shadow of eight pending arrays grows
-``scp_ctx`` from 99,201 to 127,605 cells, about 227,000 cells over the eight
-encoder lanes of the large build.
+commit ``12c4a84``, which holds the reserve of the cap check's own bounds, the
+margin at QP 4 and the second form of the cap check. The small build took 672 s
+of CPU time and 6.5 GB. Later commits add to ``scp_pack`` only registers that
+its assertions read, which synthesis removes. ``make synth-large-crossing`` was
+not run again, and its figure is that of commit ``aa59ba8``. The figures of
+units alone name the commit that recorded them, and the RTL of each unit is
+unchanged from that commit to ``12c4a84``. The rate controller grows from
+15,985 to 19,809 cells, most of it the fourth threshold of each of the eight
+pending blocks. The rate shadow of eight pending arrays grows ``scp_ctx`` from
+99,201 to 127,605 cells, about 227,000 cells over the eight encoder lanes of
+the large build.
 
 The small build's worst path runs in the trellis's add-compare-select
 (``u_acs.step_q`` to ``a_first_q``). The large build's top has its worst path
@@ -723,7 +724,9 @@ target finds when ``AMPLITUDE`` is 0). Set ``QUANT`` to choose the quantizer
 alone.
 
 The present rate rule keeps four times the largest bound of the four blocks in
-flight aside for the cap check (coding specification, Rate control). The
+flight aside for the cap check, and their sum at QP 4 or below (coding
+specification, Rate control). The example's tiles start at QP 24 and end at
+23 to 34 in the table below, measured under the rule before the sum. The
 earlier rule kept four times the largest bound of the whole tile, which is
 about 19,900 bits once a dense 64x64 block has been coded. The table gives
 both quantizers with ``AMPLITUDE=58`` under both rules, from the model alone
