@@ -149,7 +149,7 @@ module scp_bin_cap
       if (tile_start_i) begin
         first_read_q <= 1'b0;
       end else if (pop_i) begin
-        first_read_q <= (popped_q >= CountW'(CAP_LAG - 1));
+        first_read_q <= (popped_q + 1'b1 >= CountW'(CAP_LAG));
       end else if (recheck) begin
         first_read_q <= 1'b0;
       end
