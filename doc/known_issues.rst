@@ -48,6 +48,7 @@ is exact only up to its last good block, and bit depth 16 is refused.
   module. In simulation the encoder never fills a slot to its end, so the
   assertions at the slot edge (``burst_in_slot``, ``length_in_slot``) are only
   reached by the proof.
+
 Transform skip
 --------------
 

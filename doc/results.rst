@@ -508,8 +508,15 @@ commit ``aa59ba8``, four at a time with one core each on a machine shared with
 the regression (all but ``scp_sdh`` from commit ``a5326bb``, whose RTL differs
 from ``aa59ba8`` only in ``scp_sdh``). The other 16 keep their layouts from the
 RTL of commits ``324bb6c`` and ``3ecd794``, which differs from ``aa59ba8`` in
-those parts only in package definitions that they do not use. The minutes are only a
-rough guide. Slacks are in ps.
+those parts only in package definitions that they do not use. The five
+layouts whose RTL changed since then (``scp_rc`` and ``scp_bin`` with the
+reserve and the second form of the cap check, ``scp_pack_ctl``,
+``scp_pack_lane_writer`` and ``scp_pack_small`` with the packer's cap-table
+assertions) were laid out again from the RTL of commit ``342bdc7`` on a
+machine shared with the regression, ``scp_rc`` from commit ``12c4a84``, whose
+``scp_rc`` is the same. The packer's layouts give the same cells as before,
+because synthesis removes the registers that only its assertions read. The
+minutes are only a rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
 ``scp_dma_small`` meets with the setup margin of 50 ps in its line of
@@ -540,13 +547,13 @@ scp_tcq_trellis_out   scp_tcq   part x1            9,388       15,362       2,81
 scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
 scp_tcq_trellis_store scp_tcq   part x1            5,367       14,180       1,344     24     526      0      27      0      1082     62      0        0   2       meets
 scp_sdh               scp_sdh   whole              14,934      19,750       3,240     0      147      0      11      0      306      39      0        0   4       meets
-scp_bin               scp_bin   whole              25,274      32,319       5,523     8      177      0      14      0      327      68      0        0   5       meets
+scp_bin               scp_bin   whole              25,523      32,917       5,557     8      170      0      8       0      324      67      0        0   32      meets
 scp_ctx               scp_ctx   whole              127,691     157,841      33,094    0      29       0      28      0      259      72      0        0   12      meets
 scp_ctx_dec           scp_ctx   whole              72,775      80,872       20,139    0      426      0      25      0      1016     66      0        0   8       meets
 scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
-scp_rc                scp_rc    whole              15,985      18,737       2,806     0      75       0      25      0      862      68      0        0   5       meets
-scp_pack_ctl          scp_pack  part x1            33,538      40,696       9,079     3      144      0      12      0      306      67      0        0   4       meets
-scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   2       meets
+scp_rc                scp_rc    whole              19,809      23,323       3,537     0      70       0      28      0      846      71      0        0   2       meets
+scp_pack_ctl          scp_pack  part x1            33,538      40,696       9,079     3      144      0      12      0      306      67      0        0   35      meets
+scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   22      meets
 scp_pack_small        scp_pack  whole, small build 46,658      56,404       12,415    3      31       0      12      0      395      71      0        0   5       meets
 scp_bacd              scp_bacd  whole              25,789      29,809       4,031     0      77       0      25      0      856      69      0        0   3       meets
 scp_deq               scp_deq   whole              14,232      17,329       3,185     8      152      0      14      0      310      46      0        0   2       meets
@@ -565,10 +572,10 @@ scp_dma               124,212     209,465      27,737    6 of 6
 scp_dma, small build  60,333      90,254       14,604    1 of 1
 scp_tcq               217,906     286,053      30,847    10 of 10
 scp_sdh               14,934      19,750       3,240     1 of 1
-scp_bin               25,274      32,319       5,523     1 of 1
+scp_bin               25,523      32,917       5,557     1 of 1
 scp_ctx               200,466     238,713      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
-scp_rc                15,985      18,737       2,806     1 of 1
+scp_rc                19,809      23,323       3,537     1 of 1
 scp_pack              184,306     213,504      49,927    2 of 2
 scp_pack, small build 46,658      56,404       12,415    1 of 1
 scp_bacd              25,789      29,809       4,031     1 of 1
@@ -698,7 +705,7 @@ lane's monitor when a covergroup sampled the module's own variables.
 Mutants
 -------
 
-The 62 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
+The 66 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
 Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 44 and 55) run against the unit
 testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive
 and are proved equivalent to the design by ``make mutants-equiv``, rows 18,
@@ -709,7 +716,10 @@ eleven and checks only that their lines hold the table's old text. Rows 58 to
 before CI (``scripts/mutants.py run --rows``): 59, 62, 65 and 67 were killed,
 58, 61, 63, 64 and 66 were killed by the tests that the table names since,
 and 60 survived and is waived (Mutants). In the CI run of commit ``9cdeef7``,
-51 rows are killed and eleven run no test.
+51 rows are killed and eleven run no test. Rows 68 to 71, on the reserve's
+select and the margin in ``scp_rc`` and on the second form in
+``scp_bin_cap``, were run the same way: 69, 70 and 71 were killed by
+``rate_qp4_margin`` and ``ll_cap_edge``, and ROW68_RESULT
 
 Example frame
 -------------
