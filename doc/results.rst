@@ -398,7 +398,7 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 47 ps (1,167,232 cells)   12c4a84
+small build                     0 ps or more 67 ps (1,167,942 cells)   342bdc7
 (``make synth-small``)
 large build, worst part         0 ps or more 3 ps, the top             12c4a84
 top, large build                0 ps or more 3 ps (354,693 cells)      12c4a84
@@ -417,21 +417,25 @@ top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 ``scp_tcq_trellis`` alone       0 ps or more 22 ps (152,710 cells)     324bb6c
 ``scp_tcq`` alone               0 ps or more 60 ps (211,363 cells)     324bb6c
 ``scp_sdh`` alone               0 ps or more 8 ps (14,934 cells)       aa59ba8
-``scp_bin`` alone               0 ps or more 22 ps (25,274 cells)      aa59ba8
+``scp_bin`` alone               0 ps or more 51 ps (25,594 cells)      12c4a84
 ``scp_bacd`` alone              0 ps or more 9 ps (25,789 cells)       aa59ba8
 ``scp_deq`` alone               0 ps or more 12 ps (14,232 cells)      aa59ba8
 ``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
 ``scp_rc`` alone                0 ps or more 48 ps (19,809 cells)      12c4a84
 =============================== ============ ========================= =======
 
-The small build and the large build's parts were synthesized from the RTL of
-commit ``12c4a84``, which holds the reserve of the cap check's own bounds, the
-margin at QP 4 and the second form of the cap check. The small build took 672 s
-of CPU time and 6.5 GB. Later commits add to ``scp_pack`` only registers that
-its assertions read, which synthesis removes. ``make synth-large-crossing`` was
+The small build was synthesized from the RTL of commit ``342bdc7``, which
+holds the reserve of the cap check's own bounds, the margin at QP 4, the
+second form of the cap check and the packer's cap-table assertions, and the
+large build's parts from that of commit ``12c4a84``. The small build took
+672 s of CPU time and 6.5 GB at commit ``12c4a84`` (47 ps). Commit
+``342bdc7`` changes one line of ``scp_bin_cap`` (the first form's select
+after 2^32 blocks) and adds to ``scp_pack`` only registers that its assertions
+read, which synthesis removes. ``make synth-large-crossing`` was
 not run again, and its figure is that of commit ``aa59ba8``. The figures of
 units alone name the commit that recorded them, and the RTL of each unit is
-unchanged from that commit to ``12c4a84``. The rate controller grows from
+unchanged from that commit to ``342bdc7``, but for the one line of
+``scp_bin_cap`` named above. The rate controller grows from
 15,985 to 19,809 cells, most of it the fourth threshold of each of the eight
 pending blocks. The rate shadow of eight pending arrays grows ``scp_ctx`` from
 99,201 to 127,605 cells, about 227,000 cells over the eight encoder lanes of
@@ -719,7 +723,7 @@ and 60 survived and is waived (Mutants). In the CI run of commit ``9cdeef7``,
 51 rows are killed and eleven run no test. Rows 68 to 71, on the reserve's
 select and the margin in ``scp_rc`` and on the second form in
 ``scp_bin_cap``, were run the same way: 69, 70 and 71 were killed by
-``rate_qp4_margin`` and ``ll_cap_edge``, and ROW68_RESULT
+``rate_qp4_margin`` and ``ll_cap_edge``, and 68 by ``rate_reserve_edge``.
 
 Example frame
 -------------
