@@ -558,7 +558,7 @@ scp_bace              scp_bace  whole              2,359       2,595        330 
 scp_rc                scp_rc    whole              19,809      23,323       3,537     0      70       0      28      0      846      71      0        0   2       meets
 scp_pack_ctl          scp_pack  part x1            33,538      40,696       9,079     3      144      0      12      0      306      67      0        0   35      meets
 scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   22      meets
-scp_pack_small        scp_pack  whole, small build 46,658      56,404       12,415    3      31       0      12      0      395      71      0        0   5       meets
+scp_pack_small        scp_pack  whole, small build 46,658      56,404       12,415    3      31       0      12      0      395      71      0        0   32      meets
 scp_bacd              scp_bacd  whole              25,789      29,809       4,031     0      77       0      25      0      856      69      0        0   3       meets
 scp_deq               scp_deq   whole              14,232      17,329       3,185     8      152      0      14      0      310      46      0        0   2       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
