@@ -20,7 +20,12 @@ quantizer. Each range covers the lanes of a build. The logs are
 The figures are from ``make regression`` at commit ``0d6650a`` and equal
 those at commit ``d2961f4``, before the retirement lag changed, because every
 block of these tiles holds 128 coefficients or more. ``make soak`` runs the
-seeds that miss (Known issues).
+seeds that miss (Known issues). With the reserve of the cap check's own bounds,
+the margin at QP 4 and the second form of the cap check (RTL of commit
+``12c4a84``), seed 1 of ``throughput``, ``throughput_tcq``,
+``throughput_small``, ``ts_throughput``, ``ts_tcq_rate``, ``ts_dec_bin_rate``
+and ``throughput_lossless`` printed the same figures as before on both builds,
+and ``make rd`` gave the same figures.
 
 ============================================= ======== ============== ==============
 Figure                                        Target   Large build    Small build
