@@ -405,12 +405,12 @@ Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
 small build                     0 ps or more 67 ps (1,167,942 cells)   342bdc7
 (``make synth-small``)
-large build, worst part         0 ps or more 3 ps, the top             12c4a84
-top, large build                0 ps or more 3 ps (354,693 cells)      12c4a84
+large build, worst part         0 ps or more 3 ps, the top             342bdc7
+top, large build                0 ps or more 3 ps (354,693 cells)      342bdc7
 (``make synth-large-top``)
 top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 57 ps (400,042 cells)     12c4a84
+``scp_enc_lane``, large build   0 ps or more 43 ps (400,553 cells)     342bdc7
 (``make synth-large-parts``)
 ``scp_dec_lane``, large build   0 ps or more 69 ps (111,369 cells)     12c4a84
 (``make synth-large-parts``)
@@ -431,8 +431,9 @@ top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 
 The small build was synthesized from the RTL of commit ``342bdc7``, which
 holds the reserve of the cap check's own bounds, the margin at QP 4, the
-second form of the cap check and the packer's cap-table assertions, and the
-large build's parts from that of commit ``12c4a84``. The small build took
+second form of the cap check and the packer's cap-table assertions, as were
+the top and the encoder lane of the large build. The decoder lane, whose RTL
+is the same, is from commit ``12c4a84``, where the encoder lane gave 57 ps. The small build took
 672 s of CPU time and 6.5 GB at commit ``12c4a84`` (47 ps). Commit
 ``342bdc7`` changes one line of ``scp_bin_cap`` (the first form's select
 after 2^32 blocks) and adds to ``scp_pack`` only registers that its assertions
@@ -617,14 +618,18 @@ were proved against the RTL of commit ``aa59ba8``, two jobs at a time on one
 thread each beside the regression, and the other 16 against that of commit
 ``324bb6c``, whose RTL of those parts differs from ``aa59ba8`` only in
 package definitions that they do not use. ``scp_tcq_trellis_acs`` ran on two
-threads with a budget of 3,600 s, which it needs.
+threads with a budget of 3,600 s, which it needs. The five layouts laid out
+again for the reserve, the second form and the packer's assertions were proved
+against the RTL of commit ``342bdc7`` (``scp_rc`` against ``12c4a84``, whose
+``scp_rc`` is the same) on a machine loaded with the regression, hence their
+times.
 
 ========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
 ========================= ============ ========== =======
 ``scp_bacd``              29,809       equivalent 82 s
 ``scp_bace``              2,595        equivalent 2 s
-``scp_bin``               32,319       equivalent 91 s
+``scp_bin``               32,917       equivalent 1,004 s
 ``scp_ctx``               157,841      equivalent 44 s
 ``scp_ctx_dec``           80,872       equivalent 24 s
 ``scp_deq``               17,329       equivalent 9 s
@@ -635,10 +640,10 @@ Layout                    Routed cells Verdict    Time
 ``scp_dma_rd_slots``      3,829        equivalent 2 s
 ``scp_dma_small``         90,254       equivalent 17 s
 ``scp_dma_wr``            13,012       equivalent 10 s
-``scp_pack_ctl``          40,696       equivalent 43 s
-``scp_pack_lane_writer``  21,601       equivalent 13 s
+``scp_pack_ctl``          40,696       equivalent 1,369 s
+``scp_pack_lane_writer``  21,601       equivalent 139 s
 ``scp_pack_small``        56,404       equivalent 56 s
-``scp_rc``                18,737       equivalent 21 s
+``scp_rc``                23,323       equivalent 22 s
 ``scp_regs``              18,539       equivalent 5 s
 ``scp_sched``             30,337       equivalent 6 s
 ``scp_sdh``               19,750       equivalent 58 s
