@@ -137,13 +137,25 @@ Missed targets
 Sign-off
 --------
 
-The sign-off figures below are of the RTL of commit ``aa59ba8``, which holds
-lossless mode and the per-tile caps, and the results document gives them in
-full. Every one of the 30 layouts of ``make pnr`` meets, and every routed
-netlist is proved equal to its RTL. The 14 layouts whose RTL changed with
-lossless mode were laid out again. The other 16 keep their layouts of
-commits ``324bb6c`` and ``3ecd794``, whose RTL of those parts differs only in
-package definitions that they do not use.
+``make regression`` of the RTL with the reserve of the cap check's own bounds,
+the margin at QP 4 and the second form of the cap check (commit ``12c4a84``)
+was stopped after 186 of its 306 runs had passed and none had failed, because
+it shared an overloaded machine with the synthesis, layout and proof runs.
+Every run of the five new tests (``ll_cap_share``, ``ts_title_qp``,
+``ll_cap_edge``, ``rate_reserve_edge`` and ``rate_qp4_margin``) passed on both
+builds, and the new cover points of ``scp_rc`` and ``scp_bin_cap`` were hit in
+the runs that finished. The coverage report was not made, so the coverage
+figures are those of commit ``aa59ba8``. CI (``.ci/run``) was not run on this
+RTL, so its time and CPU figures are those of commit ``9cdeef7``.
+
+The sign-off figures below are of the RTL of commit ``342bdc7``, and the
+results document gives them in full. Every one of the 30 layouts of
+``make pnr`` meets. The five layouts whose RTL changed with the reserve, the
+second form of the cap check and the packer's assertions were laid out again
+and proved equal to their RTL, ``scp_pack_small`` excepted, whose proof did
+not finish inside the session. The other 25 keep their layouts and proofs of
+commits ``aa59ba8``, ``324bb6c`` and ``3ecd794``, whose RTL of those parts
+differs only in package definitions that they do not use.
 
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
