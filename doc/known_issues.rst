@@ -153,7 +153,7 @@ results document gives them in full. Every one of the 30 layouts of
 ``make pnr`` meets. The five layouts whose RTL changed with the reserve, the
 second form of the cap check and the packer's assertions were laid out again
 and proved equal to their RTL, ``scp_pack_small`` excepted, whose proof did
-not finish inside the session. The other 25 keep their layouts and proofs of
+had not finished when these figures were taken. The other 25 keep their layouts and proofs of
 commits ``aa59ba8``, ``324bb6c`` and ``3ecd794``, whose RTL of those parts
 differs only in package definitions that they do not use.
 

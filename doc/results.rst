@@ -622,7 +622,7 @@ threads with a budget of 3,600 s, which it needs. The five layouts laid out
 again for the reserve, the second form and the packer's assertions were proved
 against the RTL of commit ``342bdc7`` (``scp_rc`` against ``12c4a84``, whose
 ``scp_rc`` is the same) on a machine loaded with the regression, hence their
-times. The proof of ``scp_pack_small`` did not finish inside the session and
+times. The proof of ``scp_pack_small`` had not finished when these figures were taken and
 is open.
 
 ========================= ============ ========== =======
