@@ -152,8 +152,7 @@ The sign-off figures below are of the RTL of commit ``342bdc7``, and the
 results document gives them in full. Every one of the 30 layouts of
 ``make pnr`` meets. The five layouts whose RTL changed with the reserve, the
 second form of the cap check and the packer's assertions were laid out again
-and proved equal to their RTL, ``scp_pack_small`` excepted, whose proof did
-had not finished when these figures were taken. The other 25 keep their layouts and proofs of
+and proved equal to their RTL. The other 25 keep their layouts and proofs of
 commits ``aa59ba8``, ``324bb6c`` and ``3ecd794``, whose RTL of those parts
 differs only in package definitions that they do not use.
 

@@ -622,8 +622,7 @@ threads with a budget of 3,600 s, which it needs. The five layouts laid out
 again for the reserve, the second form and the packer's assertions were proved
 against the RTL of commit ``342bdc7`` (``scp_rc`` against ``12c4a84``, whose
 ``scp_rc`` is the same) on a machine loaded with the regression, hence their
-times. The proof of ``scp_pack_small`` had not finished when these figures were taken and
-is open.
+times.
 
 ========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
@@ -643,7 +642,7 @@ Layout                    Routed cells Verdict    Time
 ``scp_dma_wr``            13,012       equivalent 10 s
 ``scp_pack_ctl``          40,696       equivalent 1,369 s
 ``scp_pack_lane_writer``  21,601       equivalent 139 s
-``scp_pack_small``        56,404       open       
+``scp_pack_small``        56,404       equivalent 473 s
 ``scp_rc``                23,323       equivalent 22 s
 ``scp_regs``              18,539       equivalent 5 s
 ``scp_sched``             30,337       equivalent 6 s
