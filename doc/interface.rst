@@ -85,10 +85,10 @@ Reset
 ``rst_ni`` is asynchronous on assertion and is synchronized inside the block on
 release. While the internal reset is asserted every AXI valid and ready output
 and ``apb_pready_o`` are low, so no port accepts a transfer. Reset clears the
-ring, the producer, consumer and completion indexes, interrupt status and
-enables, and abandons the frame in flight. The context-init table banks and
-their identifiers are not cleared, and their content after a reset that hit
-in the middle of an APB write to them is undefined.
+ring slot words to 0, the producer, consumer and completion indexes, interrupt
+status and enables, and abandons the frame in flight. The context-init table
+banks and their identifiers are not cleared, and their content after a reset
+that hit in the middle of an APB write to them is undefined.
 
 Two cycles after ``rst_ni`` rises, the internal reset releases. From the first
 cycle after that, the APB port accepts every access, and the AXI port is idle
@@ -121,12 +121,14 @@ Offset        Name             Access Description
                                       [5:2] last decode check code, [8:6] ring fill
 0x010         ``RING_PROD``    RO     [2:0] producer index
 0x014         ``RING_CONS``    RO     [2:0] consumer index
-0x018         ``DOORBELL``     WO     any write submits the slot at the producer index
+0x018         ``DOORBELL``     WO     reads as 0, and any write, whatever its data and
+                                      strobes, submits the slot at the producer index
 0x01C         ``COMPLETE``     RO     [31:0] frames completed since reset
 0x020         ``IRQ_STATUS``   W1C    [0] frame done, [1] frame error, [2] descriptor error
-0x024         ``IRQ_ENABLE``   RW     same bits as ``IRQ_STATUS``
+0x024         ``IRQ_ENABLE``   RW     [2:0] as ``IRQ_STATUS``, [31:3] read as 0
 0x028         ``LAST_STATUS``  RO     [15:0] frame status of the last completed frame
-0x02C         ``LAST_BYTES``   RO     bytes written by the last completed frame
+0x02C         ``LAST_BYTES``   RO     bytes written by the last completed frame, 0 after
+                                      a descriptor error
 0x030         ``TABLE_ID0``    RW     identifier of table bank 0
 0x034         ``TABLE_ID1``    RW     identifier of table bank 1
 0x100-0x1FF   ``RING[s][w]``   RW     ring slot ``s`` word ``w`` at 0x100 + 64 s + 4 w
@@ -154,7 +156,7 @@ with ``PSLVERR`` and leaves the word unchanged. Reads of every slot are allowed.
 When no frame is active and a descriptor is pending, the engine takes the oldest
 one in the next cycle, validates it, and latches it as the active frame. A
 descriptor that fails validation completes at once: no record is written,
-``LAST_STATUS`` gets the descriptor error, ``COMPLETE`` advances and
+``LAST_STATUS`` gets the descriptor error, ``COMPLETE`` advances and only
 ``IRQ_STATUS[2]`` is set.
 
 Table banks
@@ -342,9 +344,12 @@ Tile ``t`` owns a slot of ``cap`` bytes at offset ``2304 + t * cap``, where
 ``cap = floor((budget / 8 - 2304) / T)`` rounded down to a multiple of 32,
 unless the descriptor names a cap table. A slot
 begins with a 4-byte little-endian tile length and holds the tile's substream
-after it. The tile length plus 4 never exceeds ``cap``. Bytes written is the
-header size plus the sum of ``4 + tile bytes`` over all tiles. Bytes of a slot
-past its tile's length are not written.
+after it. The tile length plus 4 never exceeds ``cap``. The decoder takes each
+tile's length from the index and does not read the slot's length word. Bytes
+written is the header size plus the sum of ``4 + tile bytes`` over all tiles.
+Bytes of a slot past its tile's length are not written. The frame header is
+written after every slot write has its response, so the tile status in its
+index holds every slot write error.
 
 Encode setup fails with a budget error when ``cap`` is below 64 bytes, or when for
 any tile ``8 * (cap - 4) < 32 + 8 * blocks``, that is when the slot cannot hold
@@ -424,8 +429,9 @@ Status
 Tile status bits: [0] read error, [1] bad block header, [2] inconsistent
 directory entry, [3] decode error, [4] cap overflow, [5] tail escape used,
 [6] write error, [7] lossy tile. The decoder sets bit [5] when it meets a
-tail escape. A tile's final QP is the QP of its last block coded before any
-escape, or its start QP when it has none.
+tail escape. On encode a tile's final QP is the QP of its last block coded
+before any escape, or its start QP when it has none. On decode it is the QP
+of the last block written, or the start QP when none is.
 
 Bit [7] is set only in a lossless frame, on a tile in which a block was coded
 with a QP above 4 or the tail escape was used. The encoder sets it from the
@@ -438,7 +444,8 @@ Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 [3] setup check error, [4] write error, [5] some tile has an error bit ([0] to
 [4] or [6]); bits [15:8] are the OR of every tile status.
 
-A frame of either direction completes with ``IRQ_STATUS[0]``, and also
+A frame of either direction that passes validation completes with
+``IRQ_STATUS[0]``, and also
 ``IRQ_STATUS[1]`` when its frame status has any bit other than [13] (tail
 escape) and [15] (lossy tile) set. A write error without a tile to blame sets frame status bit [4]
 only.
@@ -448,7 +455,7 @@ Errors
 
 A descriptor error completes the descriptor without a record (see Ring). A
 budget, setup read or setup check error ends the frame before any tile runs,
-and the record is written with zero tile entries.
+and the record is written with a tile count of 0 and zero tile entries.
 
 A read error, bad block header or inconsistent directory entry ends the encoder
 tile after the last good block. The substream is terminated normally and the
