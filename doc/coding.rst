@@ -354,9 +354,9 @@ Probability estimation
 
 Each context holds two 15-bit estimates ``p0`` and ``p1`` of the probability of a
 1, and two 4-bit shift rates ``s0`` and ``s1``. A table entry is 32 bits:
-``[14:0]`` initial estimate, ``[19:16]`` ``s0``, ``[23:20]`` ``s1``, others ignored. At
-tile start both estimates of context ``i`` are set from entry ``i`` of the named
-bank.
+``[14:0]`` initial estimate, ``[19:16]`` ``s0`` and ``[23:20]`` ``s1``. Its other
+bits are ignored by the coder, stored and read back. At tile start both
+estimates of context ``i`` are set from entry ``i`` of the named bank.
 
 After a bin ``b`` is coded with the context, each estimate is updated as
 ``p = p - (p >> s) + (b ? (32767 >> s) : 0)`` with its own shift (the VVC paper,
