@@ -1080,6 +1080,12 @@ the read. The macros leave a read of the word being written undefined, so the
 wrapper delays every write by one cycle, and a read that hits the delayed write
 takes the data from the write register instead of the macro.
 
+Reset never clears a wrapper's array and never undoes a write that the wrapper
+has sampled before reset asserts. The delayed write and the flag that marks
+fresh read data therefore have no reset. They load from the wrapper's inputs on
+every edge and are known after the first clock edge in reset. A read issued
+just before reset still returns its word.
+
 ``fakeregfile_128x64`` is never used, because the router left spacing faults
 along its pin edge. A 5 um halo and 30% utilization cleared them in ``scp_regs``,
 but ``scp_tcq_pool``, ``scp_deq`` and ``scp_bin`` kept them even with the rows

@@ -88,6 +88,9 @@ module scp_ram_1p #(
     logic [   PadW-1:0]           wdata_pad;
     logic [2**RowW-1:0][PadW-1:0] tile_rdata;
     logic [   PadW-1:0]           row_rdata;
+    logic                         unused_rst;
+
+    assign unused_rst = rst_ni;
 
     if (Rows > 1) begin : g_rows
       assign row = addr_i[AddrW-1:MacroAddrW];
@@ -167,13 +170,10 @@ module scp_ram_1p #(
 
     // Hold read data between reads
     // A write or an idle edge leaves the macro outputs undefined, so the last word read is
-    // copied into held_q before the macro can lose it.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fresh_q <= 1'b0;
-      end else begin
-        fresh_q <= req_i && !we_i;
-      end
+    // copied into held_q before the macro can lose it. fresh_q has no reset, so that a read
+    // issued before a reset still returns its word.
+    always_ff @(posedge clk_i) begin
+      fresh_q <= req_i && !we_i;
     end
 
     always_ff @(posedge clk_i) begin

@@ -83,17 +83,19 @@ module scp_ram_1r1w #(
     logic [  WIDTH-1:0]           held_q;
     logic [2**RowW-1:0][PadW-1:0] tile_rdata;
     logic [   PadW-1:0]           row_rdata;
+    logic [   Rows-1:0]           row_wen;
+    logic                         unused_rst;
+
+    assign unused_rst = rst_ni;
 
     // Delay each write by one cycle
     // The macros leave a read of the word being written on the same edge undefined. Writes
     // land one cycle late, and a read that hits the waiting write takes it from the register
     // and ignores the macro, which keeps the old-data rule of the behavioural model.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_valid_q <= 1'b0;
-      end else begin
-        wr_valid_q <= we_i;
-      end
+    // wr_valid_q has no reset, because a reset must never undo a write that the wrapper has
+    // sampled. It loads we_i on every edge, so it is known after the first edge in reset.
+    always_ff @(posedge clk_i) begin
+      wr_valid_q <= we_i;
     end
 
     always_ff @(posedge clk_i) begin
@@ -134,6 +136,7 @@ module scp_ram_1r1w #(
 
       assign wen = wr_valid_q && (wr_row == RowW'(r));
       assign ren = re_i && (rd_row == RowW'(r));
+      assign row_wen[r] = wen;
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (MacroDepth == 64) begin : g_rf64x64
@@ -166,13 +169,10 @@ module scp_ram_1r1w #(
 
     // Hold read data between reads
     // The macro outputs are not defined after an edge without a read, so the word on rdata_o
-    // is copied into held_q before the macro can lose it.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fresh_q <= 1'b0;
-      end else begin
-        fresh_q <= re_i && !bypass;
-      end
+    // is copied into held_q before the macro can lose it. fresh_q has no reset, so that a read
+    // issued before a reset still returns its word to a read-modify-write in flight.
+    always_ff @(posedge clk_i) begin
+      fresh_q <= re_i && !bypass;
     end
 
     always_ff @(posedge clk_i) begin
@@ -191,6 +191,12 @@ module scp_ram_1r1w #(
 
       assign unused_pad = row_rdata[PadW-1:WIDTH];
     end
+
+    // Check through reset that every sampled write reaches exactly one row
+    // The data is compared with ===, because a merged word can carry unwritten bits.
+    `SCP_ASSERT(write_reaches_macro, we_i |=> $onehot(row_wen) && (wr_addr_q == $past(waddr_i)),
+                clk_i, 1'b1)
+    `SCP_ASSERT(write_data_kept, we_i |=> (wr_data_q === $past(wdata_i)), clk_i, 1'b1)
   end
 
   `SCP_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < DEPTH))

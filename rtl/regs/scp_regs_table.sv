@@ -206,10 +206,6 @@ module scp_regs_table
       beat_bank_q <= 1'b0;
       beat_row_q <= '0;
       rd_addr_q <= '0;
-      merge_q <= 1'b0;
-      merge_addr_q <= '0;
-      merge_data_q <= '0;
-      merge_strb_q <= '0;
     end else begin
       state_q <= state_d;
       gnt_q <= gnt_d;
@@ -221,12 +217,19 @@ module scp_regs_table
       if (rd_en_i) begin
         rd_addr_q <= rd_addr_i;
       end
-      merge_q <= wr_en_i;
-      if (wr_en_i) begin
-        merge_addr_q <= wr_addr_i;
-        merge_data_q <= wr_data_i;
-        merge_strb_q <= wr_strb_i;
-      end
+    end
+  end
+
+  // Hold the entry write for its merge
+  // The merge registers have no reset, because a reset must never undo an entry write that
+  // has been sampled. merge_q loads wr_en_i on every edge, so it is known after the first
+  // edge in reset.
+  always_ff @(posedge clk_i) begin
+    merge_q <= wr_en_i;
+    if (wr_en_i) begin
+      merge_addr_q <= wr_addr_i;
+      merge_data_q <= wr_data_i;
+      merge_strb_q <= wr_strb_i;
     end
   end
 
@@ -242,6 +245,8 @@ module scp_regs_table
   `SCP_ASSERT(beat_granted, tbl_beat_valid_o |-> (gnt_q != '0))
   `SCP_ASSERT(apb_read_free, rd_en_i |-> port_free_o && !copy_read)
   `SCP_ASSERT(bus_one_access, !(rd_en_i && wr_en_i))
+  `SCP_ASSERT(merge_reaches_bank, wr_en_i |=> $onehot(we) && (merge_addr_q == $past(wr_addr_i)),
+              clk_i, 1'b1)
   `SCP_ASSERT(write_other_bank, wr_en_i && (state_q != CP_IDLE) |-> (entry_bank(wr_addr_i
                                 ) != copy_bank_i))
   `SCP_COVER(copy_while_waiting, (state_q == CP_READ) && apb_wait_i)
