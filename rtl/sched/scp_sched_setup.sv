@@ -633,8 +633,10 @@ module scp_sched_setup
       cap_q <= '0;
       budget_short_q <= 1'b0;
     end else begin
+      // Clear the cap with the frame, since a read error skips its sum
       if (start_i) begin
         budget_short_q <= (budget_bytes < DivW'(STREAM_HDR_BYTES));
+        cap_q <= '0;
       end
       if (state_q == ST_CHECK_SUM) begin
         coef_need_q <= decoded_sum_q + SumW'({hdr_count, 4'b0});
@@ -773,6 +775,7 @@ module scp_sched_setup
       caps_inside_budget,
       done_o && caps_used && !read_err_q && !budget_err_q |-> cap_sum_q <= SumW'(budget_room_q))
   `SCP_ASSERT(no_table_cap, done_o && caps_used |-> (cap_q == '0))
+  `SCP_ASSERT(no_cap_after_read_err, done_o && read_err_q |-> (cap_q == '0))
   `SCP_COVER(read_error_seen, (state_q == ST_ABORT))
   `SCP_COVER(cap_table_refused, done_o && caps_used && budget_err_q)
   `SCP_COVER(cap_table_taken, done_o && caps_used && !budget_err_q && !read_err_q)
