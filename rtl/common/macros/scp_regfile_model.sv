@@ -46,7 +46,21 @@ module scp_regfile_model #(
   assign rdata_o = rdata_q;
 
   `SCP_ASSERT_KNOWN(ren_known, ren_i, rclk_i, 1'b1)
-  `SCP_ASSERT_KNOWN(wen_known, wen_i, wclk_i, 1'b1)
+  // Check the write enable from the third write edge on
+  // The wrappers' delayed write has no reset, so its enable is unknown until the first edges
+  // after power-up have loaded it, as in the macro.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned write_edges = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic        write_settled;
+
+  always @(posedge wclk_i) begin
+    if (write_edges < 3) write_edges <= write_edges + 1;
+  end
+
+  assign write_settled = (write_edges >= 3);
+
+  `SCP_ASSERT(wen_known, write_settled |-> !$isunknown(wen_i), wclk_i, 1'b1)
   `SCP_ASSERT(raddr_in_range, ren_i |-> (32'(raddr_i) < DEPTH), rclk_i, 1'b1)
   `SCP_ASSERT(waddr_in_range, wen_i |-> (32'(waddr_i) < DEPTH), wclk_i, 1'b1)
 
