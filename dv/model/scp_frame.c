@@ -716,9 +716,10 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   size_t out_capacity = 0;
   scp_decoder dec;
   scp_syntax syn;
+  uint64_t readable;
   int error = 0;
   int ended = 0;
-  int read_error = 0;
+  int past_end = 0;
   int k;
 
   tile->slot_offset = slot;
@@ -734,19 +735,12 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   syn.rice = frame->lossless ? frame->rice : 0;
   tile->max_qp = frame->init_qp;
 
-  scp_dec_start_mem(&dec, frame->stream_base + slot + 4, sub_bytes);
+  /* End the readable bytes at the first byte with a read error, which then acts as the tile's end */
+  readable = scp_fault_first(frame->stream_base + slot + 4, sub_bytes, 0);
+  scp_dec_start_mem(&dec, frame->stream_base + slot + 4, readable);
   if (dec.error) error = 1;
 
-  /* Stop before the first block when the first byte has a read error, since every decoder needs it */
-  if (sub_bytes && scp_fault_hits(frame->stream_base + slot + 4, 1, 0)) {
-    tile->status |= TS_READ_ERR;
-    read_error = 1;
-  } else if (scp_fault_hits(frame->stream_base + slot + 4, sub_bytes, 0)) {
-    fprintf(stderr, "scp_model: tile %d: a read error past the first byte of a substream is not modeled\n", t);
-    abort();
-  }
-
-  for (k = 0; k < count && !error && !ended && !read_error; k++) {
+  for (k = 0; k < count && !error && !ended; k++) {
     scp_block *blk = tile_block(tile, tile->block_count);
     scp_decoder before = dec;
     int result = scp_decode_block(&syn, &dec, blk, expected - tile->decoded_bytes);
@@ -769,8 +763,9 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
         uint8_t raw;
         int shape;
         int comp;
-        if (position >= sub_bytes) {
+        if (position >= readable) {
           error = 1;
+          past_end = 1;
           break;
         }
         raw = (uint8_t)scp_dec_byte(&dec, position++);
@@ -828,9 +823,12 @@ static void decode_tile(scp_frame *frame, int t, const uint8_t *entry, uint64_t 
   tile->range_fault = dec.range_fault;
 
   /* Check the end of the tile */
-  if (!error && !ended && !read_error && (!scp_dec_term(&dec) || dec.error)) error = 1;
-  if (!error && !read_error && tile->decoded_bytes != expected) error = 1;
-  if (error) tile->status |= TS_DECODE_ERR;
+  if (!error && !ended && (!scp_dec_term(&dec) || dec.error)) error = 1;
+  if (!error && tile->decoded_bytes != expected) error = 1;
+
+  /* Report a bit needed past the first bad byte as the read error */
+  if (error && (dec.error || past_end) && readable < sub_bytes) tile->status |= TS_READ_ERR;
+  else if (error) tile->status |= TS_DECODE_ERR;
 
   tile->blocks = (uint32_t)tile->block_count;
   tile->bytes = (uint32_t)sub_bytes;

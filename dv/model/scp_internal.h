@@ -98,6 +98,8 @@ typedef void (*scp_mark_visitor)(uint64_t addr, void *user);
 void scp_mem_visit_marks(uint64_t base, uint64_t bytes, scp_mark_visitor visit, void *user);
 /* Bus faults that overlap a range of bytes, reads or writes */
 int scp_fault_hits(uint64_t addr, uint64_t bytes, int on_write);
+/* Offset of the first faulted byte of a range, or bytes when none is */
+uint64_t scp_fault_first(uint64_t addr, uint64_t bytes, int on_write);
 
 /* Little-endian helpers */
 void scp_put_le(uint8_t *p, uint64_t value, int bytes);

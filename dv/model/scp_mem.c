@@ -191,6 +191,18 @@ int scp_fault_hits(uint64_t addr, uint64_t bytes, int on_write) {
   return 0;
 }
 
+uint64_t scp_fault_first(uint64_t addr, uint64_t bytes, int on_write) {
+  uint64_t first = bytes;
+  int i;
+  for (i = 0; i < fault_count; i++) {
+    if (!(on_write ? faults[i].on_write : faults[i].on_read)) continue;
+    if (!bytes || addr > faults[i].high || addr + bytes - 1 < faults[i].low) continue;
+    if (faults[i].low <= addr) return 0;
+    if (faults[i].low - addr < first) first = faults[i].low - addr;
+  }
+  return first;
+}
+
 void scp_put_le(uint8_t *p, uint64_t value, int bytes) {
   int i;
   for (i = 0; i < bytes; i++) p[i] = (uint8_t)(value >> (8 * i));

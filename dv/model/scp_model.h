@@ -32,10 +32,10 @@ void scp_mem_store64(unsigned long long addr, unsigned long long data, unsigned 
  * The testbench mirrors the error responses of its memory here, as inclusive
  * address ranges, so that the model's expectations include them. A read fault
  * on an encoder tile's data ends the tile before the first block with a byte
- * in the range, with the read error status. A read fault on the first byte
- * of a decoder tile's substream ends that tile before its first block, and a
- * read fault elsewhere in a substream aborts, because where the decoder stops
- * depends on how far it reads ahead. A write fault drops the bytes of
+ * in the range, with the read error status. A read fault on a decoder tile's
+ * substream cuts the tile's bytes at the first faulted byte. The tile decodes
+ * as a tile of those bytes would, and a bit needed past them gives the read
+ * error status in place of the decode error. A write fault drops the bytes of
  * the range, sets the write error of the frame and of the tile whose slot
  * (encode) or output region (decode) it overlaps, and the checks do not
  * expect its bytes. The testbench must lay a range on whole bursts, so that
@@ -150,7 +150,8 @@ enum scp_shape {
   SCP_SHAPE_RUNS = 3,     /* runs of 1 to 5 blocks of 64 groups and of 1 to 24 small blocks */
   SCP_SHAPE_OVERLAY = 4,  /* overlay tiles, transform-skip blocks flagged when SCP_P_TS is set */
   SCP_SHAPE_TS_DENSE = 5, /* dense transform-skip frame: also sets 10 bits, QP 4, 4:2:2, uniform, ts on */
-  SCP_SHAPE_LAG = 6       /* runs of 8 to 24 4x4 blocks, then of 1 to 4 4x8, 1 to 3 8x8, 1 to 2 32x32 */
+  SCP_SHAPE_LAG = 6,      /* runs of 8 to 24 4x4 blocks, then of 1 to 4 4x8, 1 to 3 8x8, 1 to 2 32x32 */
+  SCP_SHAPE_SMALL = 7     /* any lw, lh in 2..3, uniform */
 };
 
 /* Content of the transform-skip blocks of overlay tiles */

@@ -1259,6 +1259,93 @@ static uint64_t input_block(const scp_frame *frame, int t, int k) {
   return addr;
 }
 
+/* Bytes of a labelled span, or NULL */
+static const scp_span *image_span(const scp_image *image, const char *label) {
+  int i;
+  for (i = 0; i < image->count; i++) {
+    if (!strcmp(image->span[i].label, label)) return &image->span[i];
+  }
+  return NULL;
+}
+
+/* Decode with a read fault at byte cut of tile 1's substream, then without it and the tile's
+   length cut there, and expect the same tile but for the read error in place of the decode error */
+static void read_fault_cuts(const int desc[16], scp_frame *clean, scp_frame *frame) {
+  scp_image clean_image;
+  scp_image faulted;
+  scp_image cut_image;
+  scp_frame *cut = calloc(1, sizeof(scp_frame));
+  uint64_t entry;
+  uint64_t addr;
+  uint32_t bytes;
+  uint32_t offset;
+  int partial = 0;
+
+  if (!cut) abort();
+  scp_frame_from_desc(clean, desc, 0);
+  scp_image_init(&clean_image);
+  scp_decode_frame(clean, &clean_image);
+  entry = clean->stream_base + 256 + 32;
+  addr = clean->stream_base + clean->tile[1].slot_offset + 4;
+  bytes = scp_mem_get32(entry + 4);
+
+  for (offset = 0; offset < bytes; offset += 1 + bytes / 23) {
+    const scp_span *got;
+    const scp_span *want;
+    const scp_span *full;
+    uint32_t status;
+
+    /* Faulted decode */
+    scp_model_add_fault(addr + offset, addr + offset + 7, 1, 0);
+    scp_frame_from_desc(frame, desc, 0);
+    scp_image_init(&faulted);
+    scp_decode_frame(frame, &faulted);
+    scp_model_clear_faults();
+
+    /* Decode of the substream cut at the fault */
+    scp_mem_put8(entry + 4, (uint8_t)offset);
+    scp_mem_put8(entry + 5, (uint8_t)(offset >> 8));
+    scp_mem_put8(entry + 6, (uint8_t)(offset >> 16));
+    scp_mem_put8(entry + 7, (uint8_t)(offset >> 24));
+    scp_frame_from_desc(cut, desc, 0);
+    scp_image_init(&cut_image);
+    scp_decode_frame(cut, &cut_image);
+    scp_mem_put8(entry + 4, (uint8_t)bytes);
+    scp_mem_put8(entry + 5, (uint8_t)(bytes >> 8));
+    scp_mem_put8(entry + 6, (uint8_t)(bytes >> 16));
+    scp_mem_put8(entry + 7, (uint8_t)(bytes >> 24));
+
+    /* Same blocks, read error for decode error */
+    status = cut->tile[1].status;
+    if (status & TS_DECODE_ERR) status = (status & ~(uint32_t)TS_DECODE_ERR) | TS_READ_ERR;
+    EXPECT(frame->tile[1].status == status && frame->tile[1].blocks == cut->tile[1].blocks &&
+               frame->tile[1].decoded_bytes == cut->tile[1].decoded_bytes &&
+               frame->tile[1].final_qp == cut->tile[1].final_qp,
+           "read fault at byte %u of %u: status 0x%x, %u blocks, against 0x%x, %u blocks cut", offset, bytes,
+           frame->tile[1].status, frame->tile[1].blocks, cut->tile[1].status, cut->tile[1].blocks);
+    EXPECT(frame->tile[1].status & TS_READ_ERR, "read fault at byte %u of %u: no read error, status 0x%x", offset,
+           bytes, frame->tile[1].status);
+    EXPECT(frame->tile[0].status == clean->tile[0].status && frame->tile[2].blocks == clean->tile[2].blocks,
+           "read fault at byte %u: other tiles changed", offset);
+
+    /* Written blocks are the clean tile's first blocks */
+    got = image_span(&faulted, "tile 1 blocks");
+    want = image_span(&cut_image, "tile 1 blocks");
+    full = image_span(&clean_image, "tile 1 blocks");
+    EXPECT((!got && !want) || (got && want && full && got->bytes == want->bytes && got->bytes <= full->bytes &&
+                               !memcmp(got->data, want->data, got->bytes) &&
+                               !memcmp(got->data, full->data, got->bytes)),
+           "read fault at byte %u: written blocks differ", offset);
+    if (frame->tile[1].blocks > 0 && frame->tile[1].blocks < clean->tile[1].blocks) partial++;
+    scp_image_free(&faulted);
+    scp_image_free(&cut_image);
+  }
+  EXPECT(partial > 4, "read fault cuts: only %d stop in mid-tile", partial);
+  scp_image_free(&clean_image);
+  scp_frame_free(cut);
+  free(cut);
+}
+
 static void test_faults(void) {
   int p[SCP_PARAM_SLOTS];
   int desc[16];
@@ -1379,6 +1466,9 @@ static void test_faults(void) {
   EXPECT(frame->frame_status == (FS_TILE_ERR | (TS_READ_ERR << 8)), "decode read fault: frame status 0x%x",
          frame->frame_status);
   scp_model_clear_faults();
+
+  /* Read faults inside tile 1's substream against the substream cut at the fault */
+  read_fault_cuts(desc, clean, frame);
 
   scp_frame_free(clean);
   scp_frame_free(frame);

@@ -161,7 +161,7 @@ static int params_valid(const int *p) {
   if (p[SCP_P_TILE_COLS] < 1 || p[SCP_P_TILE_ROWS] < 1) return 0;
   if (p[SCP_P_TILE_COLS] * p[SCP_P_TILE_ROWS] > SCP_MAX_TILES) return 0;
   if (p[SCP_P_BLOCKS] < 0 || p[SCP_P_BLOCKS] > 100000) return 0;
-  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_LAG) return 0;
+  if (p[SCP_P_SHAPE] < 0 || p[SCP_P_SHAPE] > SCP_SHAPE_SMALL) return 0;
   if (p[SCP_P_QUANT] == QUANT_LOSSLESS && p[SCP_P_CASE] == SCP_CASE_TITLE_CARD) return 0;
   if (p[SCP_P_TS] < 0 || p[SCP_P_TS] > 1) return 0;
   if (p[SCP_P_TS_SHARE] < 0 || p[SCP_P_TS_SHARE] > 100) return 0;
@@ -190,6 +190,9 @@ static void draw_shape(const int *p, scp_rng *rng, int *lw, int *lh) {
   } else if (p[SCP_P_SHAPE] == SCP_SHAPE_FIXED) {
     *lw = p[SCP_P_LW];
     *lh = p[SCP_P_LH];
+  } else if (p[SCP_P_SHAPE] == SCP_SHAPE_SMALL) {
+    *lw = 2 + (int)(scp_rng_next(rng) % 2);
+    *lh = 2 + (int)(scp_rng_next(rng) % 2);
   } else {
     *lw = 2 + (int)(scp_rng_next(rng) % 5);
     *lh = 2 + (int)(scp_rng_next(rng) % 5);
