@@ -74,7 +74,9 @@ AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_start_read_error``,
                                      ``enc_copy_read_error``,
                                      ``tile_write_error``,
-                                     ``escape_read_error``
+                                     ``escape_read_error``,
+                                     ``cap_read_error``,
+                                     ``dec_read_error_timing``
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
@@ -192,6 +194,29 @@ must give a budget error and a record without tile entries. A read error on the
 table must give a setup read error alone, and a frame with a good table
 follows. Both tests need the write check of the testbench to place slots at
 the prefix sums of the table.
+
+Read errors
+-----------
+
+``cap_read_error`` runs four pairs of encode frames of two tiles. The first
+frame has no cap table and completes, or is refused with a setup check error
+for a zero weight. The second names a cap table, random or with equal caps,
+whose every read beat is answered with ``SLVERR``. The second frame must end
+with the setup read error alone in ``LAST_STATUS`` and in the record, a tile
+count of 0 and zero tile entries, and no assertion of the design may fire.
+
+``dec_read_error_timing`` decodes one tile of 36 to 44 blocks of 4x4 to 8x8
+with ``SLVERR`` on the 16 beats of one aligned 16-beat window of the substream
+and every other beat OKAY. The test finds from the model the substream bytes
+that each block needs, then moves the slot so that the window starts where it
+wants: 1 to 5 bytes after the end of block 10 or a later block, right after
+that block, on its last byte, inside the next block and, on the first frame, at
+the first byte of the substream. Each placement is decoded twice into two
+buffers, once with the bad burst at the normal latency of 2 to 20 cycles and
+once with that burst alone 4,000 cycles late. Both runs must write every block
+whose bytes lie before the window and no other, with the directory block count,
+the read error status and the coefficients of the model, which stops the tile
+at the first needed bit of a bad beat (Coding specification, Decoder errors).
 
 Transform skip
 --------------

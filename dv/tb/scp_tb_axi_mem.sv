@@ -206,6 +206,10 @@ module scp_tb_axi_mem #(
         burst.done = 0;
         burst.due = cycle + latency();
         burst.error = hits_error(burst.addr, burst.beats * BeatBytes, 1'b0);
+        if (bus.hold_cycles != 0 && burst.addr <= bus.hold_high &&
+            burst.addr + longint'(burst.beats * BeatBytes) > bus.hold_low) begin
+          burst.due += longint'(bus.hold_cycles);
+        end
         reads.push_back(burst);
       end
       axi_arready_o <= rng.chance(bus.ready_percent);

@@ -32,6 +32,11 @@ interface scp_tb_if;
   bit error_on_read[MaxErrorRanges];
   bit error_on_write[MaxErrorRanges];
 
+  // Read bursts that overlap the hold range return hold_cycles late
+  longint unsigned hold_low = 0;
+  longint unsigned hold_high = 0;
+  int unsigned hold_cycles = 0;
+
   // Write side held off in long stretches, and write responses delayed
   int unsigned write_hold_cycles = 0;
   int unsigned write_open_cycles = 0;

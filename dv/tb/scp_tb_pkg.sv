@@ -109,6 +109,7 @@ package scp_tb_pkg;
   localparam int SHAPE_OVERLAY = 4;
   localparam int SHAPE_TS_DENSE = 5;
   localparam int SHAPE_LAG = 6;
+  localparam int SHAPE_SMALL = 7;
 
   localparam int CASE_NONE = 0;
   localparam int CASE_CARRY = 1;
