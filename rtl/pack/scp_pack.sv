@@ -94,9 +94,10 @@ module scp_pack #(
     );
   end
 
-  // Errors of the header and record writes have no tile and reach the frame status only
-  logic unused_header_resp;
-  assign unused_header_resp = ^{wr_resp_i[NUM_LANES], wr_err_i[NUM_LANES]};
+  // Errors of the header, directory and record writes have no tile and reach the frame status only
+  logic own_werr;
+
+  assign own_werr = wr_resp_i[NUM_LANES] && wr_err_i[NUM_LANES];
 
   // One response arrives a cycle, so at most one lane reports an error
   always_comb begin
@@ -156,6 +157,7 @@ module scp_pack #(
       .wr_idle_i       (wr_idle_i),
       .werr_valid_i    (werr_valid),
       .werr_tile_i     (werr_tile),
+      .own_werr_i      (own_werr),
       .wr_cmd_valid_o  (wr_cmd_valid_o[NUM_LANES]),
       .wr_cmd_ready_i  (wr_cmd_ready_i[NUM_LANES]),
       .wr_cmd_o        (wr_cmd_o[NUM_LANES]),

@@ -25,6 +25,7 @@ module scp_pack_ctl #(
     input  logic                                   wr_idle_i,
     input  logic                                   werr_valid_i,
     input  scp_pkg::tile_idx_t                     werr_tile_i,
+    input  logic                                   own_werr_i,
     output logic                                   wr_cmd_valid_o,
     input  logic                                   wr_cmd_ready_i,
     output scp_pkg::wr_cmd_t                       wr_cmd_o,
@@ -114,6 +115,8 @@ module scp_pack_ctl #(
   logic [15:0] version;
   logic [7:0] rice_byte;
   logic [31:0] dir_off_q;
+  logic body_werr_q;
+  frame_status_t record_status;
 
   // The tile field is implied by the read address
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,6 +312,21 @@ module scp_pack_ctl #(
   assign done_o  = done_q;
   assign bytes_o = total_q;
 
+  // Collect write errors of the header or directory
+  // The scheduler hands over the frame status before these writes start, so the record's status
+  // takes their errors from here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      body_werr_q <= 1'b0;
+    end else if (finish_take) begin
+      body_werr_q <= 1'b0;
+    end else if (own_werr_i && ((state_q == StBody) || (state_q == StBodyWait))) begin
+      body_werr_q <= 1'b1;
+    end
+  end
+
+  assign record_status = finish_q.status | (frame_status_t'(body_werr_q) << FS_WRITE_ERR);
+
   // Map a word to the tile whose report it reads
   always_comb begin
     unique case (region_q)
@@ -430,7 +448,7 @@ module scp_pack_ctl #(
 
       default: begin
         if (32'(s2_word_q) == 0) begin
-          word = {total_q, 16'h0, finish_q.status};
+          word = {total_q, 16'h0, record_status};
         end else if (32'(s2_word_q) == 1) begin
           word = {
             8'h0,
@@ -567,6 +585,36 @@ module scp_pack_ctl #(
   `SCP_ASSERT(
       index_in_tile_order,
       s2_take && (region_q == RegHeader) && (32'(s2_word_q) >= IndexWord) |-> (32'(s2_tile_q) == ((32'(s2_word_q) - IndexWord) >> 2)))
+
+  // Follow the write errors of this port in a frame
+  logic obs_own_err_q;
+  logic obs_record_head;
+  frame_status_t obs_record_status;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_own_err_q <= 1'b0;
+    end else if (finish_take) begin
+      obs_own_err_q <= 1'b0;
+    end else if (own_werr_i) begin
+      obs_own_err_q <= 1'b1;
+    end
+  end
+
+  // The record's first beat leaves before any response of the record, so every error seen by
+  // then belongs to the header or directory
+  assign obs_record_head = obs_data_take && (region_q == RegRecord) &&
+      (obs_expect_q == cfg_i.record_base);
+  assign obs_record_status = wr_data_o[$bits(frame_status_t)-1:0];
+
+  // Check the frame status at the head of the record
+  `SCP_ASSERT(record_has_body_write_error,
+              obs_record_head && obs_own_err_q |-> obs_record_status[FS_WRITE_ERR])
+  `SCP_ASSERT(
+      record_status_from_finish,
+      obs_record_head |-> (obs_record_status == (finish_q.status | (frame_status_t'(obs_own_err_q) << FS_WRITE_ERR))))
+  `SCP_ASSERT(own_error_in_frame, own_werr_i |-> (state_q != StIdle) && (state_q != StDone))
+  `SCP_COVER(record_body_write_error, obs_record_head && obs_own_err_q)
 
   // Follow the jobs and reports of an encode frame
   logic obs_enc_start;

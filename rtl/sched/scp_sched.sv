@@ -285,6 +285,8 @@ module scp_sched
         wr_tile_err_q <= wr_tile_err_q || wr_tile_err_i;
       end
       // Freeze the summary that scp_pack records
+      // Errors of the header or directory writes arrive later, and scp_pack adds them to the
+      // record's status.
       if ((state_q == FR_RUN) && (state_d == FR_FINISH)) begin
         finish_q.status <= status;
         finish_q.cap_bytes <= setup_cap;
@@ -316,6 +318,12 @@ module scp_sched
   `SCP_ASSERT(no_cap_write_in_run, cap_we |-> (state_q == FR_SETUP))
   `SCP_ASSERT(one_direction, !(|enc_job_valid_o && |dec_job_valid_o))
   `SCP_ASSERT(done_when_waiting, pk_done_i |-> (state_q == FR_WAIT))
+  `SCP_ASSERT(
+      status_after_freeze,
+      (state_q == FR_FINISH) || (state_q == FR_WAIT) |-> ((status ^ finish_q.status) & ~(frame_status_t'(1) << FS_WRITE_ERR)) == '0)
+  `SCP_ASSERT(
+      write_error_kept,
+      (state_q == FR_FINISH) || (state_q == FR_WAIT) |-> !finish_q.status[FS_WRITE_ERR] || status[FS_WRITE_ERR])
   `SCP_ASSERT_KNOWN(idle_known, sched_idle_o)
   `SCP_ASSERT_KNOWN(done_known, frame_done_o)
   `SCP_COVER(setup_refused, setup_done && setup_failed)
