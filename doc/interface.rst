@@ -418,6 +418,11 @@ beyond the tile count are zero.
 
 On decode, bytes written is ``16 T`` plus the data bytes written.
 
+The record's frame status equals the frame's ``LAST_STATUS``, write errors of
+the stream header or tile directory included, unless a write of the record
+itself fails. Such an error cannot be recorded, and is seen in ``LAST_STATUS``
+and ``IRQ_STATUS[1]`` only.
+
 Status
 ------
 

@@ -127,6 +127,14 @@ and writes them at consecutive 8-byte addresses, and ``BW_ITEM_END`` flushes the
 last partial beat. ``wr_idle`` is high when no write is queued, in flight or
 awaiting its response.
 
+``scp_sched`` hands the frame status to ``scp_pack`` in ``pack_finish_t`` once
+every tile has drained and ``wr_idle`` is high, before the header (encode) or
+the directory (decode) is written. ``scp_pack_ctl`` collects the write errors
+of its own client while it writes that region, and adds bit [4] to the status
+in word 0 of the record when one was seen. The record therefore holds the
+status that the scheduler reports with ``frame_done_o``, except for an error on
+the record's own writes, whose responses arrive after its first beat.
+
 The packer's proofs (``formal/pack``, run by ``make formal``) also take frames
 with a cap table. The caps are free apart from the setup rules, and jobs arrive
 in tile order as the scheduler sends them. The proofs show that index entry
