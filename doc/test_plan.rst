@@ -70,11 +70,15 @@ Malformed decode streams             ``dec_corrupt``, ``dec_tile_start``,
                                      ``dec_shape_overrun``,
                                      ``dec_abort_in_flight``
 Context table banks                  ``busy_bank``
+Table writes completed just before   ``table_write_reset``
+reset
 AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_start_read_error``,
                                      ``enc_copy_read_error``,
                                      ``tile_write_error``,
                                      ``escape_read_error``
+Write errors on the stream header    ``record_write_error``
+and the tile directory
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
 reset
 Requests that meet in one cycle      ``reg_races``, ``reg_w1c_race``,
@@ -330,6 +334,33 @@ nor the cap check, and then tries caps of 8, 6, 10, 4, 12 and 3 sixteenths of
 each tile's coded size until a tile escapes between transform-skip blocks. A
 change of the block bit bound therefore moves the cap that it finds, not the
 case that it runs.
+
+Table writes across reset and record status
+-------------------------------------------
+
+``table_write_reset`` writes a new value to one entry of a table bank over
+APB and asserts ``rst_ni`` a fraction of a cycle after the edge at which
+``PREADY`` completes the write, 0.1 to 0.3 ns after it or 0.1 to 0.3 ns before
+the next edge. It holds the reset for three cycles and reads the entry back in
+the cycle the internal reset releases or up to two cycles later. The entry must
+hold the new value and the other entry of its 64-bit row its old one. The test
+covers both banks, both halves of each bank, even and odd entries and the first
+and last rows, then repeats with the reset one and two edges after the
+completing edge, and does the same for ``TABLE_ID0`` and ``TABLE_ID1``. A frame
+on each bank then checks the changed tables against the model. The test runs
+on both builds, and also on the large build with the RAM macros' models from a
+random start state (``dv/tests/cases/macro.txt``), where the table banks sit in
+the macro branch of the RAM wrapper as synthesis maps them.
+
+``record_write_error`` answers every write burst of the stream header
+(``STREAM_BASE`` to ``STREAM_BASE + 2,303``) of an encode frame of one tile of
+two blocks with ``SLVERR``, then every burst of the tile directory of a decode
+frame of two tiles, then the header of an encode frame whose tile takes the
+tail escape. The record's frame status must carry bit [4] and equal
+``LAST_STATUS``, ``IRQ_STATUS[1]`` must be raised, and the record, the stream
+and the coefficients must match the model. The memory notes the cycle of every
+error response and of the record's write address, and the test fails unless
+the error responses came first.
 
 Netlist checks
 --------------

@@ -247,6 +247,9 @@ module scp_tb_axi_mem #(
         burst.due = 0;
         burst.error = hits_error(burst.addr, burst.beats * BeatBytes, 1'b1);
         writes.push_back(burst);
+        if (burst.addr == bus.record_watch && bus.record_issued == 0) begin
+          bus.record_issued = bus.cycles;
+        end
       end
       axi_awready_o <= rng.chance(bus.ready_percent);
 
@@ -271,7 +274,13 @@ module scp_tb_axi_mem #(
       axi_wready_o <= rng.chance(bus.ready_percent) && !write_held();
 
       // Return write responses in order
-      if (axi_bvalid_o && axi_bready_i) responses.delete(0);
+      if (axi_bvalid_o && axi_bready_i) begin
+        if (axi_bresp_o == RespSlverr) begin
+          bus.write_errors++;
+          bus.write_error_last = bus.cycles;
+        end
+        responses.delete(0);
+      end
       if (!axi_bvalid_o || axi_bready_i) begin
         if (responses.size() > 0 && responses[0].due <= cycle && !rng.chance(bus.gap_percent)) begin
           axi_bvalid_o <= 1'b1;

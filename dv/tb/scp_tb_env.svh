@@ -1328,6 +1328,7 @@ class scp_tb_env;
   `include "scp_tb_tests_caps.svh"
   `include "scp_tb_tests_lossless_rate.svh"
   `include "scp_tb_tests_rule.svh"
+  `include "scp_tb_tests_rtl_faults.svh"
 
   task run_test(string name);
     case (name)
@@ -1432,6 +1433,8 @@ class scp_tb_env;
       "ll_cap_edge": test_ll_cap_edge();
       "rate_reserve_edge": test_rate_reserve_edge();
       "rate_qp4_margin": test_rate_qp4_margin();
+      "table_write_reset": test_table_write_reset();
+      "record_write_error": test_record_write_error();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask

@@ -37,6 +37,12 @@ interface scp_tb_if;
   int unsigned write_open_cycles = 0;
   int unsigned write_response_delay = 0;
 
+  // Write error responses, and the first write address issued to the watched record
+  longint unsigned record_watch;
+  longint unsigned record_issued;
+  longint unsigned write_error_last;
+  int unsigned write_errors;
+
   // Observations
   int unsigned outstanding;
   longint unsigned cycles;
