@@ -627,8 +627,9 @@ The decoder stops a tile with a decode error at the first of:
 - decoded bytes at the end of the tile that differ from the index.
 
 Blocks completed before the error are written. The block in progress is not.
-A read error on the substream stops the tile in the same way, with the read
-error status instead of the decode error.
+A read error on the substream stops the tile at the first bit that the decoder
+needs from a beat with a read error, as a bit needed past the tile's bytes
+does, with the read error status instead of the decode error.
 
 Retirement lag and rate shadow
 ------------------------------

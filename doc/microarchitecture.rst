@@ -829,6 +829,27 @@ The loop takes a cycle without a bin (a fetch cycle) in these cases:
   (the top-left position of a group, the inferred last significance flag of a
   group and the last-position prefix).
 
+Substream window and its end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scp_bacd_bits`` keeps up to 128 bits of the substream and takes the next
+8-byte word when it holds 64 bits or fewer. A step of the parser waits until the
+window holds 9 bits, the most that any step reads, or until no more bits will
+come. The window ends at the tile's last byte, and also at a word with a read
+error, which ends it in the same way and keeps the bits of the words before it.
+A step that then needs more bits than the window holds stops the tile, and so
+does a step of the escape that needs a raw header byte. The blocks completed
+before it are written and the block in progress is dropped.
+
+The stop is registered together with whether it ran out of a window closed by a
+read error, and the tile status takes the read error or the decode error in the
+next cycle, when the tile has already left the bin loop. The result therefore
+depends only on the bytes ahead of the first word with a read error, never on
+when that word arrives. A read error only in bytes that the decoder never reads
+(bytes past the stop bit that the tile's length takes in) leaves the tile
+status clear, because the tile can end and stop its read before that word
+arrives.
+
 Transform-skip blocks
 ~~~~~~~~~~~~~~~~~~~~~
 

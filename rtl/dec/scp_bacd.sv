@@ -189,6 +189,8 @@ module scp_bacd
   assign chroma = (comp_q != COMP_Y);
 
   logic copy_open_q;
+  logic stop_q;
+  logic stop_read_q;
 
   // Register the quantizer mode, which holds for the whole frame, to keep the frame
   // configuration off the context read path
@@ -296,6 +298,7 @@ module scp_bacd
   logic bits_ok;
   logic fire;
   logic error;
+  logic bits_missing;
   logic [2:0] bin_count;
   logic end_mismatch;
 
@@ -465,6 +468,7 @@ module scp_bacd
   logic hdr_sent_a;
   logic fire_a;
   logic error_a;
+  logic bits_missing_a;
   logic [2:0] bin_count_a;
   logic [3:0] consume_a;
   logic beat_a;
@@ -479,6 +483,7 @@ module scp_bacd
   bacd_state_e walk_state;
   logic walk_fire;
   logic walk_error;
+  logic walk_bits_missing;
   logic [2:0] walk_sign_count;
   logic walk_restart;
   logic walk_beat;
@@ -521,6 +526,7 @@ module scp_bacd
       .state_o          (walk_state),
       .fire_o           (walk_fire),
       .error_o          (walk_error),
+      .bits_missing_o   (walk_bits_missing),
       .sign_count_o     (walk_sign_count),
       .field_restart_o  (walk_restart),
       .beat_o           (walk_beat),
@@ -653,6 +659,7 @@ module scp_bacd
       .deq_done_o      (deq_done_d),
       .fire_o          (fire_a),
       .error_o         (error_a),
+      .bits_missing_o  (bits_missing_a),
       .bin_count_o     (bin_count_a),
       .consume_o       (consume_a),
       .bits_ok_o       (bits_ok),
@@ -686,6 +693,7 @@ module scp_bacd
     state_d = state_a;
     fire = fire_a;
     error = error_a;
+    bits_missing = bits_missing_a;
     bin_count = bin_count_a;
     consume = consume_a;
     range_d = range_a;
@@ -717,6 +725,7 @@ module scp_bacd
       state_d = walk_state;
       fire = fire_a || walk_fire;
       error = error_a || walk_error;
+      bits_missing = bits_missing_a || walk_bits_missing;
       if (walk_restart) begin
         field_d = field_start(FieldPrefix, '0);
       end
@@ -772,13 +781,16 @@ module scp_bacd
       end
     end
 
-    // Stop the tile on any error, writing nothing more
-    if (read_err && (state_q inside {[StInit : StRaw]})) begin
-      error = 1'b1;
-      status_d[TS_READ_ERR] = 1'b1;
-    end else if (error || end_mismatch) begin
-      status_d[TS_DECODE_ERR] = 1'b1;
+    // Record the stop registered in the cycle before
+    if (stop_q) begin
+      if (stop_read_q) begin
+        status_d[TS_READ_ERR] = 1'b1;
+      end else begin
+        status_d[TS_DECODE_ERR] = 1'b1;
+      end
     end
+
+    // Stop the tile on any error, writing nothing more
     if (error) begin
       beat = 1'b0;
       consume = '0;
@@ -808,7 +820,19 @@ module scp_bacd
     end
   end
 
-  // Track a table copy still streaming after its tile ended early
+  // Register the stop, and whether its step ran out of a window that a read error closed.
+  // Such a window ends like the tile's bytes, so only a missing bit is a read error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+      stop_read_q <= 1'b0;
+    end else begin
+      stop_q <= error || end_mismatch;
+      stop_read_q <= error && bits_missing && read_err;
+    end
+  end
+
+  // Track the table copy of the tile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_open_q <= 1'b0;
@@ -819,9 +843,9 @@ module scp_bacd
     end
   end
 
-  // Job and report handshakes. A tile cut short by a read error can end while its
-  // table copy is still running, so its report waits for that copy to finish and
-  // the lane takes no new tile before then.
+  // Job and report handshakes. A tile leaves StInit only after its table copy, so the
+  // report never meets a running copy. The hold keeps the lane from taking a new tile
+  // over the copy should that change.
   assign job_ready_o = (state_q == StIdle);
   assign rpt_valid_o = (state_q == StReport) && !copy_open_q;
 
@@ -904,7 +928,20 @@ module scp_bacd
   `SCP_ASSERT(eligible_counted, perf_eligible_q |-> perf_counted_q)
   `SCP_ASSERT_HANDSHAKE(rpt_hs, rpt_valid_o, rpt_ready_i, rpt_o)
   `SCP_ASSERT(job_after_copy, job_valid_i && job_ready_o |-> !copy_open_q)
-  `SCP_COVER(report_held_for_copy, (state_q == StReport) && copy_open_q)
+  `SCP_ASSERT(copy_done_at_report, state_q == StReport |-> !copy_open_q)
+
+  // Stops and read errors
+  logic stopped;
+  assign stopped = stop_q || status_q[TS_DECODE_ERR] || status_q[TS_READ_ERR];
+
+  `SCP_ASSERT(no_block_after_stop, stopped |-> !(beat && (beat_commit || beat_hdr_en)))
+  `SCP_ASSERT(missing_only_at_end, bits_missing |-> error && bits_done)
+  `SCP_ASSERT(read_stop_missing,
+              status_d[TS_READ_ERR] && !status_q[TS_READ_ERR] |-> stop_q && stop_read_q)
+  `SCP_ASSERT(read_stop_closed, stop_read_q |-> read_err && !bits_open)
+  `SCP_ASSERT(one_stop, stop_q |-> !error)
+  `SCP_COVER(read_stop, stop_read_q)
+  `SCP_COVER(read_error_not_needed, state_q == StFinish && read_err && !stopped)
   `SCP_ASSERT(range_normalized, (state_q inside {[StTail : StRaw]}) |-> range_q[RANGE_W-1])
   `SCP_ASSERT(
       offset_below_range,

@@ -165,5 +165,8 @@ module scp_bacd_bits
   `SCP_ASSERT(window_bound, count_q <= CountW'(WinW))
   `SCP_ASSERT(stop_after_request, stop_i |-> !req_pending_q)
   `SCP_ASSERT_KNOWN(item_known, take ? rd_item_i.kind : RD_ITEM_END)
+  `SCP_ASSERT(read_error_closes, rerr_q |-> done_q && !open_q && !take)
+  `SCP_ASSERT(read_error_keeps_bits,
+              take && rd_item_i.kind == RD_ITEM_RERR |-> count_next == count_kept)
 
 endmodule

@@ -70,6 +70,7 @@ module scp_bacd_hdr
     output logic                                       deq_done_o,
     output logic                                       fire_o,
     output logic                                       error_o,
+    output logic                                       bits_missing_o,
     output logic         [           2:0]              bin_count_o,
     output logic         [           3:0]              consume_o,
     output logic                                       bits_ok_o,
@@ -169,6 +170,7 @@ module scp_bacd_hdr
     consume_o = '0;
     fire_o = 1'b0;
     error_o = 1'b0;
+    bits_missing_o = 1'b0;
     bin_count_o = '0;
 
     tmpl_clear_o = 1'b0;
@@ -226,6 +228,7 @@ module scp_bacd_hdr
           fire_o = 1'b1;
           if (bit_count_i < 8'd9) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else begin
             consume_o = 4'd9;
             bitpos_o  = bitpos_i + 3'd1;
@@ -242,6 +245,7 @@ module scp_bacd_hdr
           bin_count_o = 3'd1;
           if (8'(term_bits_i) > bit_count_i) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else if (state_i == StEnd) begin
             if (!term_bin_i || (bytes_written_i != job_q.dst_bytes)) begin
               error_o = 1'b1;
@@ -269,6 +273,7 @@ module scp_bacd_hdr
           bin_count_o = 3'd1;
           if (8'(ctx_bits_i) > bit_count_i) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else begin
             range_o   = ctx_range_i;
             offset_o  = ctx_offset_i;
@@ -350,6 +355,7 @@ module scp_bacd_hdr
           bin_count_o = 3'd4;
           if (bit_count_i < 8'd4) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else begin
             offset_o  = byp_offset_i[3];
             consume_o = 4'd4;
@@ -386,6 +392,7 @@ module scp_bacd_hdr
           bin_count_o = 3'd1;
           if (bit_count_i < 8'd1) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else begin
             offset_o  = byp_offset_i[0];
             consume_o = 4'd1;
@@ -405,6 +412,7 @@ module scp_bacd_hdr
           bin_count_o = field_bins_i;
           if (8'(field_bins_i) > bit_count_i || field_error_i) begin
             error_o = 1'b1;
+            bits_missing_o = 8'(field_bins_i) > bit_count_i;
           end else begin
             offset_o  = byp_offset_i[2'(field_bins_i-3'd1)];
             consume_o = 4'(field_bins_i);
@@ -460,6 +468,7 @@ module scp_bacd_hdr
           state_o   = StRaw;
         end else if (bits_done_i) begin
           error_o = 1'b1;
+          bits_missing_o = 1'b1;
         end
       end
 
@@ -476,6 +485,7 @@ module scp_bacd_hdr
                   cfg_i.chroma, {6'd0, raw[6:5]}
               ) || raw_wide || block_bytes_o > room) begin
             error_o = 1'b1;
+            bits_missing_o = bit_count_i < 8'd8;
           end else begin
             consume_o = 4'd8;
             beat_o = 1'b1;

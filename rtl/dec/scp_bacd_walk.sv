@@ -36,6 +36,7 @@ module scp_bacd_walk
     output bacd_state_e                        state_o,
     output logic                               fire_o,
     output logic                               error_o,
+    output logic                               bits_missing_o,
     output logic        [           2:0]       sign_count_o,
     output logic                               field_restart_o,
     output logic                               beat_o,
@@ -103,6 +104,7 @@ module scp_bacd_walk
     state_o = state_i;
     fire_o = 1'b0;
     error_o = 1'b0;
+    bits_missing_o = 1'b0;
     sign_count_o = '0;
     field_restart_o = 1'b0;
     beat_o = 1'b0;
@@ -254,6 +256,7 @@ module scp_bacd_walk
           sign_count_o = sign_two_i ? 3'd2 : 3'd1;
           if (8'(sign_count_o) > bit_count_i) begin
             error_o = 1'b1;
+            bits_missing_o = 1'b1;
           end else if ((grp_abs_q[sign_first_i] == 16'h8000 && !sign_bins_i[0]) ||
                        (sign_two_i && grp_abs_q[sign_next_i] == 16'h8000 && !sign_bins_i[1])) begin
             error_o = 1'b1;
