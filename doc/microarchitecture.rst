@@ -912,8 +912,8 @@ Content                     Context-coded bins in   All bins in cycles
                             cycles
 =========================== ======================= ======================
 16x16 block with every pass 461 in 461              956 in 675
-eight dense blocks          3,117 in 3,117          9,103 in 5,771
-eight overlay blocks        896 in 896              2,893 in 1,609
+eight dense blocks          3,810 in 3,810          11,376 in 7,154
+eight overlay blocks        3,823 in 3,823          5,327 in 4,367
 =========================== ======================= ======================
 
 Lossless frames
@@ -943,8 +943,8 @@ neither does a QP below 4, where the reconstruction is exact too.
 ``scp_deq_out`` writes flags bit 1 in every block header of a lossless frame,
 zero and escaped blocks included.
 
-The unit testbench counts 4,166 context-coded bins in 4,166 cycles and 10,536
-bins in 6,214 cycles on ten dense lossless blocks of ``k = 6`` with an
+The unit testbench counts 3,776 context-coded bins in 3,776 cycles and 24,695
+bins in 9,969 cycles on ten dense lossless blocks of ``k = 6`` with an
 always-ready output (seed 1).
 
 ``scp_deq`` works in four stages: the scaling weight and the TCQ level, the

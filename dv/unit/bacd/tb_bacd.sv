@@ -245,6 +245,8 @@ module tb_bacd;
     end
   end
 
+  int errors;
+
   // Behavioural encoder
   byte unsigned stream[$];
   longint unsigned enc_low;
@@ -255,6 +257,10 @@ module tb_bacd;
   int bit_acc;
   int bit_fill;
   longint unsigned bins_coded;
+
+  // Substream bits that the decoder has read after each bin: nine to start, then every
+  // renormalization shift and bypass bin. An end-of-tile bin of 1 reads none.
+  int dec_need;
 
   function automatic void emit(int value);
     stream.push_back(8'(value));
@@ -278,6 +284,7 @@ module tb_bacd;
     enc_buffered_byte = 'hFF;
     bit_acc = 0;
     bit_fill = 0;
+    dec_need = 9;
   endfunction
 
   function automatic void put_out();
@@ -316,10 +323,12 @@ module tb_bacd;
       enc_low   = (enc_low + longint'(enc_range)) << n;
       enc_range = rlps << n;
       enc_bits_left -= n;
+      dec_need += n;
     end else if (enc_range < 256) begin
       enc_low <<= 1;
       enc_range <<= 1;
       enc_bits_left -= 1;
+      dec_need += 1;
     end
     put_out();
     ctx_p0[idx] = ctx_p0[idx] - (ctx_p0[idx] >> ctx_s0[idx]) + ((b != 0) ? (32767 >> ctx_s0[idx]) : 0);
@@ -331,6 +340,7 @@ module tb_bacd;
     enc_low <<= 1;
     if (b != 0) enc_low += longint'(enc_range);
     enc_bits_left -= 1;
+    dec_need += 1;
     put_out();
     bins_coded++;
   endfunction
@@ -350,6 +360,7 @@ module tb_bacd;
       enc_low <<= 1;
       enc_range <<= 1;
       enc_bits_left -= 1;
+      dec_need += 1;
     end
     put_out();
     bins_coded++;
@@ -413,6 +424,7 @@ module tb_bacd;
   int level_of[int];
   int state_of[int];
   int escape_at;
+  int blk_need[MaxBlocks];
   bit check_content;
   int tile_qp;
   int quant_mode;
@@ -886,8 +898,14 @@ module tb_bacd;
       if (k == escape_at) begin
         enc_term(1);
         enc_flush();
+        if (stream.size() != (dec_need + 7) / 8) begin
+          $display("ERROR: the escape flush ends at byte %0d, the decoder aligns to byte %0d",
+                   stream.size(), (dec_need + 7) / 8);
+          errors++;
+        end
         for (int j = k; j < blk_count; j++) begin
           emit(5 * (blk_lw[j] - 2) + (blk_lh[j] - 2) + (blk_comp[j] << 5) + (blk_row[j] << 7));
+          blk_need[j] = 8 * stream.size();
         end
         return;
       end
@@ -908,6 +926,7 @@ module tb_bacd;
         enc_ctx(CTX_TS_FLAG + ((blk_comp[k] != 0) ? 1 : 0), blk_ts[k]);
       if (blk_cbf[k] != 0 && blk_ts[k] != 0) enc_ts_residual(k);
       else if (blk_cbf[k] != 0) enc_residual(k);
+      blk_need[k] = dec_need;
     end
     enc_term(1);
     enc_flush();
@@ -1100,12 +1119,15 @@ module tb_bacd;
     end
   endfunction
 
-  // Serve the read as 8-byte words from the aligned start, with random gaps
+  // Serve the read as 8-byte words from the aligned start, with random gaps. The word
+  // with the read error ends the read, after rerr_delay cycles for a late burst.
   longint unsigned src_addr;
   int src_len;
   int served_len;
   bit force_rerr;
   int rerr_word;
+  int rerr_delay;
+  int rerr_wait;
   bit rd_open;
   longint unsigned rd_word_addr;
   longint unsigned rd_end_addr;
@@ -1152,6 +1174,9 @@ module tb_bacd;
         rd_end_addr = rd_req.addr + rd_req.bytes;
         rd_end_sent = 1'b0;
         rd_words = 0;
+        rerr_wait = rerr_delay;
+      end else if (rd_open && force_rerr && rd_words == rerr_word && rerr_wait > 0) begin
+        rerr_wait--;
       end else if (rd_open && (!rd_item_valid || rd_item_ready) && rand_below(
               100
           ) >= item_gap_pct) begin
@@ -1178,7 +1203,6 @@ module tb_bacd;
   end
 
   // Dequantizer-side sink and checker
-  int errors;
   int got_blocks;
   int got_bytes;
   bit got_tile_end;
@@ -1468,6 +1492,40 @@ module tb_bacd;
   tile_status_t bad_status;
   int model_tiles;
 
+  // Cut of the substream: the good bytes ahead of the end or of the first word with a read
+  // error (cut_bytes below 0 draws them), the burst delay (below 0 draws it), whether the
+  // tile content stays for another run, and bytes past the coded data that the tile's
+  // length takes in
+  int cut_bytes;
+  int cut_delay;
+  bit keep_tile;
+  int tail_bytes;
+
+  // Blocks, status and final QP of a tile whose substream ends after good_bytes bytes
+  function automatic void expect_cut(input int good_bytes, input bit read_error, output int blocks,
+                                     output tile_status_t status, output int final_qp);
+    int avail;
+    avail  = 8 * good_bytes;
+    blocks = 0;
+    if (avail >= 9) begin
+      while (blocks < blk_count && blk_need[blocks] <= avail) blocks++;
+    end
+    status   = '0;
+    final_qp = tile_qp;
+    for (int k = 0; k < blocks && (k < escape_at || escape_at < 0); k++) begin
+      final_qp = blk_qp[k];
+      if (lossless && blk_qp[k] > 4) status[TS_LOSSY] = 1'b1;
+    end
+    if (escape_at >= 0 && avail >= 9 && blocks >= escape_at) begin
+      status[TS_ESCAPED] = 1'b1;
+      if (lossless) status[TS_LOSSY] = 1'b1;
+    end
+    if (avail < 9 || blocks < blk_count) begin
+      if (read_error) status[TS_READ_ERR] = 1'b1;
+      else status[TS_DECODE_ERR] = 1'b1;
+    end
+  endfunction
+
   // Reference model encoder of a whole tile
   import "DPI-C" function void tb_model_tile_start(
     input int table_words[512],
@@ -1532,6 +1590,7 @@ module tb_bacd;
     int cycles;
     int tile_id;
     int expect_blocks;
+    int good_bytes;
     start_errors = errors;
     tile_id = rand_below(64);
     for (int k = 0; k < blk_count; k++) begin
@@ -1543,11 +1602,16 @@ module tb_bacd;
     dst_total = 0;
     for (int k = 0; k < blk_count; k++) dst_total += 8 + 2 * stored_of(k);
     src_addr = SrcBase + longint'(rand_below(4096));
-    served_len = stream.size();
+    served_len = stream.size() + tail_bytes;
     force_rerr = 1'b0;
+    rerr_delay = 0;
     expect_blocks = blk_count;
+    good_bytes = stream.size();
     case (damage)
-      CutTruncate: served_len = rand_below(stream.size());
+      CutTruncate: begin
+        served_len = (cut_bytes >= 0) ? cut_bytes : rand_below(stream.size());
+        good_bytes = served_len;
+      end
       CutCorrupt: begin
         int at;
         at = rand_below(stream.size());
@@ -1556,10 +1620,19 @@ module tb_bacd;
       CutShortDst: dst_total = rand_below(dst_total);
       CutReadError: begin
         int words;
-        // Put the error on a word the decoder needs, never the last one, which can hold only
-        // flush bits past the end-of-tile bin
-        words = int'(((src_addr + longint'(served_len) + 7) >> 3) - (src_addr >> 3));
-        rerr_word = (words > 1) ? int'(rand_below(words - 1)) : 0;
+        // Place the word boundary at the cut, or draw the word, which can hold only bits
+        // that the decoder never reads
+        if (cut_bytes >= 0) begin
+          src_addr  = SrcBase + 8 * longint'(rand_below(512)) + longint'((8 - cut_bytes % 8) % 8);
+          rerr_word = int'((src_addr + longint'(cut_bytes) - (src_addr & ~64'h7)) >> 3);
+        end else begin
+          words = int'(((src_addr + longint'(served_len) + 7) >> 3) - (src_addr >> 3));
+          rerr_word = int'(rand_below(words));
+        end
+        good_bytes = int'((src_addr & ~64'h7) + 8 * longint'(rerr_word) - src_addr);
+        if (good_bytes < 0) good_bytes = 0;
+        if (cut_delay >= 0) rerr_delay = cut_delay;
+        else if (rand_below(2) != 0) rerr_delay = 500 + int'(rand_below(4000));
         force_rerr = 1'b1;
       end
       default: ;
@@ -1660,13 +1733,24 @@ module tb_bacd;
           $display("ERROR: %s: clean tile reported %p after %0d blocks", name, rpt, got_blocks);
           errors++;
         end
+      end else if (damage == CutTruncate || damage == CutReadError) begin
+        int want_blocks;
+        int want_qp;
+        int want_escaped;
+        tile_status_t want_status;
+        expect_cut(good_bytes, damage == CutReadError, want_blocks, want_status, want_qp);
+        want_escaped = (escape_at >= 0 && want_blocks > escape_at) ? want_blocks - escape_at : 0;
+        if (got_blocks != want_blocks || rpt.status != want_status ||
+            rpt.final_qp != 6'(want_qp) || rpt.escaped != 32'(want_escaped)) begin
+          $display(
+              "ERROR: %s: %0d blocks, status %h, final QP %0d, %0d escaped, expected %0d, %h, %0d, %0d (%0d good bytes of %0d, burst delay %0d)",
+              name, got_blocks, rpt.status, rpt.final_qp, rpt.escaped, want_blocks, want_status,
+              want_qp, want_escaped, good_bytes, stream.size(), rerr_delay);
+          errors++;
+        end
       end else if (damage != CutCorrupt) begin
         if (!rpt.status[TS_DECODE_ERR] && !rpt.status[TS_READ_ERR]) begin
           $display("ERROR: %s: damaged tile reported no error (%p)", name, rpt);
-          errors++;
-        end
-        if (damage == CutReadError && !rpt.status[TS_READ_ERR]) begin
-          $display("ERROR: %s: read error not reported", name);
           errors++;
         end
         if (damage == CutBadLevel && (got_blocks != bad_block || rpt.status != bad_status)) begin
@@ -1685,16 +1769,64 @@ module tb_bacd;
 
     if (errors == start_errors) begin
       passed++;
-      $display("PASS %s (%0d blocks, %0d bytes, %0d cycles)", name, blk_count, stream.size(),
-               cycles);
+      $display("PASS %s (%0d blocks, %0d written, %0d bytes, %0d cycles)", name, blk_count,
+               got_blocks, stream.size(), cycles);
     end else begin
       failed++;
       $display("FAIL %s", name);
     end
-    level_of.delete();
-    state_of.delete();
+    if (!keep_tile) begin
+      level_of.delete();
+      state_of.delete();
+    end
     bad_escape_key = -1;
     bad_status = 8'(1 << TS_DECODE_ERR);
+  endtask
+
+  // Cut the tile around the last byte of chosen blocks, at the start and past the last
+  // block, each by truncation and by a read error returned early and late, and expect every
+  // block whose bits lie before the cut
+  task automatic run_cuts(input string base, input int picks);
+    int cuts [$];
+    int last;
+    for (int k = 0; k < blk_count; k++) begin
+      if (lossless) blk_ts[k] = 1;
+      if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
+    end
+    enc_tile();
+    cuts.push_back(0);
+    cuts.push_back(1);
+    for (int i = 0; i < picks && blk_count > 0; i++) begin
+      int k;
+      k = (i == 0) ? blk_count - 1 : int'(rand_below(blk_count));
+      cuts.push_back((blk_need[k] + 7) / 8);
+      cuts.push_back((blk_need[k] + 7) / 8 - 1);
+      cuts.push_back((blk_need[k] + 7) / 8 + 1);
+    end
+    last = stream.size();
+    cuts.push_back(last);
+    cuts = cuts.unique();
+    keep_tile = 1'b1;
+    foreach (cuts[i]) begin
+      if (cuts[i] < 0 || cuts[i] > last) continue;
+      // Give the tile bytes past its coded data, which the decoder never reads, to cut at
+      cut_bytes  = cuts[i];
+      tail_bytes = (cut_bytes == last) ? 1 + int'(rand_below(16)) : 0;
+      $sformat(test_name, "%s_cut%0d_truncated", base, cut_bytes);
+      run_tile(test_name, CutTruncate);
+      cut_delay = 0;
+      $sformat(test_name, "%s_cut%0d_read_error_early", base, cut_bytes);
+      run_tile(test_name, CutReadError);
+      cut_delay = 4000;
+      $sformat(test_name, "%s_cut%0d_read_error_late", base, cut_bytes);
+      run_tile(test_name, CutReadError);
+    end
+    keep_tile  = 1'b0;
+    cut_bytes  = -1;
+    cut_delay  = -1;
+    tail_bytes = 0;
+    level_of.delete();
+    state_of.delete();
   endtask
 
   // Build a random tile
@@ -1911,6 +2043,10 @@ module tb_bacd;
     bad_escape_key = -1;
     bad_status = 8'(1 << TS_DECODE_ERR);
     model_tiles = 0;
+    cut_bytes = -1;
+    cut_delay = -1;
+    keep_tile = 1'b0;
+    tail_bytes = 0;
     make_table();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1991,6 +2127,30 @@ module tb_bacd;
       build_random(2 + rand_below(6), 40, 1, 10);
       $sformat(test_name, "damaged_%0d_%s", t, damage.name());
       run_tile(test_name, damage);
+    end
+
+    // Cut tiles at block ends: forty blocks of 4x4 to 8x8, then mixed shapes and escapes
+    for (int t = 0; t < 4; t++) begin
+      quant_mode = t % 3;
+      chroma_fmt = 1 + t % 3;
+      item_gap_pct = rand_below(40);
+      deq_stall_pct = rand_below(30);
+      if (t == 0) begin
+        build_random(40, 30, 1, 0);
+        for (int k = 0; k < 40; k++) begin
+          while (blk_lw[k] > 3 || blk_lh[k] > 3) begin
+            int stale[$];
+            stale.delete();
+            foreach (level_of[key]) if ((key >> 12) == k) stale.push_back(key);
+            foreach (stale[i]) level_of.delete(stale[i]);
+            gen_random_block(k, 30, 1);
+          end
+        end
+      end else begin
+        build_random(4 + rand_below(10), 20 + rand_below(60), 1, (t == 3) ? 100 : 0);
+      end
+      $sformat(test_name, "cut_%0d_mode%0d", t, quant_mode);
+      run_cuts(test_name, 3);
     end
 
     // Measure bins per cycle on dense streams with an always-ready output
@@ -2163,6 +2323,13 @@ module tb_bacd;
       build_ts(2 + rand_below(6), 80, -1, 10);
       $sformat(test_name, "ts_damaged_%0d_%s", t, damage.name());
       run_tile(test_name, damage);
+    end
+    for (int t = 0; t < 2; t++) begin
+      quant_mode = t;
+      chroma_fmt = 2;
+      build_ts(4 + rand_below(6), 80, -1, (t == 1) ? 100 : 0);
+      $sformat(test_name, "ts_cut_%0d", t);
+      run_cuts(test_name, 2);
     end
     $display(
         "transform-skip tiles: %0d blocks, %0d context bins in %0d context cycles (%0d waiting for bits or output), %0d bins in %0d cycles",
@@ -2345,6 +2512,14 @@ module tb_bacd;
       build_ll(2 + rand_below(6), 40, 10);
       $sformat(test_name, "ll_damaged_%0d_%s", t, damage.name());
       run_tile(test_name, damage);
+    end
+
+    for (int t = 0; t < 2; t++) begin
+      rice_k = 1 + rand_below(8);
+      chroma_fmt = 2;
+      build_ll(4 + rand_below(6), 40, (t == 1) ? 100 : 0);
+      $sformat(test_name, "ll_cut_%0d", t);
+      run_cuts(test_name, 2);
     end
 
     // Dense lossless blocks take one context bin a cycle, counted with an always-ready output
