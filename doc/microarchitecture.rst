@@ -837,6 +837,27 @@ The loop takes a cycle without a bin (a fetch cycle) in these cases:
   (the top-left position of a group, the inferred last significance flag of a
   group and the last-position prefix).
 
+Substream window and its end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scp_bacd_bits`` keeps up to 128 bits of the substream and takes the next
+8-byte word when it holds 64 bits or fewer. A step of the parser waits until the
+window holds 9 bits, the most that any step reads, or until no more bits will
+come. The window ends at the tile's last byte, and also at a word with a read
+error, which ends it in the same way and keeps the bits of the words before it.
+A step that then needs more bits than the window holds stops the tile, and so
+does a step of the escape that needs a raw header byte. The blocks completed
+before it are written and the block in progress is dropped.
+
+The stop is registered together with whether it ran out of a window closed by a
+read error, and the tile status takes the read error or the decode error in the
+next cycle, when the tile has already left the bin loop. The result therefore
+depends only on the bytes ahead of the first word with a read error, never on
+when that word arrives. A read error only in bytes that the decoder never reads
+(bytes past the stop bit that the tile's length takes in) leaves the tile
+status clear, because the tile can end and stop its read before that word
+arrives.
+
 Transform-skip blocks
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -899,8 +920,8 @@ Content                     Context-coded bins in   All bins in cycles
                             cycles
 =========================== ======================= ======================
 16x16 block with every pass 461 in 461              956 in 675
-eight dense blocks          3,117 in 3,117          9,103 in 5,771
-eight overlay blocks        896 in 896              2,893 in 1,609
+eight dense blocks          3,810 in 3,810          11,376 in 7,154
+eight overlay blocks        3,823 in 3,823          5,327 in 4,367
 =========================== ======================= ======================
 
 Lossless frames
@@ -930,8 +951,8 @@ neither does a QP below 4, where the reconstruction is exact too.
 ``scp_deq_out`` writes flags bit 1 in every block header of a lossless frame,
 zero and escaped blocks included.
 
-The unit testbench counts 4,166 context-coded bins in 4,166 cycles and 10,536
-bins in 6,214 cycles on ten dense lossless blocks of ``k = 6`` with an
+The unit testbench counts 3,776 context-coded bins in 3,776 cycles and 24,695
+bins in 9,969 cycles on ten dense lossless blocks of ``k = 6`` with an
 always-ready output (seed 1).
 
 ``scp_deq`` works in four stages: the scaling weight and the TCQ level, the
