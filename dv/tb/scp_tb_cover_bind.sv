@@ -144,7 +144,7 @@ bind scp_dec_lane scp_tb_cover_dec u_cover_dec (
     .field_error_i(u_bacd.field_error),
     .residual_error_i(u_bacd.walk_error),
     .end_mismatch_i(u_bacd.end_mismatch),
-    .read_stop_i     (u_bacd.read_err && u_bacd.state_q inside {[scp_bacd_pkg::StInit : scp_bacd_pkg::StRaw]}),
+    .read_stop_i     (u_bacd.stop_q && u_bacd.stop_read_q),
     .write_error_i(bw_err_i && u_bacd.state_q != scp_bacd_pkg::StIdle)
 );
 
