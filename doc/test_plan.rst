@@ -221,6 +221,10 @@ once with that burst alone 4,000 cycles late. Both runs must write every block
 whose bytes lie before the window and no other, with the directory block count,
 the read error status and the coefficients of the model, which stops the tile
 at the first needed bit of a bad beat (Coding specification, Decoder errors).
+Last, each frame pads the tile's substream with a window of bytes that the
+decoder never needs, lengthens the tile in the index to hold them, and puts
+the read errors there. Every block must then be written and the tile status
+must stay clear, with the bad burst on time and late.
 
 Transform skip
 --------------

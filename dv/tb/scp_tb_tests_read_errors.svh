@@ -191,6 +191,51 @@
     clear_faults();
   endtask
 
+  // Pad tile 0's substream with a 16-beat window of bytes that the decoder never needs, put
+  // read errors on that window, and expect every block and no error, with the bad burst on
+  // time and then late
+  task run_padding_window(desc_t desc, int unsigned all_blocks);
+    desc_t runs[2];
+    longint unsigned stream;
+    longint unsigned from;
+    longint unsigned offset;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned pad;
+    int unsigned blocks[2];
+    int unsigned tile_status;
+    stream = desc_addr(desc, D_STREAM_LO);
+    from = stream + longint'(mem_read32(stream + HDR_INDEX));
+    offset = longint'(substream_bytes(desc));
+    pad = 16 * beat_bytes;
+    for (int unsigned i = 0; i < pad; i++) poke8(from + 4 + offset + i, 8'(rng.below(256)));
+    poke32(from, int'(offset) + int'(pad));
+    poke32(stream + HDR_INDEX + 4, int'(offset) + int'(pad));
+    align_substream(desc, offset);
+    low = substream_start(desc) + offset;
+    high = low + longint'(pad) - 1;
+    add_error_range(low, high, 1'b1, 1'b0);
+    scp_model_add_fault(low, high, 1, 0);
+    for (int late = 0; late < 2; late++) begin
+      decode_copy(desc, runs[late]);
+      void'(scp_model_expect(runs[late], 0));
+      tile_status = int'(scp_model_tile_result(0, T_STATUS));
+      expect_equal("model blocks with padding", longint'(scp_model_tile_result(0, T_BLOCKS)), longint'(all_blocks));
+      expect_equal("model error bits with padding", longint'(tile_status & (TILE_READ_ERR | RERR_DECODE_ERR)), 0);
+      vif.hold_low = low;
+      vif.hold_high = high;
+      vif.hold_cycles = (late != 0) ? RERR_HOLD_CYCLES : 0;
+      $display("[tb] read error on %0d padding bytes from substream byte %0d (0x%0h), bad burst %s, %0d blocks expected",
+               pad, offset, low, (late != 0) ? "4000 cycles late" : "on time", all_blocks);
+      run_frame(runs[late], 1'b1);
+      vif.hold_cycles = 0;
+      blocks[late] = mem_read32(desc_addr(runs[late], D_COEF_LO) + 8);
+      expect_equal("directory block count with padding", longint'(blocks[late]), longint'(all_blocks));
+      check_tile_status(runs[late], 0, tile_status);
+    end
+    clear_faults();
+  endtask
+
   // One tile of about 40 blocks of 4x4 to 8x8, with a bad window at several places around a
   // block end
   task test_dec_read_error_timing();
@@ -243,6 +288,9 @@
 
       // The first byte, on the first frame
       if (f == 0) run_window(desc, ends, 0, "at the start of the substream");
+
+      // Padding past the coded bytes, last because it lengthens the tile
+      run_padding_window(desc, params[P_BLOCKS]);
     end
 
     // A clean frame afterwards
