@@ -85,8 +85,34 @@ Transform skip
   The design must write it with flags bit 1 clear and every coefficient 0,
   and the model must decode it the same way.
 
+Decoder errors
+--------------
+
+- A read error on substream bytes that the decoder never needs, past the bit
+  at which the tile ends, is reported nowhere: the tile status stays clear.
+  The tile can end and stop its read before such a beat returns, and the
+  result must not depend on when it returns.
+- Within one step of the decoder, the design checks for missing bits before
+  it checks the syntax (the eight shape bins before the shape checks, a pair
+  of signs before the 32768 check), while the model reads all signs of a group
+  before it checks them. A stream that is both corrupt and cut by a read error
+  inside one group's signs can therefore get the read error in the design and
+  the decode error in the model, with the same blocks written. This follows
+  from reading both, and no test has made such a stream.
+
 Missed targets
 --------------
+
+- The large build's top, synthesized with its lanes as black boxes
+  (``make synth-large-top``), misses 2.78 ns by 23 ps by the layout estimate,
+  on the path from an encoder lane's ``sub_o`` port at the port budget into
+  the length adder of the packer's lane writer. The RTL of commit
+  ``e5071d5`` met with 3 ps, and no part changed since lies on that path, so
+  the figure moved with the netlist around it. A second run gave the same
+  figure. With the lanes timed by models of their netlists
+  (``make synth-large-crossing``) the path meets and the top misses by 1 ps
+  inside ``scp_pack_ctl``, whose layout meets with 213 ps. No RTL change was
+  tried for these paths.
 
 - The quantizer misses 1.8 coefficients a counted cycle on one lane of the
   large build in four of ten soak runs of the throughput tests: 1.764 to 1.797
@@ -137,24 +163,12 @@ Missed targets
 Sign-off
 --------
 
-``make regression`` of the RTL with the reserve of the cap check's own bounds,
-the margin at QP 4 and the second form of the cap check (commit ``12c4a84``)
-was stopped after 186 of its 306 runs had passed and none had failed, because
-it shared an overloaded machine with the synthesis, layout and proof runs.
-Every run of the five new tests (``ll_cap_share``, ``ts_title_qp``,
-``ll_cap_edge``, ``rate_reserve_edge`` and ``rate_qp4_margin``) passed on both
-builds, and the new cover points of ``scp_rc`` and ``scp_bin_cap`` were hit in
-the runs that finished. The coverage report was not made, so the coverage
-figures are those of commit ``aa59ba8``. CI (``.ci/run``) was not run on this
-RTL, so its time and CPU figures are those of commit ``9cdeef7``.
-
-The sign-off figures below are of the RTL of commit ``342bdc7``, and the
-results document gives them in full. Every one of the 30 layouts of
-``make pnr`` meets. The five layouts whose RTL changed with the reserve, the
-second form of the cap check and the packer's assertions were laid out again
-and proved equal to their RTL. The other 25 keep their layouts and proofs of
-commits ``aa59ba8``, ``324bb6c`` and ``3ecd794``, whose RTL of those parts
-differs only in package definitions that they do not use.
+The sign-off figures are of the RTL of commit ``4ddd97a``, and the results
+document gives them in full. Every one of the 30 layouts of ``make pnr``
+meets. The 12 layouts whose netlist changed were laid out again and proved
+equal to their RTL. The other 18 keep their layouts and proofs of earlier
+commits, whose RTL of those parts differs only in package definitions that
+they do not use.
 
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
@@ -174,23 +188,25 @@ differs only in package definitions that they do not use.
   registers directly at the 20 ps minimum input delay, and the flow's own
   repair stops at a fifth of the cells.
 - The synthesis margins are thin. By the layout estimate the small build meets
-  2.78 ns with 66 ps to spare (``make synth-small``), the large build's top
-  with 3 ps (``make synth-large-parts``), and the trellis's front alone with
-  4 ps, ``scp_sdh`` with 8 ps and ``scp_bacd`` with 9 ps (``make
+  2.78 ns with 19 ps to spare (``make synth-small``), the large build's top
+  misses by 23 ps (Missed targets), and the trellis's front alone meets with
+  4 ps, ``scp_sdh`` with 8 ps and ``scp_bacd`` with 10 ps (``make
   synth-unit``). Figures move by tens of ps between runs after small RTL
   changes. The first synthesis of the small build with lossless mode missed by
   554 ps on one path of ``scp_sdh``, which alone met, and a stage moved in the
   RTL mended it.
 - The lane boundary is registered only at the read requests and the reports.
   The other lane ports are timed across the boundary by
-  ``make synth-large-crossing`` (33 ps to spare), not by a layout.
+  ``make synth-large-crossing``, not by a layout. They meet there, and the
+  run's worst path, 1 ps short, lies inside ``scp_pack_ctl``.
 - Tiling the 128-word register-file arrays from 64x64 files, which removed the
   router faults at the 128x64 file's pin edge, doubles the register files of
   those arrays. Counted from the wrapper's choice, the large build's macro
   area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
   build's by about 9,740 um\ :sup:`2`.
-- Only ``smoke``, ``ll_degrade`` and ``ll_reencode`` seed 1 ran on the small
-  build's netlist of commit ``aa59ba8`` (``make gls``), and ``ts_dec_frames``
+- Only ``smoke``, ``ll_degrade``, ``ll_reencode``, ``table_write_reset`` and
+  ``record_write_error`` seed 1 ran on the small build's netlist of commit
+  ``4ddd97a`` (``make gls``), and ``ts_dec_frames``
   seed 1 and ``reset_mid`` seed 12 on the earlier netlist of commit
   ``324bb6c``. The netlist keeps no lane ports, so tests that
   compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.
@@ -233,12 +249,12 @@ coverage data.
   before transform skip, no longer do. Two encoder reports never met in
   one cycle, because each follows its own slot's length write on the one write
   address channel, and a read request slice never holds a request.
-- The cap check's wait for block ``k - 4`` (``check_waits_retirement``)
-  cannot be reached in the lane, because the registers between ``scp_bin``
-  and the coder hold fewer items than two small blocks send, so block
-  ``k - 4`` has always retired when block ``k`` reaches the check.
-  ``lag_cap_wait`` holds the coder's output back to try it, and the
-  ``bin`` unit testbench never reaches it either.
+- The cap check's wait (``check_waits_retirement``) is reached only by the
+  second form of the cap check in lossless frames, which waits for block
+  ``k - 1``. The first form never waits for block ``k - 4``, because the
+  registers between ``scp_bin`` and the coder hold fewer items than two small
+  blocks send. ``lag_cap_wait`` holds the coder's output back to try it, and
+  the ``bin`` unit testbench never reaches it either.
 - An allocation of a read slot in the cycle its client is flushed
   (``alloc_in_flush``) is reached only by the DMA's unit testbench, and the
   coverage report reads only the top-level suites.

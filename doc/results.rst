@@ -403,16 +403,16 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 67 ps (1,167,942 cells)   342bdc7
+small build                     0 ps or more 19 ps (1,158,162 cells)   4ddd97a
 (``make synth-small``)
-large build, worst part         0 ps or more 3 ps, the top             342bdc7
-top, large build                0 ps or more 3 ps (354,693 cells)      342bdc7
+large build, worst part         0 ps or more -23 ps, the top, missed   4ddd97a
+top, large build                0 ps or more -23 ps (354,735 cells)    4ddd97a
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
+top, large build, lane models   0 ps or more -1 ps (357,854 cells)     4ddd97a
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 43 ps (400,553 cells)     342bdc7
+``scp_enc_lane``, large build   0 ps or more 44 ps (402,882 cells)     4ddd97a
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 69 ps (111,369 cells)     12c4a84
+``scp_dec_lane``, large build   0 ps or more 60 ps (112,107 cells)     4ddd97a
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
 ``scp_tcq_trellis_trace`` alone 0 ps or more 30 ps                     8c5037d
@@ -423,38 +423,35 @@ top, large build, lane models   0 ps or more 33 ps (354,048 cells)     aa59ba8
 ``scp_tcq`` alone               0 ps or more 60 ps (211,363 cells)     324bb6c
 ``scp_sdh`` alone               0 ps or more 8 ps (14,934 cells)       aa59ba8
 ``scp_bin`` alone               0 ps or more 51 ps (25,594 cells)      12c4a84
-``scp_bacd`` alone              0 ps or more 9 ps (25,789 cells)       aa59ba8
+``scp_bacd`` alone              0 ps or more 10 ps (26,086 cells)      a9f10e9
 ``scp_deq`` alone               0 ps or more 12 ps (14,232 cells)      aa59ba8
 ``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
 ``scp_rc`` alone                0 ps or more 48 ps (19,809 cells)      12c4a84
 =============================== ============ ========================= =======
 
-The small build was synthesized from the RTL of commit ``342bdc7``, which
-holds the reserve of the cap check's own bounds, the margin at QP 4, the
-second form of the cap check and the packer's cap-table assertions, as were
-the top and the encoder lane of the large build. The decoder lane, whose RTL
-is the same, is from commit ``12c4a84``, where the encoder lane gave 57 ps. The small build took
-672 s of CPU time and 6.5 GB at commit ``12c4a84`` (47 ps). Commit
-``342bdc7`` changes one line of ``scp_bin_cap`` (the first form's select
-after 2^32 blocks) and adds to ``scp_pack`` only registers that its assertions
-read, which synthesis removes. ``make synth-large-crossing`` was
-not run again, and its figure is that of commit ``aa59ba8``. The figures of
-units alone name the commit that recorded them, and the RTL of each unit is
-unchanged from that commit to ``342bdc7``, but for the one line of
-``scp_bin_cap`` named above. The rate controller grows from
-15,985 to 19,809 cells, most of it the fourth threshold of each of the eight
-pending blocks. The rate shadow of eight pending arrays grows ``scp_ctx`` from
-99,201 to 127,605 cells, about 227,000 cells over the eight encoder lanes of
-the large build.
+Every figure of the builds is of the RTL of commit ``4ddd97a``, which keeps
+table writes across reset, carries header and directory write errors into the
+record, clears the cap at frame start and stops a decoder tile on a read error
+only at a needed bit. The top and the encoder lane were synthesized at commit
+``1d0d0b6``, whose RTL of those parts is the same. The figures of units alone
+name the commit that recorded them, and the RTL of each unit is unchanged from
+that commit to ``4ddd97a``, except in ``scp_bin``, whose register files now
+take their delayed write without reset.
 
-The small build's worst path runs in the trellis's add-compare-select
-(``u_acs.step_q`` to ``a_first_q``). The large build's top has its worst path
-from the scheduler's setup phase, which now also selects the cap table's
-address, into the read issue of the DMA (``u_setup.phase_q`` to
-``u_rd_issue.last_q``), the encoder lane alone in the add-compare-select
-(``step_q`` to ``a_exit_q``), and the decoder lane alone in ``scp_bacd``
-(``offset_q`` to ``edge_valid_q``). Figures move by tens of ps between runs
-after small RTL changes.
+The top of the large build misses the clock by 23 ps by the layout estimate,
+on the path from an encoder lane's ``sub_o`` port, taken at the port budget,
+into the length adder of the packer's lane writer. The same command on the RTL
+of commit ``e5071d5`` meets with 3 ps, and a second run of the mended RTL gives
+the same 23 ps, so the figure moved with the netlist around the mended parts,
+not on a path that they hold. With the lanes timed by models of their
+netlists (``make synth-large-crossing``) the lane port path meets, and the
+worst path runs inside ``scp_pack_ctl`` (``rpt_q`` to ``sum_q``), 1 ps short.
+The layouts of the lane writer and of ``scp_pack_ctl`` each meet with
+213 ps or more. The small build's worst path runs in the trellis's
+add-compare-select (``a_step_q`` to ``sums_q``), the encoder lane alone in the
+quantizer's ingest (``queue_rd_q`` to ``perf_q_counted_o``), and the decoder
+lane alone in ``scp_bacd`` (``offset_q`` to the window's ``win_q``). Figures
+move by tens of ps between runs after small RTL changes.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -508,25 +505,19 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives every layout of ``make pnr`` (``make pnr-table``). The 14
-layouts whose RTL changed with lossless mode and the per-tile caps
-(``scp_regs``, ``scp_sched``, ``scp_dma_block_parse``, ``scp_dma_small``,
-``scp_tcq_ingest``, ``scp_sdh``, ``scp_bin``, ``scp_ctx`` and ``scp_ctx_dec``,
-whose frame parameters gained the new fields, ``scp_rc``, ``scp_pack_ctl``,
-``scp_pack_small``, ``scp_bacd`` and ``scp_deq``) were laid out from the RTL of
-commit ``aa59ba8``, four at a time with one core each on a machine shared with
-the regression (all but ``scp_sdh`` from commit ``a5326bb``, whose RTL differs
-from ``aa59ba8`` only in ``scp_sdh``). The other 16 keep their layouts from the
-RTL of commits ``324bb6c`` and ``3ecd794``, which differs from ``aa59ba8`` in
-those parts only in package definitions that they do not use. The five
-layouts whose RTL changed since then (``scp_rc`` and ``scp_bin`` with the
-reserve and the second form of the cap check, ``scp_pack_ctl``,
-``scp_pack_lane_writer`` and ``scp_pack_small`` with the packer's cap-table
-assertions) were laid out again from the RTL of commit ``342bdc7`` on a
-machine shared with the regression, ``scp_rc`` from commit ``12c4a84``, whose
-``scp_rc`` is the same. The packer's layouts give the same cells as before,
-because synthesis removes the registers that only its assertions read. The
-minutes are only a rough guide. Slacks are in ps.
+The table gives every layout of ``make pnr`` (``make pnr-table``). The 12
+layouts whose netlist changed with the mends of commit ``4ddd97a`` were laid
+out again, three at a time with two cores each: every layout that holds a RAM
+wrapper on register-file macros (``scp_regs``, ``scp_sched``,
+``scp_dma_landing``, ``scp_dma_block_writer``, ``scp_dma_small``,
+``scp_tcq_pool``, ``scp_tcq_trellis_store``, ``scp_bin``, ``scp_pack_ctl``,
+``scp_pack_small`` and ``scp_deq``), from commit ``1d0d0b6``, whose RTL of
+those parts is the same, and ``scp_bacd`` from ``4ddd97a``. ``scp_ctx`` and
+``scp_ctx_dec`` hold their arrays in registers, so their netlists do not
+change. The other 18 keep their layouts of the RTL of commits ``aa59ba8``,
+``324bb6c``, ``3ecd794``, ``12c4a84`` and ``342bdc7``, which differs from
+``4ddd97a`` in those parts only in package definitions that they do not use.
+The minutes are only a rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
 ``scp_dma_small`` meets with the setup margin of 50 ps in its line of
@@ -537,17 +528,17 @@ unchanged).
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 layout                unit      how                synth cells routed cells registers macros WC setup WC TNS BC hold BC TNS BC setup WC hold unrouted DRC minutes result
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
-scp_regs              scp_regs  whole              13,066      18,539       3,311     8      168      0      20      0      921      82      0        0   3       meets
-scp_sched             scp_sched whole              19,359      30,337       4,895     6      110      0      7       0      298      59      0        0   3       meets
+scp_regs              scp_regs  whole              12,851      17,218       3,311     8      89       0      25      0      889      80      0        0   2       meets
+scp_sched             scp_sched whole              19,322      30,362       4,895     6      137      0      7       0      309      59      0        0   2       meets
 scp_dma_rd_issue      scp_dma   part x1            14,807      21,999       1,994     0      38       0      14      0      834      45      0        0   1       meets
 scp_dma_rd_slots      scp_dma   part x1            2,303       3,829        523       0      872      0      11      0      1226     36      0        0   1       meets
-scp_dma_landing       scp_dma   part x17           2,713       5,496        670       4      861      0      18      0      1188     77      0        0   1       meets
+scp_dma_landing       scp_dma   part x17           2,718       5,568        670       4      835      0      20      0      1193     48      0        0   1       meets
 scp_dma_block_parse   scp_dma   part x17           1,257       1,729        215       0      24       0      10      0      244      25      0        0   2       meets
-scp_dma_block_writer  scp_dma   part x8            4,251       5,975        1,169     6      140      0      27      0      924      73      0        0   1       meets
+scp_dma_block_writer  scp_dma   part x8            4,252       5,982        1,169     6      200      0      12      0      943      63      0        0   1       meets
 scp_dma_wr            scp_dma   part x1            5,604       13,012       823       0      86       0      21      0      278      69      0        0   1       meets
-scp_dma_small         scp_dma   whole, small build 60,333      90,254       14,604    20     12       0      8       0      286      65      0        0   7       meets
+scp_dma_small         scp_dma   whole, small build 60,555      79,831       14,604    20     58       0      4       0      323      65      0        0   3       meets
 scp_tcq_ingest        scp_tcq   part x1            9,056       11,583       1,228     0      257      0      15      0      358      47      0        0   2       meets
-scp_tcq_pool          scp_tcq   part x1            16,607      23,961       4,680     8      558      0      24      0      1059     65      0        0   3       meets
+scp_tcq_pool          scp_tcq   part x1            16,635      23,733       4,680     8      783      0      8       0      1180     49      0        0   1       meets
 scp_tcq_prep          scp_tcq   part x1            9,396       10,430       2,231     0      86       0      13      0      310      44      0        0   2       meets
 scp_tcq_quant         scp_tcq   part x1            33,047      39,335       8,157     0      27       0      10      0      246      39      0        0   4       meets
 scp_tcq_trellis_front scp_tcq   part x1            32,243      46,599       3,717     0      69       0      7       0      850      36      0        0   13      meets
@@ -555,18 +546,18 @@ scp_tcq_trellis_acs   scp_tcq   part x1            94,582      113,463      4,35
 scp_tcq_trellis_trace scp_tcq   part x1            3,545       4,384        786       0      245      0      20      0      391      44      0        0   1       meets
 scp_tcq_trellis_out   scp_tcq   part x1            9,388       15,362       2,810     0      66       0      11      0      269      46      0        0   2       meets
 scp_tcq_weights       scp_tcq   part x1            4,675       6,756        1,536     0      1222     0      13      0      1412     46      0        0   3       meets
-scp_tcq_trellis_store scp_tcq   part x1            5,367       14,180       1,344     24     526      0      27      0      1082     62      0        0   2       meets
+scp_tcq_trellis_store scp_tcq   part x1            5,366       14,379       1,344     24     563      0      8       0      1128     36      0        0   1       meets
 scp_sdh               scp_sdh   whole              14,934      19,750       3,240     0      147      0      11      0      306      39      0        0   4       meets
-scp_bin               scp_bin   whole              25,523      32,917       5,557     8      170      0      8       0      324      67      0        0   32      meets
+scp_bin               scp_bin   whole              25,753      32,649       5,557     8      283      0      14      0      411      66      0        0   2       meets
 scp_ctx               scp_ctx   whole              127,691     157,841      33,094    0      29       0      28      0      259      72      0        0   12      meets
 scp_ctx_dec           scp_ctx   whole              72,775      80,872       20,139    0      426      0      25      0      1016     66      0        0   8       meets
 scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
 scp_rc                scp_rc    whole              19,809      23,323       3,537     0      70       0      28      0      846      71      0        0   2       meets
-scp_pack_ctl          scp_pack  part x1            33,538      40,696       9,079     3      144      0      12      0      306      67      0        0   35      meets
+scp_pack_ctl          scp_pack  part x1            33,578      41,212       9,080     3      213      0      13      0      361      65      0        0   2       meets
 scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   22      meets
-scp_pack_small        scp_pack  whole, small build 46,658      56,404       12,415    3      31       0      12      0      395      71      0        0   32      meets
-scp_bacd              scp_bacd  whole              25,789      29,809       4,031     0      77       0      25      0      856      69      0        0   3       meets
-scp_deq               scp_deq   whole              14,232      17,329       3,185     8      152      0      14      0      310      46      0        0   2       meets
+scp_pack_small        scp_pack  whole, small build 46,605      57,628       12,416    3      70       0      14      0      359      71      0        0   2       meets
+scp_bacd              scp_bacd  whole              26,086      30,072       4,033     0      78       0      23      0      849      70      0        0   4       meets
+scp_deq               scp_deq   whole              14,244      17,515       3,185     8      160      0      12      0      314      40      0        0   1       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
 The unit table adds each part as many times as the unit holds it and leaves
@@ -576,20 +567,20 @@ summed apart.
 ===================== =========== ============ ========= ========
 unit                  synth cells routed cells registers layouts
 ===================== =========== ============ ========= ========
-scp_regs              13,066      18,539       3,311     1 of 1
-scp_sched             19,359      30,337       4,895     1 of 1
-scp_dma               124,212     209,465      27,737    6 of 6
-scp_dma, small build  60,333      90,254       14,604    1 of 1
-scp_tcq               217,906     286,053      30,847    10 of 10
+scp_regs              12,851      17,218       3,311     1 of 1
+scp_sched             19,322      30,362       4,895     1 of 1
+scp_dma               124,305     210,745      27,737    6 of 6
+scp_dma, small build  60,555      79,831       14,604    1 of 1
+scp_tcq               217,933     286,024      30,847    10 of 10
 scp_sdh               14,934      19,750       3,240     1 of 1
-scp_bin               25,523      32,917       5,557     1 of 1
+scp_bin               25,753      32,649       5,557     1 of 1
 scp_ctx               200,466     238,713      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
 scp_rc                19,809      23,323       3,537     1 of 1
-scp_pack              184,306     213,504      49,927    2 of 2
-scp_pack, small build 46,658      56,404       12,415    1 of 1
-scp_bacd              25,789      29,809       4,031     1 of 1
-scp_deq               14,232      17,329       3,185     1 of 1
+scp_pack              184,346     214,020      49,928    2 of 2
+scp_pack, small build 46,605      57,628       12,416    1 of 1
+scp_bacd              26,086      30,072       4,033     1 of 1
+scp_deq               14,244      17,515       3,185     1 of 1
 ===================== =========== ============ ========= ========
 
 The own logic of ``scp_tcq`` and ``scp_tcq_trellis``, synthesized with their
@@ -666,53 +657,61 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` from the RTL of
-commit ``aa59ba8`` (1,166,507 cells, 66 ps to spare by the layout estimate).
+commit ``4ddd97a`` (1,158,162 cells, 19 ps to spare by the layout estimate).
 The test plan (Netlist checks) describes the runs, which used the testbench of
 the same commit.
 
-=============================================== ======= ============== ======= ========
-Target                                          Result  Cycles         Time    Memory
-=============================================== ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)                 passed  19,608         138 s   2.7 GB
-``make gls GLS_TEST=ll_degrade`` (seed 1)       passed  23,525         265 s   2.5 GB
-``make gls GLS_TEST=ll_reencode`` (seed 1)      passed  61,078         287 s   2.5 GB
-``make gls-reset``                              passed  524 checked    5 s     1.8 GB
-=============================================== ======= ============== ======= ========
+=================================================== ======= ============== ======= ========
+Target                                              Result  Cycles         Time    Memory
+=================================================== ======= ============== ======= ========
+``make gls`` (``smoke`` seed 1)                     passed  19,608         69 s    2.6 GB
+``make gls GLS_TEST=ll_degrade`` (seed 1)           passed  25,476         73 s    2.5 GB
+``make gls GLS_TEST=ll_reencode`` (seed 1)          passed  61,078         214 s   2.7 GB
+``make gls GLS_TEST=table_write_reset`` (seed 1)    passed  16,161         72 s    3.0 GB
+``make gls GLS_TEST=record_write_error`` (seed 1)   passed  20,507         67 s    2.6 GB
+``make gls-reset``                                  passed  524 checked    3 s     1.6 GB
+=================================================== ======= ============== ======= ========
 
 ``ll_degrade`` encodes and decodes lossless frames whose tiles raise their QP,
 so that blocks use Rice parameters below ``k``, and compares every tile that
 stays lossless with the encoder's input. ``ll_reencode`` encodes a lossless
 frame, decodes it, and encodes the decoded buffer again, with every stream,
-record and written block checked against the model. Both ran to their end.
-Every test took as many cycles on the netlist as on the RTL. The times are
-those of a machine loaded past its cores. The earlier netlist of commit
-``324bb6c`` also passed ``ts_dec_frames`` seed 1 and ``reset_mid`` seed 12,
-which were not run again.
+record and written block checked against the model. ``table_write_reset``
+drops ``rst_ni`` right after table writes complete, which on the netlist
+exercises the register-file macros that hold the table banks. Every run went
+to its end and took as many cycles on the netlist as on the RTL. The earlier
+netlist of commit ``324bb6c`` also passed ``ts_dec_frames`` seed 1 and
+``reset_mid`` seed 12, which were not run again.
 
 Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from
-``make regression`` at commit ``aa59ba8``, 286 runs. Lines and branches come
-from the small build's runs alone, and the cover points from the small and
-macro builds.
+``make regression`` at commit ``4ddd97a``, 324 runs, all passed (3,573 s on
+eight cores, 14,496 s of CPU time in the tests). Lines and branches come from
+the small build's runs alone, and the cover points from the small and macro
+builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.15%
-branches             90%      97.57%
-cover points hit     all      533 of 542
+lines                90%      98.23%
+branches             90%      97.78%
+cover points hit     all      544 of 553
 ==================== ======== =======================================
 
 Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
-(95.03%) and ``scp_bacd`` in branches (94.89%). Lines and branches that are
-elaborated only in the large or macro build are not counted. The nine cover
-points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues. The lossless paths
+(95.16%) and ``scp_bacd`` in branches (95.59%). Lines and branches that are
+elaborated only in the large or macro build are not counted. Eight of the nine
+cover points not hit are listed with their reasons in
+``dv/coverage/known_misses.txt`` and in the known issues. The ninth,
+``scp_bacd.read_error_not_needed`` (a read error only on substream bytes that
+the decoder never needs), failed that report. ``dec_read_error_timing`` has
+since put read errors on padding past the coded bytes, and its seed 1 on the
+small build with coverage hits the point four times. The lossless paths
 are watched by the RTL's own cover points and by the testbench's monitors
 ``scp_tb_cover_lossless`` and ``scp_tb_cover_rice``, and every one of their
-points is hit. The per-lane monitors now take every value as an argument of
+points is hit. The per-lane monitors take every value as an argument of
 their covergroup's sample, because the simulator read the values of another
 lane's monitor when a covergroup sampled the module's own variables.
 
