@@ -450,10 +450,9 @@ Frame status bits: [0] descriptor error, [1] budget error, [2] setup read error,
 [4] or [6]); bits [15:8] are the OR of every tile status.
 
 A frame of either direction that passes validation completes with
-``IRQ_STATUS[0]``, and also
-``IRQ_STATUS[1]`` when its frame status has any bit other than [13] (tail
-escape) and [15] (lossy tile) set. A write error without a tile to blame sets frame status bit [4]
-only.
+``IRQ_STATUS[0]``, and also ``IRQ_STATUS[1]`` when its frame status has any
+bit other than [13] (tail escape) and [15] (lossy tile) set. A write error
+without a tile to blame sets frame status bit [4] only.
 
 Errors
 ------
