@@ -153,12 +153,15 @@ Missed targets
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
 - CI misses the half-hour aim on two cores and its CPU time target of
-  7,000 s. On eight cores it took 1,208 s with 8,034 s of CPU time at commit
-  ``9cdeef7`` (``.ci/run``), of which the tests took 5,377 s and the mutant
-  rows 2,492 s. The lossless and cap-table tests added 26 runs and 962 s of
-  test CPU time, and ten mutant rows. On two cores (``taskset -c 0,1
-  .ci/run``) the same commit took 4,407 s with 8,806 s of CPU time, within the
-  5,400 s target and the 7,200 s that a landing allows.
+  7,000 s. On eight cores it took 1,571 s with 10,298 s of CPU time at commit
+  ``a26666e`` (``.ci/run``), of which the tests took 6,871 s and the mutant
+  rows 3,127 s. The decoder's unit testbench alone takes 1,060 s of CPU time
+  and 952 s of wall time, because it cuts its tiles at many block ends and
+  decodes each cut three times. The two-core run was not repeated on this
+  commit. At commit ``9cdeef7``, with 8,806 s of CPU time, it took 4,407 s
+  (``taskset -c 0,1 .ci/run``), so the present list would take about 5,200 s
+  at the same rate, inside the 7,200 s that a landing allows but with less
+  room.
 
 Sign-off
 --------

@@ -722,14 +722,15 @@ The 66 rows of ``dv/mutants/table.csv`` run in ``make mutants`` (Mutants).
 Eleven rows (7, 8, 19, 21, 24 to 26, 31, 33, 44 and 55) run against the unit
 testbench that kills them. Rows 9, 10, 18, 23, 36, 38, 39, 52 and 54 survive
 and are proved equivalent to the design by ``make mutants-equiv``, rows 18,
-23 and 52 on the RTL of commit ``aa59ba8`` and the others on that of commit
+23 on the RTL of commit ``aa59ba8``, 52 on that of commit ``a26666e``, whose
+RAM wrapper in ``scp_deq`` changed, and the others on that of commit
 ``324bb6c``, and rows 20 and 60 are waived, so CI runs no test for these
 eleven and checks only that their lines hold the table's old text. Rows 58 to
 67 of lossless mode and the per-tile caps were run once against their tests
 before CI (``scripts/mutants.py run --rows``): 59, 62, 65 and 67 were killed,
 58, 61, 63, 64 and 66 were killed by the tests that the table names since,
-and 60 survived and is waived (Mutants). In the CI run of commit ``9cdeef7``,
-51 rows are killed and eleven run no test. Rows 68 to 71, on the reserve's
+and 60 survived and is waived (Mutants). In the CI run of commit ``a26666e``,
+55 rows are killed and eleven run no test. Rows 68 to 71, on the reserve's
 select and the margin in ``scp_rc`` and on the second form in
 ``scp_bin_cap``, were run the same way: 69, 70 and 71 were killed by
 ``rate_qp4_margin`` and ``ll_cap_edge``, and 68 by ``rate_reserve_edge``.

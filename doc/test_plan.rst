@@ -781,18 +781,20 @@ the CI list. The table compares the two lists.
 ======================================== ======================== ========================
 Figure                                   Regression               CI list
 ======================================== ======================== ========================
-Runs                                     286                      134
-CPU time of the runs (s)                 12,651                   4,876
-Lines                                    98.15%                   98.15%
-Branches                                 97.57%                   97.43%
-Lowest unit, lines                       95.03%, ``scp_bin``      95.03%, ``scp_bin``
-Lowest unit, branches                    94.89%, ``scp_bacd``     94.89%, ``scp_bacd``
-Cover points hit                         533 of 542               533 of 542
+Runs                                     324                      150
+CPU time of the runs (s)                 14,496                   6,348
+Lines                                    98.23%                   98.23%
+Branches                                 97.78%                   97.64%
+Lowest unit, lines                       95.16%, ``scp_bin``      95.16%, ``scp_bin``
+Lowest unit, branches                    95.59%, ``scp_bacd``     95.59%, ``scp_bacd``
+Cover points hit                         544 of 553               545 of 553
 ======================================== ======================== ========================
 
-The regression's figures are of ``make regression`` at commit ``aa59ba8``, and
-those of the CI list of the eight-core CI run of commit ``9cdeef7``, whose RTL
-is that of ``aa59ba8``.
+The regression's figures are of ``make regression`` at commit ``4ddd97a``, and
+those of the CI list of the eight-core CI run of commit ``a26666e``, whose RTL
+is that of ``4ddd97a``. The CI list also reaches
+``scp_bacd.read_error_not_needed``, through the padding of
+``dec_read_error_timing`` that came after the regression.
 
 Time and CPU time
 ~~~~~~~~~~~~~~~~~
@@ -835,38 +837,37 @@ the tests themselves 8%. A mutant's test stops at its first error and at three
 times the cycles of its clean run, so a shorter test cannot save much, and no
 cheaper build was found that keeps each row's test and verdict.
 
-The tables give two runs from a clean clone with an empty home folder, each
-timed as a whole with ``time``. The run of commit ``1031eae`` was restricted
-to two cores with ``taskset -c 0,1 .ci/run`` while the machine's other cores
-were idle. Of its CPU time, the test step took 5,637 s and the mutant step
-2,520 s. Two compile jobs share each core there, which costs more CPU time
-than on eight cores. The run of commit ``0d6650a``, whose files differ from
-``1031eae`` only in documents, had all eight cores to itself. Both hold the
-tests of transform skip and of the retirement lag and mutant rows 45 to 57.
+The tables give runs from a clean clone with an empty home folder, each timed
+as a whole by ``.ci/run``. The run of commit ``1031eae`` was restricted to two
+cores with ``taskset -c 0,1 .ci/run`` while the machine's other cores were
+idle, and two compile jobs share each core there, which costs more CPU time
+than on eight cores. The run of commit ``a26666e`` had all eight cores to
+itself but for one equivalence job in its last four minutes. It holds the
+tests of lossless mode, the per-tile caps and the mends of commit ``4ddd97a``,
+and mutant rows up to 71. The step table is of that run.
 
 ============================ ======== ======== ============
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
 Two cores                    1031eae  4,184    8,357
-Eight cores                  0d6650a  973      6,485
+Eight cores                  a26666e  1,571    10,298
 ============================ ======== ======== ============
 
-========== ================================================ ============ ============
-Step       Result                                           Two cores    Eight cores
-========== ================================================ ============ ============
-lint       passed, Verilator and slang, both builds         642 / 80     229 / 78
-elab       passed, both builds                              22 / 2       3 / 2
-formal     passed, scheduler and packer proofs              755 / 111    262 / 100
-test       108 passed, 0 failed                             4,176 /      968 / 4,438
-                                                            5,637
-mutants    52 rows, all killed, proved or waived            3,716 /      681 / 1,859
-                                                            2,520
-coverage   passed, 481 of 490 points                        8 / 8        5 / 5
-whole run  passed                                           4,184 /      973 / 6,485
-                                                            8,357
-========== ================================================ ============ ============
+========== ================================================ ===============
+Step       Result                                           Eight cores
+========== ================================================ ===============
+lint       passed, Verilator and slang, both builds         255 / 72
+elab       passed, both builds                              4 / 2
+formal     passed, scheduler and packer proofs              305 / 219
+test       150 passed, 0 failed                             1,564 / 6,871
+mutants    66 rows, all killed, proved or waived            1,040 / 3,127
+coverage   passed, 545 of 553 points                        7 / 7
+whole run  passed                                           1,571 / 10,298
+========== ================================================ ===============
 
-Each step's cell gives its time and its CPU time in seconds.
+Each step's cell gives its time and its CPU time in seconds. The decoder's
+unit testbench (``bacd``, seeds 1 to 3 in both of its forms) takes 1,060 s of
+the test step's CPU time, most of it in its read-error and truncation cuts.
 
 Rate-distortion sets
 --------------------
