@@ -85,6 +85,7 @@ module scp_pack_ctl #(
 
   logic rpt_valid_q;
   tile_report_t rpt_q;
+  logic [31:0] rpt_sum_bytes_q;
   logic frame_clear;
 
   logic finish_take;
@@ -136,14 +137,22 @@ module scp_pack_ctl #(
   logic burst_idle;
 
   // Register each report before it is stored and summed
+  // The bytes that the report adds to the frame are formed here, so that the sum takes a
+  // two-input add.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rpt_valid_q <= 1'b0;
       rpt_q <= '0;
+      rpt_sum_bytes_q <= '0;
     end else begin
       rpt_valid_q <= rpt_valid_i;
       if (rpt_valid_i) begin
         rpt_q <= rpt_i;
+        if (cfg_i.dir == DIR_ENCODE) begin
+          rpt_sum_bytes_q <= rpt_i.bytes + 32'(SLOT_PREFIX_BYTES);
+        end else begin
+          rpt_sum_bytes_q <= rpt_i.decoded_bytes;
+        end
       end
     end
   end
@@ -199,11 +208,7 @@ module scp_pack_ctl #(
       if (rpt_valid_q) begin
         kept_q[rpt_q.tile[TileW-1:0]] <= 1'b1;
         escaped_q <= escaped_q + rpt_q.escaped;
-        if (cfg_i.dir == DIR_ENCODE) begin
-          sum_q <= sum_q + rpt_q.bytes + 32'(SLOT_PREFIX_BYTES);
-        end else begin
-          sum_q <= sum_q + rpt_q.decoded_bytes;
-        end
+        sum_q <= sum_q + rpt_sum_bytes_q;
       end
       if (start_valid_i && (cfg_i.dir == DIR_DECODE)) begin
         seen_q[start_i.tile[TileW-1:0]] <= 1'b1;
@@ -673,6 +678,9 @@ module scp_pack_ctl #(
   `SCP_ASSERT(no_report_in_flight, (state_q != StIdle) |-> !rpt_valid_i)
   `SCP_ASSERT(report_tile_in_range, rpt_valid_i |-> (32'(rpt_i.tile) < INDEX_ENTRIES))
   `SCP_ASSERT(report_once, rpt_valid_q |-> !kept_q[rpt_q.tile[TileW-1:0]])
+  `SCP_ASSERT(
+      report_bytes_summed,
+      rpt_valid_q |-> (rpt_sum_bytes_q == ((cfg_i.dir == DIR_ENCODE) ? rpt_q.bytes + 32'(SLOT_PREFIX_BYTES) : rpt_q.decoded_bytes)))
   `SCP_ASSERT_HANDSHAKE(finish_hs, finish_valid_i, finish_ready_o, finish_i)
   `SCP_COVER(setup_failed_record, finish_take && finish_i.setup_failed)
   `SCP_COVER(decode_directory, finish_take && (cfg_i.dir == DIR_DECODE))

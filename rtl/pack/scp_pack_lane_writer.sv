@@ -63,6 +63,9 @@ module scp_pack_lane_writer #(
   logic [BeatBytes-1:0] here_strb;
   logic [BeatBytes-1:0] wrap_strb;
   logic [BeatShift:0] kept;
+  logic [3:0] kept_low;
+  logic [28:0] len_high;
+  logic [31:0] len_sum;
 
   logic addr_load;
   addr_t load_addr;
@@ -117,6 +120,14 @@ module scp_pack_lane_writer #(
     end
   end
 
+  // Add the kept bytes to the length
+  // A word keeps at most its count, which is below 8, so only the carry out of bits [2:0] reaches
+  // the upper bits. Their increment is formed from len_q alone to keep the lane's count off the
+  // carry chain.
+  assign kept_low = 4'(len_q[2:0]) + 4'(kept);
+  assign len_high = kept_low[3] ? len_q[31:3] + 29'd1 : len_q[31:3];
+  assign len_sum  = {len_high, kept_low[2:0]};
+
   // Assemble beats
   always_comb begin
     state_d = state_q;
@@ -160,7 +171,7 @@ module scp_pack_lane_writer #(
 
       StFill: begin
         if (take) begin
-          len_d = len_q + 32'(kept);
+          len_d = len_sum;
           if (full_q) begin
             overflow_d = overflow_q || (count != '0);
           end else if (complete) begin
@@ -331,6 +342,8 @@ module scp_pack_lane_writer #(
       slot_aligned,
       start_valid_i |-> (start_i.dst_addr[BeatShift-1:0] == '0) && (start_i.dst_bytes[BeatShift-1:0] == '0) && (start_i.dst_bytes > 32'(BeatBytes)))
   `SCP_ASSERT(full_at_slot_end, full_q |-> (beats_left_q == '0))
+  `SCP_ASSERT(kept_within_count, take |-> (kept <= (BeatShift + 1)'(count)))
+  `SCP_ASSERT(length_sum_exact, take |-> (len_sum == len_q + 32'(kept)))
   `SCP_ASSERT_HANDSHAKE(sub_hs, sub_valid_i, sub_ready_o, sub_i)
   `SCP_COVER(overflow_seen, sub_done_o && sub_overflow_o)
   `SCP_COVER(wrap_on_end, take && sub_i.tile_end && complete && (wrap_strb != '0))
