@@ -1476,6 +1476,247 @@ static void test_faults(void) {
   free(frame);
 }
 
+/* Decode error order against read faults
+ *
+ * Each case codes a tile of five blocks whose block 3 holds one decode error, and the two
+ * blocks ahead of it take 0 to 10 extra bypass bins, so that the error's deciding bin can be
+ * moved onto the last bit before a byte boundary or onto the first bit after it. */
+
+enum {
+  ORDER_SIGN,
+  ORDER_LW,
+  ORDER_LH,
+  ORDER_SIZE,
+  ORDER_COMP,
+  ORDER_TS_LEVEL,
+  ORDER_LL_LW,
+  ORDER_KINDS
+};
+
+static const char *const order_names[ORDER_KINDS] = {
+    "+32768 sign before a second sign", "lw - 2 of 5", "lh - 2 of 6", "8x8 block past the decoded bytes",
+    "component 3", "transform-skip +32768 before a second remainder", "lossless lw - 2 of 4"};
+
+/* Bins of a Rice value, as the binarization gives them */
+static int order_rice_bins(uint32_t value, int m) {
+  int bins;
+  int k = m + 1;
+  if ((value >> m) < 6) return (int)(value >> m) + 1 + m;
+  value -= 6u << m;
+  bins = 6;
+  while (value >= (1u << k)) {
+    value -= 1u << k;
+    bins++;
+    k++;
+  }
+  return bins + 1 + k;
+}
+
+/* One 4x4 luma block, coded with the level at (0,0) or with cbf 0 */
+static void order_block(scp_syntax *syn, scp_encoder *enc, scp_block *blk, int32_t level) {
+  memset(blk, 0, sizeof(*blk));
+  scp_block_shape(blk, 2, 2);
+  blk->qp = syn->prev_qp;
+  blk->cbf = level != 0;
+  blk->level[0] = level;
+  blk->last_scan = scp_last_scan(blk);
+  scp_encode_block(syn, enc, blk);
+}
+
+/* A level at (0,0) whose bypass bins grow by pad and whose context bins stay the same */
+static int32_t order_pad_level(const scp_syntax *syn, int pad) {
+  if (syn->rice) return 10 + 2 * (pad << scp_ll_rice(syn->rice, syn->prev_qp));
+  return 4 + 2 * pad;
+}
+
+static void order_header(scp_syntax *syn, scp_encoder *enc, int lw2, int lh2, int comp, uint64_t *mark,
+                         int kind) {
+  scp_enc_term(enc, 0);
+  scp_enc_ctx(enc, &syn->ctx[CTX_ROW_START], 0);
+  scp_enc_bypass_bits(enc, (uint32_t)lw2, 3);
+  if (kind == ORDER_LW || kind == ORDER_LL_LW) *mark = enc->bitpos;
+  scp_enc_bypass_bits(enc, (uint32_t)lh2, 3);
+  if (kind == ORDER_LH || kind == ORDER_SIZE) *mark = enc->bitpos;
+  scp_enc_bypass_bits(enc, (uint32_t)comp, 2);
+  if (kind == ORDER_COMP) *mark = enc->bitpos;
+  scp_enc_ctx(enc, &syn->ctx[CTX_QP_DELTA], 0);
+  scp_enc_ctx(enc, &syn->ctx[CTX_CBF], 0);
+}
+
+/* Substream of one case with pad extra bins, and the decoder's bit index of the deciding bin */
+static size_t order_craft(const int p[SCP_PARAM_SLOTS], int kind, int pad, uint8_t *data, size_t capacity,
+                          uint64_t *decide) {
+  scp_syntax syn;
+  scp_encoder enc;
+  scp_block *blk = calloc(1, sizeof(scp_block));
+  uint64_t mark = 0;
+  size_t bytes;
+
+  if (!blk) abort();
+  memset(&syn, 0, sizeof(syn));
+  scp_ctx_init(syn.ctx, scp_tables[p[SCP_P_BANK]]);
+  syn.quant = p[SCP_P_QUANT];
+  syn.chroma = p[SCP_P_CHROMA];
+  syn.ts_on = p[SCP_P_TS];
+  syn.rice = p[SCP_P_QUANT] == 3 ? p[SCP_P_RICE] : 0;
+  syn.prev_qp = syn.rice ? SCP_LL_QP : p[SCP_P_QP];
+  memset(&enc, 0, sizeof(enc));
+  scp_bitbuf_init(&enc.out);
+  scp_enc_start(&enc);
+
+  /* Blocks 0 to 2, the first two padded */
+  order_block(&syn, &enc, blk, order_pad_level(&syn, pad < 5 ? pad : 5));
+  order_block(&syn, &enc, blk, order_pad_level(&syn, pad < 5 ? 0 : pad - 5));
+  order_block(&syn, &enc, blk, order_pad_level(&syn, 1));
+
+  /* Block 3 */
+  switch (kind) {
+    case ORDER_SIGN:
+      memset(blk, 0, sizeof(*blk));
+      scp_block_shape(blk, 2, 2);
+      blk->qp = syn.prev_qp;
+      blk->cbf = 1;
+      blk->level[15] = SCP_LEVEL_MIN_NEG;
+      blk->level[0] = -1;
+      blk->last_scan = scp_last_scan(blk);
+      scp_encode_block(&syn, &enc, blk);
+      mark = enc.bitpos - 1;
+      break;
+    case ORDER_TS_LEVEL:
+      memset(blk, 0, sizeof(*blk));
+      scp_block_shape(blk, 2, 2);
+      blk->qp = syn.prev_qp;
+      blk->cbf = 1;
+      blk->ts = 1;
+      blk->level[0] = SCP_LEVEL_MIN_NEG;
+      blk->level[15] = 11;
+      blk->last_scan = scp_last_scan(blk);
+      scp_encode_block(&syn, &enc, blk);
+      /* Pass 2 runs out at (3,3), whose whole level (11 - 2) >> 1 comes last */
+      mark = enc.bitpos - (uint64_t)order_rice_bins(4, 1);
+      break;
+    case ORDER_LW:
+      order_header(&syn, &enc, 5, 0, 0, &mark, kind);
+      break;
+    case ORDER_LH:
+      order_header(&syn, &enc, 0, 6, 0, &mark, kind);
+      break;
+    case ORDER_SIZE:
+      order_header(&syn, &enc, 1, 1, 0, &mark, kind);
+      break;
+    case ORDER_COMP:
+      order_header(&syn, &enc, 0, 0, 3, &mark, kind);
+      break;
+    default:
+      order_header(&syn, &enc, 4, 0, 0, &mark, kind);
+      break;
+  }
+
+  /* Block 4 and the end of the tile */
+  order_block(&syn, &enc, blk, order_pad_level(&syn, 2));
+  scp_enc_term(&enc, 1);
+  scp_enc_flush(&enc);
+  bytes = enc.out.bytes;
+  if (bytes + 64 > capacity) abort();
+  memcpy(data, enc.out.data, bytes);
+  memset(data + bytes, 0, 64);
+  scp_bitbuf_free(&enc.out);
+  free(blk);
+  *decide = mark + 8;
+  return bytes + 64;
+}
+
+static void order_put32(uint64_t addr, uint32_t value) {
+  int i;
+  for (i = 0; i < 4; i++) scp_mem_put8(addr + (uint64_t)i, (uint8_t)(value >> (8 * i)));
+}
+
+/* Tile status and blocks of tile 0 of desc with the substream data */
+static void order_decode(const int desc[16], const uint8_t *data, size_t bytes, int64_t fault, uint32_t *status,
+                         uint32_t *blocks) {
+  scp_frame *frame = calloc(1, sizeof(scp_frame));
+  uint64_t entry;
+  uint64_t start;
+  size_t i;
+  if (!frame) abort();
+  scp_frame_from_desc(frame, desc, 0);
+  entry = frame->stream_base + 256;
+  start = frame->stream_base + scp_mem_get32(entry) + 4;
+  for (i = 0; i < bytes; i++) scp_mem_put8(start + i, data[i]);
+  order_put32(start - 4, (uint32_t)bytes);
+  order_put32(entry + 4, (uint32_t)bytes);
+  if (fault >= 0) scp_model_add_fault(start + (uint64_t)fault, start + (uint64_t)fault + 7, 1, 0);
+  scp_model_expect(desc, 0);
+  scp_model_clear_faults();
+  *status = (uint32_t)scp_model_tile_result(0, SCP_T_STATUS);
+  *blocks = (uint32_t)scp_model_tile_result(0, SCP_T_BLOCKS);
+  scp_frame_free(frame);
+  free(frame);
+}
+
+static void test_decode_order(void) {
+  int p[SCP_PARAM_SLOTS];
+  int desc[16];
+  int kind;
+  uint8_t data[512];
+
+  printf("decode errors against read faults, at the deciding bin\n");
+  for (kind = 0; kind < ORDER_KINDS; kind++) {
+    int later;
+    base_params(p, 61 + kind);
+    p[SCP_P_TILE_COLS] = 1;
+    p[SCP_P_TILE_ROWS] = 1;
+    p[SCP_P_BLOCKS] = 5;
+    p[SCP_P_SHAPE] = SCP_SHAPE_FIXED;
+    p[SCP_P_LW] = 2;
+    p[SCP_P_LH] = 2;
+    p[SCP_P_QUANT] = 0;
+    if (kind == ORDER_TS_LEVEL) p[SCP_P_TS] = 1;
+    if (kind == ORDER_LL_LW) {
+      p[SCP_P_QUANT] = 3;
+      p[SCP_P_QP] = 0;
+      p[SCP_P_RICE] = 3;
+    }
+    EXPECT(scp_model_make_decode(p, desc) == 0, "%s: frame refused", order_names[kind]);
+
+    /* Without a fault, only the error of block 3 */
+    {
+      uint64_t decide;
+      uint32_t status;
+      uint32_t blocks;
+      size_t bytes = order_craft(p, kind, 0, data, sizeof(data), &decide);
+      order_decode(desc, data, bytes, -1, &status, &blocks);
+      EXPECT(status == TS_DECODE_ERR && blocks == 3, "%s without a fault: status 0x%x, %u blocks",
+             order_names[kind], status, blocks);
+    }
+
+    /* The deciding bin on the last bit before the fault, then on its first bit */
+    for (later = 0; later < 2; later++) {
+      uint64_t decide;
+      uint64_t cut;
+      uint32_t status;
+      uint32_t blocks;
+      uint32_t want = later ? TS_READ_ERR : TS_DECODE_ERR;
+      size_t bytes;
+      int pad;
+      order_craft(p, kind, 0, data, sizeof(data), &decide);
+      pad = (int)((later ? 8 : 7) + 8 - decide % 8) % 8;
+      bytes = order_craft(p, kind, pad, data, sizeof(data), &decide);
+      cut = later ? decide / 8 : (decide + 1) / 8;
+      EXPECT(decide % 8 == (later ? 0u : 7u), "%s: deciding bit %llu after a pad of %d", order_names[kind],
+             (unsigned long long)decide, pad);
+      order_decode(desc, data, bytes, (int64_t)cut, &status, &blocks);
+      EXPECT(status == want && blocks == 3, "%s, deciding bit %llu, read fault from byte %llu: status 0x%x, %u blocks",
+             order_names[kind], (unsigned long long)decide, (unsigned long long)cut, status, blocks);
+
+      /* The same substream ending at the fault */
+      order_decode(desc, data, (size_t)cut, -1, &status, &blocks);
+      EXPECT(status == TS_DECODE_ERR && blocks == 3, "%s, deciding bit %llu, %llu bytes: status 0x%x, %u blocks",
+             order_names[kind], (unsigned long long)decide, (unsigned long long)cut, status, blocks);
+    }
+  }
+}
+
 /* Forward transform and pictures of the rate-distortion measurement */
 static void test_transform(void) {
   static uint16_t samples[64 * 64];
@@ -3142,6 +3383,7 @@ int main(int argc, char **argv) {
   test_unit_trellis();
   test_checks();
   test_faults();
+  test_decode_order();
   test_transform();
   test_ts_hand_worked();
   test_ts_blocks();

@@ -761,14 +761,19 @@ static int decode_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk) {
     }
     for (n = start; n >= 0; n--) {
       scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
-      if (!res->magnitude[p.y * res->ws + p.x]) continue;
+      int32_t magnitude = res->magnitude[p.y * res->ws + p.x];
+      if (!magnitude) continue;
       if (res->hiding && last_nz - first_nz > 3 && n == first_nz) {
         negative[n] = (int)(sum_abs & 1);
-      } else {
-        negative[n] = scp_dec_bypass(dec);
+        continue;
       }
+      /* Stop at the sign bin of +32768, before any later bin of the group is needed */
+      negative[n] = scp_dec_bypass(dec);
+      if (dec->error) goto done;
+      if (magnitude == SCP_LEVEL_MIN_NEG && !negative[n]) goto done;
     }
-    if (dec->error) goto done;
+
+    /* Take a hidden +32768 at the group's last coded sign */
     for (n = 0; n < 16; n++) {
       scp_pos p = scp_scan_pos(blk->lws, blk->lhs, 16 * g + n);
       int index = p.y * res->ws + p.x;
@@ -878,16 +883,19 @@ static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk)
     }
     if (dec->error) goto done;
 
-    /* Parse the remainders */
+    /* Parse the remainders, each range checked at its last bin since its sign came in pass 1 */
     for (i = 0; i < pass1_count; i++) {
       uint64_t value;
-      if (magnitude[pass1[i]] < 2 || ended[i]) continue;
+      uint64_t level;
+      n = pass1[i];
+      if (magnitude[n] < 2 || ended[i]) continue;
       if (decode_rice(dec, rice, &value)) goto done;
-      if (value > SCP_LEVEL_MIN_NEG) goto done;
-      magnitude[pass1[i]] += 2 * (uint32_t)value;
+      level = magnitude[n] + 2 * value;
+      if (level > SCP_LEVEL_MIN_NEG || (level == SCP_LEVEL_MIN_NEG && !negative[n])) goto done;
+      magnitude[n] = (uint32_t)level;
     }
 
-    /* Parse the levels past the budget */
+    /* Parse the levels past the budget, +32768 taken at its sign bin */
     for (i = 0; i < bypass_count; i++) {
       uint64_t value;
       n = bypass[i];
@@ -896,12 +904,12 @@ static int decode_ts_residual(scp_syntax *syn, scp_decoder *dec, scp_block *blk)
       magnitude[n] = (uint32_t)value;
       if (value) negative[n] = scp_dec_bypass(dec);
       if (dec->error) goto done;
+      if (value == SCP_LEVEL_MIN_NEG && !negative[n]) goto done;
       res->level[index[n]] = negative[n] ? -(int32_t)magnitude[n] : (int32_t)magnitude[n];
     }
 
-    /* Check the range and store the levels */
+    /* Store the levels */
     for (n = 0; n < 16; n++) {
-      if (magnitude[n] > SCP_LEVEL_MIN_NEG || (magnitude[n] == SCP_LEVEL_MIN_NEG && !negative[n])) goto done;
       blk->level[index[n]] = negative[n] ? -(int32_t)magnitude[n] : (int32_t)magnitude[n];
     }
   }
@@ -925,21 +933,23 @@ int scp_decode_block(scp_syntax *syn, scp_decoder *dec, scp_block *blk, uint64_t
   if (scp_dec_term(dec)) return dec->error ? -1 : 1;
   if (dec->error) return -1;
 
-  /* Parse the block header */
+  /* Parse the block header, each field checked at its last bin */
   row_start = scp_dec_ctx(dec, &syn->ctx[CTX_ROW_START]);
   lw2 = (int)scp_dec_bypass_bits(dec, 3);
+  if (dec->error || lw2 > 4 || (syn->rice && lw2 == 4)) return -1;
   lh2 = (int)scp_dec_bypass_bits(dec, 3);
-  comp = (int)scp_dec_bypass_bits(dec, 2);
-  if (dec->error || lw2 > 4 || lh2 > 4) return -1;
-  if (syn->rice && (lw2 == 4 || lh2 == 4)) return -1;
-  if (comp == 3 || (syn->chroma == 0 && comp != 0)) return -1;
+  if (dec->error || lh2 > 4 || (syn->rice && lh2 == 4)) return -1;
 
+  /* Check the size at the last bin of lh - 2, ahead of the component */
   memset(blk, 0, sizeof(*blk));
   scp_block_shape(blk, lw2 + 2, lh2 + 2);
-  blk->comp = comp;
   blk->row_start = row_start;
   blk->last_scan = -1;
   if (8 + 2 * (uint64_t)blk->stored > remaining) return -1;
+
+  comp = (int)scp_dec_bypass_bits(dec, 2);
+  if (dec->error || comp == 3 || (syn->chroma == 0 && comp != 0)) return -1;
+  blk->comp = comp;
 
   /* Parse the QP change */
   blk->qp = syn->prev_qp;
