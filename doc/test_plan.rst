@@ -78,7 +78,8 @@ AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_write_error``,
                                      ``escape_read_error``,
                                      ``cap_read_error``,
-                                     ``dec_read_error_timing``
+                                     ``dec_read_error_timing``,
+                                     ``dec_error_order``
 Write errors on the stream header    ``record_write_error``
 and the tile directory
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
@@ -225,6 +226,26 @@ Last, each frame pads the tile's substream with a window of bytes that the
 decoder never needs, lengthens the tile in the index to hold them, and puts
 the read errors there. Every block must then be written and the tile status
 must stay clear, with the bad burst on time and late.
+
+``dec_error_order`` checks that a decode error is taken at its deciding bin
+(Coding specification, Decoder errors) when the bits after that bin are
+missing. Each frame holds one tile of five 4x4 blocks, written with the
+model's coder, whose block 3 carries one decode error: ``lw - 2`` of 5, 6
+and 7, ``lh - 2`` of 5, 6 and 7, an 8x8 block past the decoded bytes, a
+component of 3 and a component of 1 in a 4:0:0 frame, ``lw - 2`` of 4 in a
+lossless frame, a QP change prefix of six ones, a level of +32768 followed by
+a second sign of its group, a level above 32768, and a transform-skip level
+of +32768 and one above 32768, each followed by a second remainder. Blocks 0
+and 1 take 0 to 7 extra bypass bins, so that the deciding bin reads bit 7 or
+bit 0 of a chosen byte, and the slot is moved so that the next byte starts a
+beat. The testbench memory then answers that beat alone with ``SLVERR``, or
+the next beat alone, or the tile is cut short in the index after that byte
+or before it. The tile status must be the decode error (0x08) in every
+placement but one, and the read error (0x01) when the deciding bin reads the
+first bit of the bad beat. Blocks 0 to 2 must be written in every placement,
+and the model must agree with these statuses before the frame runs. Each run
+checks the directory block count, the tile status in the record,
+``LAST_STATUS`` and the record's frame status (``0x0820`` or ``0x0120``).
 
 Transform skip
 --------------

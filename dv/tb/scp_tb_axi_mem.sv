@@ -233,7 +233,12 @@ module scp_tb_axi_mem #(
           axi_rvalid_o <= 1'b1;
           axi_rid_o <= reads[read_index].id;
           axi_rdata_o <= read_beat(reads[read_index].addr + reads[read_index].done * BeatBytes);
-          axi_rresp_o <= reads[read_index].error ? RespSlverr : RespOkay;
+          if (bus.error_per_beat) begin
+            axi_rresp_o <= hits_error(reads[read_index].addr + reads[read_index].done * BeatBytes, BeatBytes,
+                                      1'b0) ? RespSlverr : RespOkay;
+          end else begin
+            axi_rresp_o <= reads[read_index].error ? RespSlverr : RespOkay;
+          end
           axi_rlast_o <= (reads[read_index].done + 1 == reads[read_index].beats);
         end else begin
           axi_rvalid_o <= 1'b0;

@@ -1329,6 +1329,7 @@ class scp_tb_env;
   `include "scp_tb_tests_lossless_rate.svh"
   `include "scp_tb_tests_rule.svh"
   `include "scp_tb_tests_read_errors.svh"
+  `include "scp_tb_tests_error_order.svh"
   `include "scp_tb_tests_rtl_faults.svh"
 
   task run_test(string name);
@@ -1436,6 +1437,7 @@ class scp_tb_env;
       "rate_qp4_margin": test_rate_qp4_margin();
       "cap_read_error": test_cap_read_error();
       "dec_read_error_timing": test_dec_read_error_timing();
+      "dec_error_order": test_dec_error_order();
       "table_write_reset": test_table_write_reset();
       "record_write_error": test_record_write_error();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);

@@ -31,6 +31,8 @@ interface scp_tb_if;
   longint unsigned error_high[MaxErrorRanges];
   bit error_on_read[MaxErrorRanges];
   bit error_on_write[MaxErrorRanges];
+  // Read errors on the beats that overlap a range rather than on whole bursts
+  bit error_per_beat = 1'b0;
 
   // Read bursts that overlap the hold range return hold_cycles late
   longint unsigned hold_low = 0;
