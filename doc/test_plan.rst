@@ -78,7 +78,8 @@ AXI error responses                  ``axi_errors``, ``dec_axi_errors``,
                                      ``tile_write_error``,
                                      ``escape_read_error``,
                                      ``cap_read_error``,
-                                     ``dec_read_error_timing``
+                                     ``dec_read_error_timing``,
+                                     ``dec_error_sweep``
 Write errors on the stream header    ``record_write_error``
 and the tile directory
 Reset in mid-traffic, APB around     ``reset_mid``, ``reset_sweep``, ``apb_reset``
@@ -225,6 +226,38 @@ Last, each frame pads the tile's substream with a window of bytes that the
 decoder never needs, lengthens the tile in the index to hold them, and puts
 the read errors there. Every block must then be written and the tile status
 must stay clear, with the bad burst on time and late.
+
+``dec_error_sweep`` checks which error stops a decoder tile when a decode error
+and a read error are close together. Each of its 54 frames holds one tile of
+three to six blocks of 4x4 to 16x16, whose levels the model's quantizer makes
+from random coefficients with the uniform, sign-hiding or TCQ quantizer at a
+random QP. The testbench codes the substream itself, from the coding
+specification and with the model's arithmetic coder, and puts one decode error
+into one block, six frames of each kind:
+
+- a level of 32768 whose sign bin is 0, or whose hidden sign is positive;
+- a level above 32768;
+- ``lw - 2`` or ``lh - 2`` above 4;
+- a block larger than the tile's remaining decoded bytes;
+- a bad component;
+- a QP change prefix of six ones, or a block QP outside 0 to 63.
+
+The error is decided by one bin, the last bin that the decoder needs to see it
+(the sign bin, the last bin of the remainder, the third bin of ``lh - 2``, and
+so on). On every other frame the blocks are drawn again until that bin reads
+the last bit of a byte. The model must decode the tile without the error to
+every block as coded, and the tile with it to a decode error in that block.
+
+The tile is then decoded four times. Three runs put ``SLVERR`` on the one beat
+that starts at each substream byte holding a bit within 8 bits of the deciding
+bin, and the fourth has no bus error and cuts the tile after the deciding
+bin's byte. A run must end with the read error when the bad beat's first bit
+is at or before the deciding bin and with the decode error otherwise, and must
+write the blocks whose bins all lie before whichever comes first. The model
+must agree with that, and the design with the model and with it in the tile
+status, ``LAST_STATUS``, the directory block count and the written blocks. At
+the end the test prints how many runs took the decode error and how many the
+read error.
 
 Transform skip
 --------------
@@ -771,7 +804,9 @@ group. ``report_together`` seed 9 replaced seed 5 in the list, because seed 5 no
 longer brings two decoder reports into one cycle on the present design and
 seed 9 does. The lossless and cap-table tests joined in the same way, seed 1
 of each on the small build and eight of the functional lossless tests also on
-the large build, with their other seeds and builds deferred. No run had to be added for line and branch coverage, because every unit was
+the large build, with their other seeds and builds deferred.
+``dec_error_sweep`` joined with seed 1 on both builds and seeds 2 to 4
+deferred. No run had to be added for line and branch coverage, because every unit was
 above the target once these groups were in. Runs that add nothing were then
 taken out. A cover point that no run of the CI list reaches fails the coverage
 step until it is listed, with its reason, in ``dv/coverage/known_misses.txt``,

@@ -1330,6 +1330,7 @@ class scp_tb_env;
   `include "scp_tb_tests_rule.svh"
   `include "scp_tb_tests_read_errors.svh"
   `include "scp_tb_tests_rtl_faults.svh"
+  `include "scp_tb_tests_error_sweep.svh"
 
   task run_test(string name);
     case (name)
@@ -1438,6 +1439,7 @@ class scp_tb_env;
       "dec_read_error_timing": test_dec_read_error_timing();
       "table_write_reset": test_table_write_reset();
       "record_write_error": test_record_write_error();
+      "dec_error_sweep": test_dec_error_sweep();
       default: $fatal(1, "TEST FAILED %s seed %0d: no such test", name, seed);
     endcase
   endtask
