@@ -262,6 +262,26 @@ module tb_bacd;
   // renormalization shift and bypass bin. An end-of-tile bin of 1 reads none.
   int dec_need;
 
+  // Bin of block mark_block (or the sign of level mark_key) whose substream bits mark_need
+  // records, for a cut right after it
+  typedef enum int {
+    MarkNone,
+    MarkSign,
+    MarkWidth,
+    MarkHeightFirst,
+    MarkHeight,
+    MarkQpOnes
+  } mark_e;
+
+  mark_e mark_kind;
+  int mark_block;
+  int mark_key;
+  int mark_need;
+
+  function automatic void mark_after(int k, mark_e kind);
+    if (k == mark_block && mark_kind == kind) mark_need = dec_need;
+  endfunction
+
   function automatic void emit(int value);
     stream.push_back(8'(value));
   endfunction
@@ -285,6 +305,7 @@ module tb_bacd;
     bit_acc = 0;
     bit_fill = 0;
     dec_need = 9;
+    mark_need = -1;
   endfunction
 
   function automatic void put_out();
@@ -726,6 +747,9 @@ module tb_bacd;
             continue;
           end
           enc_bypass((v < 0) ? 1 : 0);
+          if (mark_kind == MarkSign &&
+              pos_key(k, gx * 4 + (porder[n] & 255), gy * 4 + (porder[n] >> 8)) == mark_key)
+            mark_need = dec_need;
         end
       end
     end
@@ -912,13 +936,27 @@ module tb_bacd;
       enc_term(0);
       enc_ctx(CTX_ROW_START, blk_row[k]);
       enc_bypass_bits(blk_lw[k] - 2, 3);
-      enc_bypass_bits(blk_lh[k] - 2, 3);
+      mark_after(k, MarkWidth);
+      enc_bypass_bits((blk_lh[k] - 2) >> 2, 1);
+      mark_after(k, MarkHeightFirst);
+      enc_bypass_bits(blk_lh[k] - 2, 2);
+      mark_after(k, MarkHeight);
       enc_bypass_bits(blk_comp[k], 2);
       delta = blk_qp[k] - prev_qp;
-      enc_ctx(CTX_QP_DELTA, (delta != 0) ? 1 : 0);
-      if (delta != 0) begin
-        enc_bypass((delta < 0) ? 1 : 0);
-        enc_exp_golomb(iabs(delta) - 1, 0);
+      if (k == mark_block && mark_kind == MarkQpOnes) begin
+        // QP change prefix of six ones
+        enc_ctx(CTX_QP_DELTA, 1);
+        enc_bypass(0);
+        for (int i = 0; i < 6; i++) enc_bypass(1);
+        mark_after(k, MarkQpOnes);
+        enc_bypass(0);
+        enc_bypass_bits(0, 6);
+      end else begin
+        enc_ctx(CTX_QP_DELTA, (delta != 0) ? 1 : 0);
+        if (delta != 0) begin
+          enc_bypass((delta < 0) ? 1 : 0);
+          enc_exp_golomb(iabs(delta) - 1, 0);
+        end
       end
       prev_qp = blk_qp[k];
       enc_ctx(CTX_CBF + ((blk_comp[k] != 0) ? 1 : 0), blk_cbf[k]);
@@ -1501,6 +1539,15 @@ module tb_bacd;
   bit keep_tile;
   int tail_bytes;
 
+  // A cut of a tile whose decode error is decided ahead of the cut, with the tile's decoded
+  // bytes (below 0 for all of its blocks)
+  bit cut_decided;
+  int dst_override;
+
+  // Whether the parser stopped the tile, and whether it stopped for a bit past its window
+  bit stop_seen;
+  bit stop_missing;
+
   // Blocks, status and final QP of a tile whose substream ends after good_bytes bytes
   function automatic void expect_cut(input int good_bytes, input bit read_error, output int blocks,
                                      output tile_status_t status, output int final_qp);
@@ -1598,9 +1645,10 @@ module tb_bacd;
       if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
     end
     enc_tile();
-    if (damage != CutBadLevel && model_compare(name) != 0) errors++;
+    if (damage != CutBadLevel && !cut_decided && model_compare(name) != 0) errors++;
     dst_total = 0;
     for (int k = 0; k < blk_count; k++) dst_total += 8 + 2 * stored_of(k);
+    if (dst_override >= 0) dst_total = dst_override;
     src_addr = SrcBase + longint'(rand_below(4096));
     served_len = stream.size() + tail_bytes;
     force_rerr = 1'b0;
@@ -1643,6 +1691,8 @@ module tb_bacd;
     got_tile_end = 1'b0;
     cur_open = 1'b0;
     tile_base_seen = 1'b0;
+    stop_seen = 1'b0;
+    stop_missing = 1'b0;
 
     job = '0;
     job.tile = 6'(tile_id);
@@ -1739,6 +1789,19 @@ module tb_bacd;
         int want_escaped;
         tile_status_t want_status;
         expect_cut(good_bytes, damage == CutReadError, want_blocks, want_status, want_qp);
+        if (cut_decided) begin
+          want_status[TS_READ_ERR]   = 1'b0;
+          want_status[TS_DECODE_ERR] = 1'b1;
+          if (want_blocks != bad_block) begin
+            $display("ERROR: %s: the cut leaves %0d blocks ahead of the error, expected %0d", name,
+                     want_blocks, bad_block);
+            errors++;
+          end
+          if (!stop_seen || stop_missing) begin
+            $display("ERROR: %s: the decided error was taken as a bit past the window", name);
+            errors++;
+          end
+        end
         want_escaped = (escape_at >= 0 && want_blocks > escape_at) ? want_blocks - escape_at : 0;
         if (got_blocks != want_blocks || rpt.status != want_status ||
             rpt.final_qp != 6'(want_qp) || rpt.escaped != 32'(want_escaped)) begin
@@ -1862,6 +1925,14 @@ module tb_bacd;
 `else
   `define TB_BACD u_bacd
 `endif
+
+  // Note the parser's stop
+  always @(posedge clk) begin
+    if (rst_n && `TB_BACD.error && !stop_seen) begin
+      stop_seen = 1'b1;
+      stop_missing = `TB_BACD.bits_missing;
+    end
+  end
 
   longint unsigned ts_state_cycles;
   longint unsigned ts_ctx_cycles;
@@ -2024,6 +2095,86 @@ module tb_bacd;
   int unsigned seed;
   string test_name;
 
+  // Stop block 3 with a decode error whose bin ends a byte, and cut the tile right after that
+  // bin by truncation and by a read error returned early and late. The step of the bin or the
+  // next one still needs bits past the cut, and the tile must stop with the decode error after
+  // blocks 0 to 2. The other blocks are drawn again until the bin ends a byte.
+  task automatic run_decided(input string base, input mark_e kind, input int lw, input int lh,
+                             input bit short_dst);
+    bit found;
+    found = 1'b0;
+    for (int tries = 0; tries < 400 && !found; tries++) begin
+      level_of.delete();
+      state_of.delete();
+      blk_count = 5;
+      tile_qp = lossless ? 4 : 10 + int'(rand_below(40));
+      for (int k = 0; k < blk_count; k++) begin
+        if (k == 3) continue;
+        if (lossless) gen_ll_block(k, 40);
+        else gen_random_block(k, 5 + int'(rand_below(50)), 0);
+        blk_qp[k] = tile_qp;
+      end
+      blk_lw[3]   = lw;
+      blk_lh[3]   = lh;
+      blk_comp[3] = 0;
+      blk_row[3]  = 0;
+      blk_qp[3]   = tile_qp;
+      blk_cbf[3]  = 0;
+      blk_ts[3]   = lossless;
+      if (kind == MarkSign) begin
+        // A positive 32768 ahead of one more sign of its group
+        blk_cbf[3] = 1;
+        level_of[pos_key(3, 3, 3)] = 32768;
+        level_of[pos_key(3, 1, 0)] = -3;
+        mark_key = pos_key(3, 3, 3);
+      end
+      for (int k = 0; k < blk_count; k++) begin
+        if (lossless) blk_ts[k] = 1;
+        if (!ts_on || blk_lw[k] > 5 || blk_lh[k] > 5) blk_ts[k] = 0;
+      end
+      escape_at  = -1;
+      mark_kind  = kind;
+      mark_block = 3;
+      enc_tile();
+      found = (mark_need > 0 && mark_need % 8 == 0);
+    end
+    if (!found) begin
+      $display("ERROR: %s: no tile drawn puts the deciding bin at the end of a byte", base);
+      failed++;
+      return;
+    end
+
+    // Leave block 3 two bytes short of room
+    dst_override = -1;
+    if (short_dst) begin
+      dst_override = 0;
+      for (int k = 0; k < 4; k++) dst_override += 8 + 2 * stored_of(k);
+      dst_override -= 2;
+    end
+    bad_block   = 3;
+    cut_decided = 1'b1;
+    keep_tile   = 1'b1;
+    cut_bytes   = mark_need / 8;
+    tail_bytes  = 0;
+    $sformat(test_name, "%s_cut%0d_truncated", base, cut_bytes);
+    run_tile(test_name, CutTruncate);
+    cut_delay = 0;
+    $sformat(test_name, "%s_cut%0d_read_error_early", base, cut_bytes);
+    run_tile(test_name, CutReadError);
+    cut_delay = 4000;
+    $sformat(test_name, "%s_cut%0d_read_error_late", base, cut_bytes);
+    run_tile(test_name, CutReadError);
+    cut_decided  = 1'b0;
+    keep_tile    = 1'b0;
+    cut_bytes    = -1;
+    cut_delay    = -1;
+    dst_override = -1;
+    mark_kind    = MarkNone;
+    mark_block   = -1;
+    level_of.delete();
+    state_of.delete();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = (seed == 0) ? 32'h1234_5678 : seed;
@@ -2047,6 +2198,11 @@ module tb_bacd;
     cut_delay = -1;
     keep_tile = 1'b0;
     tail_bytes = 0;
+    cut_decided = 1'b0;
+    dst_override = -1;
+    mark_kind = MarkNone;
+    mark_block = -1;
+    mark_key = -1;
     make_table();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -2540,6 +2696,30 @@ module tb_bacd;
                ts_ctx_cycles - ts_ctx_bins - ts_ctx_waits);
       failed++;
     end
+    lossless = 1'b0;
+    ts_on = 1'b0;
+    rice_k = 0;
+    quant_mode = 0;
+
+    // Decode errors decided by the last bit ahead of the cut, with bins of the same step or of
+    // the next one past it
+    item_gap_pct = 20;
+    deq_stall_pct = 10;
+    bw_busy_pct = 10;
+    chroma_fmt = 1;
+    run_decided("decided_sign_pair", MarkSign, 2, 2, 1'b0);
+    run_decided("decided_width", MarkWidth, 7 + int'(rand_below(3)), 2 + int'(rand_below(5)), 1'b0);
+    run_decided("decided_width_next_step", MarkHeightFirst, 7 + int'(rand_below(3)), 2, 1'b0);
+    run_decided("decided_height", MarkHeight, 2 + int'(rand_below(5)), 7 + int'(rand_below(3)),
+                1'b0);
+    run_decided("decided_room", MarkHeight, 4, 4, 1'b1);
+    run_decided("decided_qp_prefix", MarkQpOnes, 2, 2, 1'b0);
+    ts_on = 1'b1;
+    lossless = 1'b1;
+    quant_mode = 3;
+    rice_k = 4;
+    run_decided("decided_ll_width", MarkWidth, 6, 2 + int'(rand_below(4)), 1'b0);
+    run_decided("decided_ll_height", MarkHeight, 2 + int'(rand_below(4)), 6, 1'b0);
     lossless = 1'b0;
     ts_on = 1'b0;
     rice_k = 0;
