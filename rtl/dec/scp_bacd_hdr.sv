@@ -127,6 +127,35 @@ module scp_bacd_hdr
 
   assign ts_shape_on = ts_on_i && !lossless_i && ts_shape_ok(lw_q, lh_q);
 
+  // Shape errors that a window of fewer than four bits already decides. The third bin of
+  // lw - 2 decides its error, and the third bin of lh - 2 decides its own and the room check.
+  function automatic logic shape_code_bad(input logic [2:0] code, input logic lossless);
+    return (code > 3'd4) || (lossless && code > TsCodeMax);
+  endfunction
+
+  logic width_bad_high;
+  logic width_bad_low;
+  logic height_bad;
+  logic room_bad;
+  logic shape_decided;
+
+  always_comb begin
+    logic [2:0] width;
+    logic [2:0] height;
+    width = shape_q[3:1] + 3'd2;
+    height = {shape_q[0], byp_bins_i[0], byp_bins_i[1]} + 3'd2;
+    width_bad_high = shape_code_bad({byp_bins_i[0], byp_bins_i[1], byp_bins_i[2]}, lossless_i);
+    width_bad_low = shape_code_bad(shape_q[3:1], lossless_i);
+    height_bad = shape_code_bad({shape_q[0], byp_bins_i[0], byp_bins_i[1]}, lossless_i);
+    room_bad = 32'd8 + {20'd0, stored_levels(width, height), 1'b0} >
+        job_q.dst_bytes - bytes_written_i;
+    if (state_i == StShapeHigh) begin
+      shape_decided = (bit_count_i == 8'd3) && width_bad_high;
+    end else begin
+      shape_decided = width_bad_low || (bit_count_i >= 8'd2 && (height_bad || room_bad));
+    end
+  end
+
   // Decide the header syntax, before the walk and the error checks
   always_comb begin
     logic [31:0] room;
@@ -355,7 +384,7 @@ module scp_bacd_hdr
           bin_count_o = 3'd4;
           if (bit_count_i < 8'd4) begin
             error_o = 1'b1;
-            bits_missing_o = 1'b1;
+            bits_missing_o = !shape_decided;
           end else begin
             offset_o  = byp_offset_i[3];
             consume_o = 4'd4;
@@ -591,5 +620,24 @@ module scp_bacd_hdr
 
   `SCP_ASSERT(shape_legal, state_i == StQpFlag |-> lw_q <= 3'd6 && lh_q <= 3'd6)
   `SCP_ASSERT(prefix_bound, state_i == StLastX |-> prefix_q < cmax_x_i)
+
+  // Shape errors against the window
+  logic shape_step;
+  assign shape_step = (state_i inside {StShapeHigh, StShapeLow}) && fire_o;
+
+  `SCP_ASSERT(shape_missing_past_window, shape_step && bits_missing_o |-> bit_count_i < 8'd4)
+  `SCP_ASSERT(shape_error_decided, shape_step && shape_decided |-> error_o && !bits_missing_o)
+  `SCP_ASSERT(shape_low_width_error,
+              shape_step && state_i == StShapeLow && width_bad_low |-> error_o)
+  `SCP_COVER(shape_high_error_rest_missing,
+             shape_step && state_i == StShapeHigh && bit_count_i == 8'd3 && width_bad_high)
+  `SCP_COVER(shape_low_width_error_missing,
+             shape_step && state_i == StShapeLow && bit_count_i < 8'd4 && width_bad_low)
+  `SCP_COVER(
+      shape_low_height_error_rest_missing,
+      shape_step && state_i == StShapeLow && bit_count_i inside {8'd2, 8'd3} && !width_bad_low && height_bad)
+  `SCP_COVER(
+      shape_low_room_error_rest_missing,
+      shape_step && state_i == StShapeLow && bit_count_i inside {8'd2, 8'd3} && !width_bad_low && !height_bad && room_bad)
 
 endmodule

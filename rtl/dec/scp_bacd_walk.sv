@@ -93,6 +93,12 @@ module scp_bacd_walk
   logic group_origin;
   assign group_origin = (gx_q == '0) && (gy_q == '0);
 
+  // Signs that make a positive 32768, in substream order
+  logic sign_first_bad;
+  logic sign_next_bad;
+  assign sign_first_bad = (grp_abs_q[sign_first_i] == 16'h8000) && !sign_bins_i[0];
+  assign sign_next_bad  = sign_two_i && (grp_abs_q[sign_next_i] == 16'h8000) && !sign_bins_i[1];
+
   always_comb begin
     logic [5:0] prev;
     logic [2:0] partial_new;
@@ -254,12 +260,11 @@ module scp_bacd_walk
         if (bits_ok_i && out_free_i) begin
           fire_o = 1'b1;
           sign_count_o = sign_two_i ? 3'd2 : 3'd1;
-          if (8'(sign_count_o) > bit_count_i) begin
+          // A first sign inside the window that gives a positive 32768 stops the tile with a
+          // decode error, even with the second sign past the window
+          if (8'(sign_count_o) > bit_count_i || sign_first_bad || sign_next_bad) begin
             error_o = 1'b1;
-            bits_missing_o = 1'b1;
-          end else if ((grp_abs_q[sign_first_i] == 16'h8000 && !sign_bins_i[0]) ||
-                       (sign_two_i && grp_abs_q[sign_next_i] == 16'h8000 && !sign_bins_i[1])) begin
-            error_o = 1'b1;
+            bits_missing_o = (bit_count_i == '0) || (8'(sign_count_o) > bit_count_i && !sign_first_bad);
           end else begin
             beat_o = 1'b1;
             beat_lvl_en_o = {sign_two_i, 1'b1};
@@ -496,5 +501,18 @@ module scp_bacd_walk
   `SCP_ASSERT(
       start_alone,
       start_i |-> !ctx_step_i || !(state_i inside {StGroupFlag, StSig, StGt1, StPar, StGt3}))
+
+  // Sign errors against the window
+  logic sign_step;
+  assign sign_step = (state_i == StSign) && bits_ok_i && out_free_i;
+
+  `SCP_ASSERT(sign_first_decided,
+              sign_step && sign_first_bad && bit_count_i != '0 |-> error_o && !bits_missing_o)
+  `SCP_ASSERT(sign_missing_past_window,
+              sign_step && bits_missing_o |-> 8'(sign_count_o) > bit_count_i)
+  `SCP_ASSERT(sign_error_decided,
+              sign_step && error_o && !bits_missing_o |-> sign_first_bad || sign_next_bad)
+  `SCP_COVER(sign_error_next_missing,
+             sign_step && sign_two_i && sign_first_bad && bit_count_i == 8'd1)
 
 endmodule
