@@ -631,6 +631,33 @@ A read error on the substream stops the tile at the first bit that the decoder
 needs from a beat with a read error, as a bit needed past the tile's bytes
 does, with the read error status instead of the decode error.
 
+Each decode error is taken at the last bin that decides it, and a read error
+or a bit needed past the tile's bytes at the first bit that the decoder needs
+from the bad beat or past the bytes. Whichever comes first in the substream
+stops the tile. The deciding bins are:
+
+- the sign bin of a level of magnitude 32768 with a positive sign, or the
+  group's last coded bin where its sign is hidden;
+- the last bin of the remainder or absolute-level field of a level above
+  32768, in transform-skip blocks as well;
+- the third bin of ``lw - 2`` above 4, or of 4 in a lossless frame, and the
+  same for ``lh - 2``;
+- the third bin of ``lh - 2`` for a block whose ``8 + 2 N`` bytes exceed the
+  tile's remaining decoded bytes, since that size depends on ``lw`` and ``lh``
+  only;
+- the second bin of a component of 3, or of one other than 0 in a 4:0:0 frame;
+- the sixth one of a QP change prefix, the last bin of a QP change value that
+  takes the block QP outside 0 to 63, and the fifteenth one of an Exp-Golomb
+  part;
+- the byte of a raw header after a tail escape, which is byte-aligned and so
+  never split by a beat or by the tile's end;
+- the end-of-tile bin, for a bin of 0 and for decoded bytes that differ from
+  the index.
+
+A decode error whose deciding bin you can read therefore stops the tile with
+the decode error even when a later bin of the same block, or of the same
+step of the decoder, lies in a beat with a read error.
+
 Retirement lag and rate shadow
 ------------------------------
 

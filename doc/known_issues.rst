@@ -92,13 +92,15 @@ Decoder errors
   at which the tile ends, is reported nowhere: the tile status stays clear.
   The tile can end and stop its read before such a beat returns, and the
   result must not depend on when it returns.
-- Within one step of the decoder, the design checks for missing bits before
-  it checks the syntax (the eight shape bins before the shape checks, a pair
-  of signs before the 32768 check), while the model reads all signs of a group
-  before it checks them. A stream that is both corrupt and cut by a read error
-  inside one group's signs can therefore get the read error in the design and
-  the decode error in the model, with the same blocks written. This follows
-  from reading both, and no test has made such a stream.
+- The model reads all eight shape bins of a block header before it checks
+  ``lw - 2``, ``lh - 2`` and the room, and all signs of a group before it checks them
+  for a positive 32768. In a transform-skip group it checks a pass-3 level above
+  32768 and a positive 32768 only once the whole group is read. A tile whose
+  window ends after such a deciding bin but before the last bin that the model
+  reads gets the read error from the model and the decode error from the design,
+  which follows the deciding bins of the coding specification (Decoder errors).
+  The blocks written are the same. The decoder's unit testbench makes such tiles
+  and checks the design alone.
 
 Missed targets
 --------------

@@ -847,7 +847,14 @@ come. The window ends at the tile's last byte, and also at a word with a read
 error, which ends it in the same way and keeps the bits of the words before it.
 A step that then needs more bits than the window holds stops the tile, and so
 does a step of the escape that needs a raw header byte. The blocks completed
-before it are written and the block in progress is dropped.
+before it are written and the block in progress is dropped. Three steps take
+bins of more than one syntax element: ``StSign`` takes two signs, and
+``StShapeHigh`` and ``StShapeLow`` take the eight shape bins four at a time.
+When the window ends inside such a step, after a bin that already decides a
+decode error (a positive 32768, ``lw - 2`` or ``lh - 2`` out of range, or a
+block past the tile's room), the stop is taken as that decode error and not as
+a missing bit. ``StShapeLow`` does the same for an ``lw - 2`` error that
+``StShapeHigh`` passed on.
 
 The stop is registered together with whether it ran out of a window closed by a
 read error, and the tile status takes the read error or the decode error in the
