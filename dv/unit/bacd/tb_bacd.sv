@@ -747,8 +747,9 @@ module tb_bacd;
             continue;
           end
           enc_bypass((v < 0) ? 1 : 0);
-          if (mark_kind == MarkSign &&
-              pos_key(k, gx * 4 + (porder[n] & 255), gy * 4 + (porder[n] >> 8)) == mark_key)
+          if (mark_kind == MarkSign && pos_key(
+                  k, gx * 4 + (porder[n] & 255), gy * 4 + (porder[n] >> 8)
+              ) == mark_key)
             mark_need = dec_need;
         end
       end
@@ -2107,7 +2108,7 @@ module tb_bacd;
       level_of.delete();
       state_of.delete();
       blk_count = 5;
-      tile_qp = lossless ? 4 : 10 + int'(rand_below(40));
+      tile_qp   = lossless ? 4 : 10 + int'(rand_below(40));
       for (int k = 0; k < blk_count; k++) begin
         if (k == 3) continue;
         if (lossless) gen_ll_block(k, 40);
@@ -2156,14 +2157,12 @@ module tb_bacd;
     keep_tile   = 1'b1;
     cut_bytes   = mark_need / 8;
     tail_bytes  = 0;
-    $sformat(test_name, "%s_cut%0d_truncated", base, cut_bytes);
-    run_tile(test_name, CutTruncate);
-    cut_delay = 0;
-    $sformat(test_name, "%s_cut%0d_read_error_early", base, cut_bytes);
-    run_tile(test_name, CutReadError);
-    cut_delay = 4000;
-    $sformat(test_name, "%s_cut%0d_read_error_late", base, cut_bytes);
-    run_tile(test_name, CutReadError);
+    for (int run = 0; run < 3; run++) begin
+      cut_delay = (run == 2) ? 4000 : 0;
+      $sformat(test_name, "%s_cut%0d_%s", base, cut_bytes,
+               (run == 0) ? "truncated" : (run == 1) ? "read_error_early" : "read_error_late");
+      run_tile(test_name, (run == 0) ? CutTruncate : CutReadError);
+    end
     cut_decided  = 1'b0;
     keep_tile    = 1'b0;
     cut_bytes    = -1;
@@ -2707,19 +2706,71 @@ module tb_bacd;
     deq_stall_pct = 10;
     bw_busy_pct = 10;
     chroma_fmt = 1;
-    run_decided("decided_sign_pair", MarkSign, 2, 2, 1'b0);
-    run_decided("decided_width", MarkWidth, 7 + int'(rand_below(3)), 2 + int'(rand_below(5)), 1'b0);
-    run_decided("decided_width_next_step", MarkHeightFirst, 7 + int'(rand_below(3)), 2, 1'b0);
-    run_decided("decided_height", MarkHeight, 2 + int'(rand_below(5)), 7 + int'(rand_below(3)),
-                1'b0);
-    run_decided("decided_room", MarkHeight, 4, 4, 1'b1);
-    run_decided("decided_qp_prefix", MarkQpOnes, 2, 2, 1'b0);
-    ts_on = 1'b1;
-    lossless = 1'b1;
-    quant_mode = 3;
-    rice_k = 4;
-    run_decided("decided_ll_width", MarkWidth, 6, 2 + int'(rand_below(4)), 1'b0);
-    run_decided("decided_ll_height", MarkHeight, 2 + int'(rand_below(4)), 6, 1'b0);
+    for (int c = 0; c < 8; c++) begin
+      string base;
+      mark_e kind;
+      int lw;
+      int lh;
+      bit short_dst;
+      lw = 2;
+      lh = 2;
+      short_dst = 1'b0;
+      case (c)
+        0: begin
+          base = "decided_sign_pair";
+          kind = MarkSign;
+        end
+        1: begin
+          base = "decided_width";
+          kind = MarkWidth;
+          lw   = 7 + int'(rand_below(3));
+          lh   = 2 + int'(rand_below(5));
+        end
+        2: begin
+          base = "decided_width_next_step";
+          kind = MarkHeightFirst;
+          lw   = 7 + int'(rand_below(3));
+        end
+        3: begin
+          base = "decided_height";
+          kind = MarkHeight;
+          lw   = 2 + int'(rand_below(5));
+          lh   = 7 + int'(rand_below(3));
+        end
+        4: begin
+          base = "decided_room";
+          kind = MarkHeight;
+          lw = 4;
+          lh = 4;
+          short_dst = 1'b1;
+        end
+        5: begin
+          base = "decided_qp_prefix";
+          kind = MarkQpOnes;
+        end
+        6: begin
+          base = "decided_ll_width";
+          kind = MarkWidth;
+          lw   = 6;
+          lh   = 2 + int'(rand_below(4));
+        end
+        default: begin
+          base = "decided_ll_height";
+          kind = MarkHeight;
+          lw   = 2 + int'(rand_below(4));
+          lh   = 6;
+        end
+      endcase
+
+      // The last two cases run in a lossless frame
+      if (c == 6) begin
+        ts_on = 1'b1;
+        lossless = 1'b1;
+        quant_mode = 3;
+        rice_k = 4;
+      end
+      run_decided(base, kind, lw, lh, short_dst);
+    end
     lossless = 1'b0;
     ts_on = 1'b0;
     rice_k = 0;
