@@ -92,15 +92,6 @@ Decoder errors
   at which the tile ends, is reported nowhere: the tile status stays clear.
   The tile can end and stop its read before such a beat returns, and the
   result must not depend on when it returns.
-- The model reads all eight shape bins of a block header before it checks
-  ``lw - 2``, ``lh - 2`` and the room, and all signs of a group before it checks them
-  for a positive 32768. In a transform-skip group it checks a pass-3 level above
-  32768 and a positive 32768 only once the whole group is read. A tile whose
-  window ends after such a deciding bin but before the last bin that the model
-  reads gets the read error from the model and the decode error from the design,
-  which follows the deciding bins of the coding specification (Decoder errors).
-  The blocks written are the same. The decoder's unit testbench makes such tiles
-  and checks the design alone.
 
 Missed targets
 --------------
