@@ -96,17 +96,6 @@ Decoder errors
 Missed targets
 --------------
 
-- The large build's top, synthesized with its lanes as black boxes
-  (``make synth-large-top``), misses 2.78 ns by 23 ps by the layout estimate,
-  on the path from an encoder lane's ``sub_o`` port at the port budget into
-  the length adder of the packer's lane writer. The RTL of commit
-  ``e5071d5`` met with 3 ps, and no part changed since lies on that path, so
-  the figure moved with the netlist around it. A second run gave the same
-  figure. With the lanes timed by models of their netlists
-  (``make synth-large-crossing``) the path meets and the top misses by 1 ps
-  inside ``scp_pack_ctl``, whose layout meets with 213 ps. No RTL change was
-  tried for these paths.
-
 - The quantizer misses 1.8 coefficients a counted cycle on one lane of the
   large build in four of ten soak runs of the throughput tests: 1.764 to 1.797
   with ``throughput`` seed 203 and ``throughput_tcq`` seeds 201, 203 and 204
@@ -159,12 +148,11 @@ Missed targets
 Sign-off
 --------
 
-The sign-off figures are of the RTL of commit ``4ddd97a``, and the results
+The sign-off figures are of the RTL of commit ``a5f5e4c``, and the results
 document gives them in full. Every one of the 30 layouts of ``make pnr``
-meets. The 12 layouts whose netlist changed were laid out again and proved
-equal to their RTL. The other 18 keep their layouts and proofs of earlier
-commits, whose RTL of those parts differs only in package definitions that
-they do not use.
+meets and is proved equal to its RTL. Layouts whose RTL has not changed keep
+their layouts and proofs of earlier commits, whose RTL of those parts differs
+only in package definitions that they do not use.
 
 - ``scp_dma_small`` meets only with a setup margin of 50 ps in its layout
   settings (20 ps to spare). Without it the same netlist missed by 38 ps, from
@@ -184,25 +172,27 @@ they do not use.
   registers directly at the 20 ps minimum input delay, and the flow's own
   repair stops at a fifth of the cells.
 - The synthesis margins are thin. By the layout estimate the small build meets
-  2.78 ns with 19 ps to spare (``make synth-small``), the large build's top
-  misses by 23 ps (Missed targets), and the trellis's front alone meets with
-  4 ps, ``scp_sdh`` with 8 ps and ``scp_bacd`` with 10 ps (``make
+  2.78 ns with 21 ps to spare (``make synth-small``), the large build's top
+  with 12 ps, its crossing run with 2 ps and its decoder lane with 1 ps
+  (``make synth-large-parts``, ``make synth-large-crossing``), and the
+  trellis's front alone with 4 ps and ``scp_sdh`` with 8 ps (``make
   synth-unit``). Figures move by tens of ps between runs after small RTL
-  changes. The first synthesis of the small build with lossless mode missed by
+  changes, so a small change near these paths can turn a run into a miss. The
+  layouts, which time the parts with real wires, meet setup with 24 ps or more. The first synthesis of the small build with lossless mode missed by
   554 ps on one path of ``scp_sdh``, which alone met, and a stage moved in the
   RTL mended it.
 - The lane boundary is registered only at the read requests and the reports.
   The other lane ports are timed across the boundary by
   ``make synth-large-crossing``, not by a layout. They meet there, and the
-  run's worst path, 1 ps short, lies inside ``scp_pack_ctl``.
+  run's worst path, with 2 ps to spare, lies in the scheduler's setup.
 - Tiling the 128-word register-file arrays from 64x64 files, which removed the
   router faults at the 128x64 file's pin edge, doubles the register files of
   those arrays. Counted from the wrapper's choice, the large build's macro
   area grows by about 36,700 um\ :sup:`2` (55,060 to 91,760) and the small
   build's by about 9,740 um\ :sup:`2`.
-- Only ``smoke``, ``ll_degrade``, ``ll_reencode``, ``table_write_reset`` and
-  ``record_write_error`` seed 1 ran on the small build's netlist of commit
-  ``4ddd97a`` (``make gls``), and ``ts_dec_frames``
+- Only ``smoke``, ``ll_degrade``, ``ll_reencode``, ``table_write_reset``,
+  ``record_write_error`` and ``dec_error_order`` seed 1 ran on the small
+  build's netlist of commit ``a5f5e4c`` (``make gls``), and ``ts_dec_frames``
   seed 1 and ``reset_mid`` seed 12 on the earlier netlist of commit
   ``324bb6c``. The netlist keeps no lane ports, so tests that
   compare the levels inside the lanes, such as ``enc_dec``, cannot run on it.

@@ -403,16 +403,16 @@ which times the paths across the lane boundary whole.
 =============================== ============ ========================= =======
 Design                          Target       Worst slack               Commit
 =============================== ============ ========================= =======
-small build                     0 ps or more 19 ps (1,158,162 cells)   4ddd97a
+small build                     0 ps or more 21 ps (1,172,967 cells)   a5f5e4c
 (``make synth-small``)
-large build, worst part         0 ps or more -23 ps, the top, missed   4ddd97a
-top, large build                0 ps or more -23 ps (354,735 cells)    4ddd97a
+large build, worst part         0 ps or more 1 ps, ``scp_dec_lane``    a5f5e4c
+top, large build                0 ps or more 12 ps (356,375 cells)     a5f5e4c
 (``make synth-large-top``)
-top, large build, lane models   0 ps or more -1 ps (357,854 cells)     4ddd97a
+top, large build, lane models   0 ps or more 2 ps (357,153 cells)      a5f5e4c
 (``make synth-large-crossing``)
-``scp_enc_lane``, large build   0 ps or more 44 ps (402,882 cells)     4ddd97a
+``scp_enc_lane``, large build   0 ps or more 44 ps (402,882 cells)     a5f5e4c
 (``make synth-large-parts``)
-``scp_dec_lane``, large build   0 ps or more 60 ps (112,107 cells)     4ddd97a
+``scp_dec_lane``, large build   0 ps or more 1 ps (115,178 cells)      a5f5e4c
 (``make synth-large-parts``)
 ``scp_tcq_trellis_acs`` alone   0 ps or more 8 ps (94,582 cells)       8523074
 ``scp_tcq_trellis_trace`` alone 0 ps or more 30 ps                     8c5037d
@@ -423,35 +423,32 @@ top, large build, lane models   0 ps or more -1 ps (357,854 cells)     4ddd97a
 ``scp_tcq`` alone               0 ps or more 60 ps (211,363 cells)     324bb6c
 ``scp_sdh`` alone               0 ps or more 8 ps (14,934 cells)       aa59ba8
 ``scp_bin`` alone               0 ps or more 51 ps (25,594 cells)      12c4a84
-``scp_bacd`` alone              0 ps or more 10 ps (26,086 cells)      a9f10e9
+``scp_bacd`` alone              0 ps or more 24 ps (25,744 cells)      a5f5e4c
 ``scp_deq`` alone               0 ps or more 12 ps (14,232 cells)      aa59ba8
 ``scp_ctx`` alone               0 ps or more 165 ps (127,605 cells)    324bb6c
 ``scp_rc`` alone                0 ps or more 48 ps (19,809 cells)      12c4a84
 =============================== ============ ========================= =======
 
-Every figure of the builds is of the RTL of commit ``4ddd97a``, which keeps
-table writes across reset, carries header and directory write errors into the
-record, clears the cap at frame start and stops a decoder tile on a read error
-only at a needed bit. The top and the encoder lane were synthesized at commit
-``1d0d0b6``, whose RTL of those parts is the same. The figures of units alone
-name the commit that recorded them, and the RTL of each unit is unchanged from
-that commit to ``4ddd97a``, except in ``scp_bin``, whose register files now
-take their delayed write without reset.
+Every figure of the builds is of the RTL of commit ``a5f5e4c``. The encoder
+lane was synthesized at commit ``607e32f``, whose RTL of the lane is the same.
+The figures of units alone name the commit that recorded them, and the RTL of
+each unit is unchanged from that commit to ``a5f5e4c``, except in ``scp_bin``,
+whose register files now take their delayed write without reset.
 
-The top of the large build misses the clock by 23 ps by the layout estimate,
-on the path from an encoder lane's ``sub_o`` port, taken at the port budget,
-into the length adder of the packer's lane writer. The same command on the RTL
-of commit ``e5071d5`` meets with 3 ps, and a second run of the mended RTL gives
-the same 23 ps, so the figure moved with the netlist around the mended parts,
-not on a path that they hold. With the lanes timed by models of their
-netlists (``make synth-large-crossing``) the lane port path meets, and the
-worst path runs inside ``scp_pack_ctl`` (``rpt_q`` to ``sum_q``), 1 ps short.
-The layouts of the lane writer and of ``scp_pack_ctl`` each meet with
-213 ps or more. The small build's worst path runs in the trellis's
-add-compare-select (``a_step_q`` to ``sums_q``), the encoder lane alone in the
-quantizer's ingest (``queue_rd_q`` to ``perf_q_counted_o``), and the decoder
-lane alone in ``scp_bacd`` (``offset_q`` to the window's ``win_q``). Figures
-move by tens of ps between runs after small RTL changes.
+The lane writer of the packer adds a word's kept bytes to the low three bits
+of the length and selects the upper bits or their increment by the carry, so
+a lane's byte count no longer runs into a 32-bit adder, and ``scp_pack_ctl``
+forms the bytes of each report in its report register, so that the frame's sum
+takes a two-input add. With these stages the top's worst path runs from the
+scheduler's setup phase into the read issue's address register
+(``phase_q`` to ``last_q``), and the lane ports' worst path (an encoder lane's
+``rd_abort_o`` into the read issue) has 15 ps to spare. With the lanes timed by
+models of their netlists (``make synth-large-crossing``) the worst path lies
+in the scheduler's setup (``item_data_q`` to ``slot_end_q``). The decoder lane
+alone meets with 1 ps, in ``scp_bacd`` from ``range_q`` to the window's bit
+count, and its layout meets with 84 ps (Layout). The small build's worst path
+runs in the same decoder path of one of its decoder lanes. Figures move by
+tens of ps between runs after small RTL changes.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -505,18 +502,18 @@ step failed, and on a missing report, a missing section or a line that it
 cannot read. The routed cells include the buffers that the flow puts on every
 port and the hold buffers, so compare the synthesized cells for area.
 
-The table gives every layout of ``make pnr`` (``make pnr-table``). The 12
-layouts whose netlist changed with the mends of commit ``4ddd97a`` were laid
-out again, three at a time with two cores each: every layout that holds a RAM
-wrapper on register-file macros (``scp_regs``, ``scp_sched``,
-``scp_dma_landing``, ``scp_dma_block_writer``, ``scp_dma_small``,
-``scp_tcq_pool``, ``scp_tcq_trellis_store``, ``scp_bin``, ``scp_pack_ctl``,
-``scp_pack_small`` and ``scp_deq``), from commit ``1d0d0b6``, whose RTL of
-those parts is the same, and ``scp_bacd`` from ``4ddd97a``. ``scp_ctx`` and
-``scp_ctx_dec`` hold their arrays in registers, so their netlists do not
-change. The other 18 keep their layouts of the RTL of commits ``aa59ba8``,
-``324bb6c``, ``3ecd794``, ``12c4a84`` and ``342bdc7``, which differs from
-``4ddd97a`` in those parts only in package definitions that they do not use.
+The table gives every layout of ``make pnr`` (``make pnr-table``).
+``scp_bacd``, ``scp_pack_ctl``,
+``scp_pack_lane_writer`` and ``scp_pack_small`` are of the RTL of commit
+``a5f5e4c``, laid out from commits whose RTL of those parts is the same. The
+layouts that hold a RAM wrapper on register-file macros (``scp_regs``,
+``scp_sched``, ``scp_dma_landing``, ``scp_dma_block_writer``,
+``scp_dma_small``, ``scp_tcq_pool``, ``scp_tcq_trellis_store``, ``scp_bin`` and
+``scp_deq``) are of the RTL of commit ``4ddd97a``, laid out from commit
+``1d0d0b6``. The other 17 keep their layouts of the RTL of commits ``aa59ba8``,
+``324bb6c``, ``3ecd794``, ``12c4a84`` and ``342bdc7``. For every layout, the
+RTL of its part at ``a5f5e4c`` differs from the RTL it was laid out from only
+in package definitions that the part does not use.
 The minutes are only a rough guide. Slacks are in ps.
 Setup is the worst setup slack and hold the worst hold slack at the corner
 named, and TNS the sum of the negative slacks. All 30 layouts meet.
@@ -553,10 +550,10 @@ scp_ctx               scp_ctx   whole              127,691     157,841      33,0
 scp_ctx_dec           scp_ctx   whole              72,775      80,872       20,139    0      426      0      25      0      1016     66      0        0   8       meets
 scp_bace              scp_bace  whole              2,359       2,595        330       0      202      0      13      0      335      26      0        0   2       meets
 scp_rc                scp_rc    whole              19,809      23,323       3,537     0      70       0      28      0      846      71      0        0   2       meets
-scp_pack_ctl          scp_pack  part x1            33,578      41,212       9,080     3      213      0      13      0      361      65      0        0   2       meets
-scp_pack_lane_writer  scp_pack  part x8            18,846      21,601       5,106     0      324      0      28      0      990      72      0        0   22      meets
-scp_pack_small        scp_pack  whole, small build 46,605      57,628       12,416    3      70       0      14      0      359      71      0        0   2       meets
-scp_bacd              scp_bacd  whole              26,086      30,072       4,033     0      78       0      23      0      849      70      0        0   4       meets
+scp_pack_ctl          scp_pack  part x1            33,799      41,190       9,112     3      335      0      15      0      398      67      0        0   2       meets
+scp_pack_lane_writer  scp_pack  part x8            18,812      21,912       5,106     0      220      0      29      0      948      74      0        0   1       meets
+scp_pack_small        scp_pack  whole, small build 46,595      57,985       12,448    3      70       0      5       0      281      65      0        0   2       meets
+scp_bacd              scp_bacd  whole              25,744      29,949       4,035     0      84       0      20      0      848      69      0        0   2       meets
 scp_deq               scp_deq   whole              14,244      17,515       3,185     8      160      0      12      0      314      40      0        0   1       meets
 ===================== ========= ================== =========== ============ ========= ====== ======== ====== ======= ====== ======== ======= ======== === ======= ======
 
@@ -577,9 +574,9 @@ scp_bin               25,753      32,649       5,557     1 of 1
 scp_ctx               200,466     238,713      53,233    2 of 2
 scp_bace              2,359       2,595        330       1 of 1
 scp_rc                19,809      23,323       3,537     1 of 1
-scp_pack              184,346     214,020      49,928    2 of 2
-scp_pack, small build 46,605      57,628       12,416    1 of 1
-scp_bacd              26,086      30,072       4,033     1 of 1
+scp_pack              184,295     216,486      49,960    2 of 2
+scp_pack, small build 46,595      57,985       12,448    1 of 1
+scp_bacd              25,744      29,949       4,035     1 of 1
 scp_deq               14,244      17,515       3,185     1 of 1
 ===================== =========== ============ ========= ========
 
@@ -604,21 +601,16 @@ RTL, at the parameters of its layout, and ``make pnr-equiv-all`` does so for
 every layout. The registers are taken as free rather than paired, and the
 proof starts after one cycle of reset. Each job has a wall budget of 1,800 s
 (``EQUIV_BUDGET``), and only a proof passes. The table gives the verdict on
-every routed netlist of the layouts above. The 14 layouts of lossless mode
-were proved against the RTL of commit ``aa59ba8``, two jobs at a time on one
-thread each beside the regression, and the other 16 against that of commit
-``324bb6c``, whose RTL of those parts differs from ``aa59ba8`` only in
-package definitions that they do not use. ``scp_tcq_trellis_acs`` ran on two
-threads with a budget of 3,600 s, which it needs. The five layouts laid out
-again for the reserve, the second form and the packer's assertions were proved
-against the RTL of commit ``342bdc7`` (``scp_rc`` against ``12c4a84``, whose
-``scp_rc`` is the same) on a machine loaded with the regression, hence their
-times.
+every routed netlist of the layouts above, each proved against the RTL of the
+commit that its layout names (Layout). ``tools/logs/pnr_equiv.txt`` holds the
+verdict lines. ``scp_tcq_trellis_acs`` ran on two threads with a budget of
+3,600 s, which it needs. Times depend on the load of the machine, which ran
+other jobs beside most of the proofs.
 
 ========================= ============ ========== =======
 Layout                    Routed cells Verdict    Time
 ========================= ============ ========== =======
-``scp_bacd``              29,809       equivalent 82 s
+``scp_bacd``              29,949       equivalent 58 s
 ``scp_bace``              2,595        equivalent 2 s
 ``scp_bin``               32,917       equivalent 1,004 s
 ``scp_ctx``               157,841      equivalent 44 s
@@ -631,9 +623,9 @@ Layout                    Routed cells Verdict    Time
 ``scp_dma_rd_slots``      3,829        equivalent 2 s
 ``scp_dma_small``         90,254       equivalent 17 s
 ``scp_dma_wr``            13,012       equivalent 10 s
-``scp_pack_ctl``          40,696       equivalent 1,369 s
-``scp_pack_lane_writer``  21,601       equivalent 139 s
-``scp_pack_small``        56,404       equivalent 473 s
+``scp_pack_ctl``          41,190       equivalent 134 s
+``scp_pack_lane_writer``  21,912       equivalent 9 s
+``scp_pack_small``        57,985       equivalent 60 s
 ``scp_rc``                23,323       equivalent 22 s
 ``scp_regs``              18,539       equivalent 5 s
 ``scp_sched``             30,337       equivalent 6 s
@@ -657,19 +649,20 @@ Gate-level simulation
 ---------------------
 
 The small build's netlist was made by ``make synth-small`` from the RTL of
-commit ``4ddd97a`` (1,158,162 cells, 19 ps to spare by the layout estimate).
+commit ``a5f5e4c`` (1,172,967 cells, 21 ps to spare by the layout estimate).
 The test plan (Netlist checks) describes the runs, which used the testbench of
 the same commit.
 
 =================================================== ======= ============== ======= ========
 Target                                              Result  Cycles         Time    Memory
 =================================================== ======= ============== ======= ========
-``make gls`` (``smoke`` seed 1)                     passed  19,608         69 s    2.6 GB
-``make gls GLS_TEST=ll_degrade`` (seed 1)           passed  25,476         73 s    2.5 GB
-``make gls GLS_TEST=ll_reencode`` (seed 1)          passed  61,078         214 s   2.7 GB
-``make gls GLS_TEST=table_write_reset`` (seed 1)    passed  16,161         72 s    3.0 GB
-``make gls GLS_TEST=record_write_error`` (seed 1)   passed  20,507         67 s    2.6 GB
-``make gls-reset``                                  passed  524 checked    3 s     1.6 GB
+``make gls`` (``smoke`` seed 1)                     passed  19,608         108 s   2.6 GB
+``make gls GLS_TEST=ll_degrade`` (seed 1)           passed  25,476         119 s   2.7 GB
+``make gls GLS_TEST=ll_reencode`` (seed 1)          passed  61,078         322 s   2.6 GB
+``make gls GLS_TEST=table_write_reset`` (seed 1)    passed  16,161         143 s   3.2 GB
+``make gls GLS_TEST=record_write_error`` (seed 1)   passed  20,507         93 s    2.8 GB
+``make gls GLS_TEST=dec_error_order`` (seed 1)      passed  89,736         428 s   2.9 GB
+``make gls-reset``                                  passed  524 checked    7 s     1.6 GB
 =================================================== ======= ============== ======= ========
 
 ``ll_degrade`` encodes and decodes lossless frames whose tiles raise their QP,
@@ -678,7 +671,9 @@ stays lossless with the encoder's input. ``ll_reencode`` encodes a lossless
 frame, decodes it, and encodes the decoded buffer again, with every stream,
 record and written block checked against the model. ``table_write_reset``
 drops ``rst_ni`` right after table writes complete, which on the netlist
-exercises the register-file macros that hold the table banks. Every run went
+exercises the register-file macros that hold the table banks.
+``dec_error_order`` stops decoder tiles with a decode error decided on the
+last bit before a beat with a read error. Every run went
 to its end and took as many cycles on the netlist as on the RTL. The earlier
 netlist of commit ``324bb6c`` also passed ``ts_dec_frames`` seed 1 and
 ``reset_mid`` seed 12, which were not run again.
