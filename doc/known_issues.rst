@@ -208,8 +208,8 @@ only in package definitions that they do not use.
 Coverage
 --------
 
-533 of the 542 cover points were hit by ``make regression`` at
-commit ``aa59ba8``. The others are listed with their reasons in
+550 of the 558 cover points were hit by ``make regression`` at
+commit ``4c37ea8``. The others are listed with their reasons in
 ``dv/coverage/known_misses.txt``. A test that fails with ``$fatal`` writes no
 coverage data.
 

@@ -682,28 +682,25 @@ Coverage
 --------
 
 The test plan (Coverage) says what is counted. The figures are from
-``make regression`` at commit ``4ddd97a``, 324 runs, all passed (3,573 s on
-eight cores, 14,496 s of CPU time in the tests). Lines and branches come from
-the small build's runs alone, and the cover points from the small and macro
-builds.
+``make regression`` at commit ``4c37ea8``, whose RTL is that of ``a5f5e4c``,
+336 runs, all passed (3,351 s on eight cores with six jobs, 19,919 s of CPU
+time in the tests, 1,911 s of it in the decoder's unit testbench). Lines and
+branches come from the small build's runs alone, and the cover points from
+the small and macro builds.
 
 ==================== ======== =======================================
 Figure               Target   Measured
 ==================== ======== =======================================
-lines                90%      98.23%
-branches             90%      97.78%
-cover points hit     all      544 of 553
+lines                90%      98.29%
+branches             90%      98.06%
+cover points hit     all      550 of 558
 ==================== ======== =======================================
 
-Every unit is above 90% in both figures. The lowest are ``scp_bin`` in lines
-(95.16%) and ``scp_bacd`` in branches (95.59%). Lines and branches that are
-elaborated only in the large or macro build are not counted. Eight of the nine
-cover points not hit are listed with their reasons in
-``dv/coverage/known_misses.txt`` and in the known issues. The ninth,
-``scp_bacd.read_error_not_needed`` (a read error only on substream bytes that
-the decoder never needs), failed that report. ``dec_read_error_timing`` has
-since put read errors on padding past the coded bytes, and its seed 1 on the
-small build with coverage hits the point four times. The lossless paths
+Every unit is above 90% in both figures. The lowest is ``scp_bin``, with
+95.16% of its lines and 95.83% of its branches. Lines and branches that are
+elaborated only in the large or macro build are not counted. The eight cover
+points not hit are listed with their reasons in
+``dv/coverage/known_misses.txt`` and in the known issues. The lossless paths
 are watched by the RTL's own cover points and by the testbench's monitors
 ``scp_tb_cover_lossless`` and ``scp_tb_cover_rice``, and every one of their
 points is hit. The per-lane monitors take every value as an argument of
