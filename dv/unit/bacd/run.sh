@@ -29,11 +29,12 @@ if ! make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libscp_model
   exit 1
 fi
 
-total_pass=0
-total_fail=0
-for variant in unit lane; do
-  dir="$build/$variant"
-  defines=()
+# Build both testbenches at once, because most of each build is one long single-threaded step
+# of the Verilog translation
+build_variant() {
+  local variant=$1
+  local dir="$build/$variant"
+  local defines=()
   if [ "$variant" = lane ]; then
     defines=(-DLANE)
   fi
@@ -41,13 +42,26 @@ for variant in unit lane; do
   echo "building the $variant testbench in $dir"
   # Compile without optimization. The build takes a third of the compile time of -Os, which
   # outweighs the slower runs of its three seeds.
-  if ! verilator --binary -j "${UNIT_BUILD_JOBS:-2}" -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary -j "${UNIT_BUILD_JOBS:-2}" -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \
     "$root/rtl/enc/scp_ctx.sv" "${rtl_dec[@]}" \
     "$root/dv/unit/bacd/tb_bacd.sv" "$build/model/tb_bacd_model.o" "$build/model/libscp_model.a" \
-    >"$dir/build.log" 2>&1; then
+    >"$dir/build.log" 2>&1
+}
+
+declare -A build_pid
+for variant in unit lane; do
+  build_variant "$variant" &
+  build_pid[$variant]=$!
+done
+
+total_pass=0
+total_fail=0
+for variant in unit lane; do
+  dir="$build/$variant"
+  if ! wait "${build_pid[$variant]}"; then
     cat "$dir/build.log"
     total_fail=$((total_fail + 1))
     continue
