@@ -897,33 +897,35 @@ The tables give runs from a clean clone with an empty home folder, each timed
 as a whole by ``.ci/run``. The run of commit ``1031eae`` was restricted to two
 cores with ``taskset -c 0,1 .ci/run`` while the machine's other cores were
 idle, and two compile jobs share each core there, which costs more CPU time
-than on eight cores. The run of commit ``a26666e`` had all eight cores to
-itself but for one equivalence job in its last four minutes. It holds the
-tests of lossless mode, the per-tile caps and the mends of commit ``4ddd97a``,
-and mutant rows up to 71. The step table is of that run.
+than on eight cores. The run of commit ``d5dd826`` had all eight cores to
+itself. It holds the tests of lossless mode, the per-tile caps, the mends of
+commit ``4ddd97a`` and the decoder's error order, and mutant rows up to 71.
+The step table is of that run.
 
 ============================ ======== ======== ============
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
 Two cores                    1031eae  4,184    8,357
-Eight cores                  a26666e  1,571    10,298
+Eight cores                  d5dd826  1,933    13,434
 ============================ ======== ======== ============
 
 ========== ================================================ ===============
 Step       Result                                           Eight cores
 ========== ================================================ ===============
-lint       passed, Verilator and slang, both builds         255 / 72
-elab       passed, both builds                              4 / 2
-formal     passed, scheduler and packer proofs              305 / 219
-test       150 passed, 0 failed                             1,564 / 6,871
-mutants    66 rows, all killed, proved or waived            1,040 / 3,127
-coverage   passed, 545 of 553 points                        7 / 7
-whole run  passed                                           1,571 / 10,298
+lint       passed, Verilator and slang, both builds         422 / 101
+elab       passed, both builds                              4 / 3
+formal     passed, scheduler and packer proofs              510 / 332
+test       154 passed, 0 failed                             1,925 / 9,241
+mutants    66 rows, all killed, proved or waived            1,453 / 3,748
+coverage   passed, 550 of 558 points                        8 / 8
+whole run  passed                                           1,933 / 13,434
 ========== ================================================ ===============
 
 Each step's cell gives its time and its CPU time in seconds. The decoder's
-unit testbench (``bacd``, seeds 1 to 3 in both of its forms) takes 1,060 s of
-the test step's CPU time, most of it in its read-error and truncation cuts.
+unit testbench (``bacd``, seeds 1 to 3 in both of its forms) takes 1,864 s of
+the test step's CPU time and 1,115 s of its time. About 1,100 s of that CPU
+time is the translation of its two forms by Verilator, a single-threaded step
+of about 500 s each, so the two forms are built at once.
 
 Rate-distortion sets
 --------------------
