@@ -29,8 +29,7 @@ if ! make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libscp_model
   exit 1
 fi
 
-# Build both testbenches at once, because most of each build is one long single-threaded step
-# of the Verilog translation
+# Build both testbenches at once
 build_variant() {
   local variant=$1
   local dir="$build/$variant"
@@ -41,8 +40,9 @@ build_variant() {
   mkdir -p "$dir"
   echo "building the $variant testbench in $dir"
   # Compile without optimization. The build takes a third of the compile time of -Os, which
-  # outweighs the slower runs of its three seeds.
-  verilator --binary -j "${UNIT_BUILD_JOBS:-2}" -CFLAGS -O0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  # outweighs the slower runs of its three seeds. Verilator's gate optimization spends over
+  # 450 s on this testbench and saves under a tenth of its run time, so it is turned off.
+  verilator --binary -j "${UNIT_BUILD_JOBS:-2}" -CFLAGS -O0 -fno-gate --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -Wno-SYNCASYNCNET "${defines[@]}" --top-module tb_bacd -Mdir "$dir" -o tb_bacd \
     -I"$root/rtl/common" \
     "$root/rtl/pkg/scp_pkg.sv" "$root"/rtl/common/*.sv \
