@@ -826,8 +826,9 @@ longer brings two decoder reports into one cycle on the present design and
 seed 9 does. The lossless and cap-table tests joined in the same way, seed 1
 of each on the small build and eight of the functional lossless tests also on
 the large build, with their other seeds and builds deferred.
-``dec_error_sweep`` joined with seed 1 on both builds and seeds 2 to 4
-deferred. No run had to be added for line and branch coverage, because every unit was
+``dec_error_order`` joined with seed 1 on both builds, and
+``dec_error_sweep`` with seed 1 on the small build, which reaches every cover
+point of its large-build run, with its other seeds and builds deferred. No run had to be added for line and branch coverage, because every unit was
 above the target once these groups were in. Runs that add nothing were then
 taken out. A cover point that no run of the CI list reaches fails the coverage
 step until it is listed, with its reason, in ``dv/coverage/known_misses.txt``,
