@@ -134,17 +134,13 @@ Missed targets
   synthetic set), and the integer trellis's rate estimates make most of the
   gap to it (Results, Rate-distortion), so the target is out of reach of the
   specification's trellis.
-- CI misses the half-hour aim on eight cores and on two cores, and its CPU
-  time target of 7,000 s. On eight cores it took 1,933 s with 13,434 s of CPU
-  time at commit ``d5dd826`` (``.ci/run``), of which the tests took 9,241 s
-  and the mutant rows 3,748 s. The decoder's unit testbench alone takes
-  1,864 s of CPU time, about 1,100 s of it in Verilator's single-threaded
-  translation of its two forms, which grew from about 350 s to about 500 s
-  each with the cuts after a deciding bin and was not reduced. The two-core
-  run was not repeated. At commit ``9cdeef7``, with 8,806 s of CPU time, it
-  took 4,407 s (``taskset -c 0,1 .ci/run``), so the present list would take
-  about 6,700 s at the same rate, inside the 7,200 s that a landing allows but
-  with little room.
+- CI misses the half-hour aim on two cores and its CPU time target of
+  7,000 s. On eight cores it took 1,764 s with 12,085 s of CPU time at commit
+  ``65c7d71`` (``.ci/run``), of which the tests took 7,951 s and the mutant rows
+  3,721 s. The two-core run was not repeated. At commit ``9cdeef7``, with
+  8,806 s of CPU time, it took 4,407 s (``taskset -c 0,1 .ci/run``), so the
+  present list would take about 6,000 s at the same rate, inside the 7,200 s
+  that a landing allows but with little room.
 
 Sign-off
 --------

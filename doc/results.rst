@@ -721,7 +721,7 @@ eleven and checks only that their lines hold the table's old text. Rows 58 to
 67 of lossless mode and the per-tile caps were run once against their tests
 before CI (``scripts/mutants.py run --rows``): 59, 62, 65 and 67 were killed,
 58, 61, 63, 64 and 66 were killed by the tests that the table names since,
-and 60 survived and is waived (Mutants). In the CI run of commit ``a26666e``,
+and 60 survived and is waived (Mutants). In the CI run of commit ``65c7d71``,
 55 rows are killed and eleven run no test. Rows 68 to 71, on the reserve's
 select and the margin in ``scp_rc`` and on the second form in
 ``scp_bin_cap``, were run the same way: 69, 70 and 71 were killed by

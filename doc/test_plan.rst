@@ -838,20 +838,18 @@ the CI list. The table compares the two lists.
 ======================================== ======================== ========================
 Figure                                   Regression               CI list
 ======================================== ======================== ========================
-Runs                                     324                      150
-CPU time of the runs (s)                 14,496                   6,348
-Lines                                    98.23%                   98.23%
-Branches                                 97.78%                   97.64%
+Runs                                     336                      153
+CPU time of the runs (s)                 19,919                   7,210
+Lines                                    98.29%                   98.29%
+Branches                                 98.06%                   97.83%
 Lowest unit, lines                       95.16%, ``scp_bin``      95.16%, ``scp_bin``
-Lowest unit, branches                    95.59%, ``scp_bacd``     95.59%, ``scp_bacd``
-Cover points hit                         544 of 553               545 of 553
+Lowest unit, branches                    95.83%, ``scp_bin``      95.83%, ``scp_bin``
+Cover points hit                         550 of 558               550 of 558
 ======================================== ======================== ========================
 
-The regression's figures are of ``make regression`` at commit ``4ddd97a``, and
-those of the CI list of the eight-core CI run of commit ``a26666e``, whose RTL
-is that of ``4ddd97a``. The CI list also reaches
-``scp_bacd.read_error_not_needed``, through the padding of
-``dec_read_error_timing`` that came after the regression.
+The regression's figures are of ``make regression`` at commit ``4c37ea8``, and
+those of the CI list of the eight-core CI run of commit ``65c7d71``, whose RTL
+is that of ``a5f5e4c`` as well.
 
 Time and CPU time
 ~~~~~~~~~~~~~~~~~
@@ -898,7 +896,7 @@ The tables give runs from a clean clone with an empty home folder, each timed
 as a whole by ``.ci/run``. The run of commit ``1031eae`` was restricted to two
 cores with ``taskset -c 0,1 .ci/run`` while the machine's other cores were
 idle, and two compile jobs share each core there, which costs more CPU time
-than on eight cores. The run of commit ``d5dd826`` had all eight cores to
+than on eight cores. The run of commit ``65c7d71`` had all eight cores to
 itself. It holds the tests of lossless mode, the per-tile caps, the mends of
 commit ``4ddd97a`` and the decoder's error order, and mutant rows up to 71.
 The step table is of that run.
@@ -907,26 +905,26 @@ The step table is of that run.
 Run                          Commit   Time (s) CPU time (s)
 ============================ ======== ======== ============
 Two cores                    1031eae  4,184    8,357
-Eight cores                  d5dd826  1,933    13,434
+Eight cores                  65c7d71  1,764    12,085
 ============================ ======== ======== ============
 
 ========== ================================================ ===============
 Step       Result                                           Eight cores
 ========== ================================================ ===============
-lint       passed, Verilator and slang, both builds         422 / 101
-elab       passed, both builds                              4 / 3
-formal     passed, scheduler and packer proofs              510 / 332
-test       154 passed, 0 failed                             1,925 / 9,241
-mutants    66 rows, all killed, proved or waived            1,453 / 3,748
-coverage   passed, 550 of 558 points                        8 / 8
-whole run  passed                                           1,933 / 13,434
+lint       passed, Verilator and slang, both builds         405 / 97
+elab       passed, both builds                              3 / 3
+formal     passed, scheduler and packer proofs              451 / 301
+test       153 passed, 0 failed                             1,751 / 7,951
+mutants    66 rows, all killed, proved or waived            1,296 / 3,721
+coverage   passed, 550 of 558 points                        12 / 12
+whole run  passed                                           1,764 / 12,085
 ========== ================================================ ===============
 
 Each step's cell gives its time and its CPU time in seconds. The decoder's
-unit testbench (``bacd``, seeds 1 to 3 in both of its forms) takes 1,864 s of
-the test step's CPU time and 1,115 s of its time. About 1,100 s of that CPU
-time is the translation of its two forms by Verilator, a single-threaded step
-of about 500 s each, so the two forms are built at once.
+unit testbench (``bacd``, seeds 1 to 3 in both of its forms) takes 703 s of
+the test step's CPU time. Its two forms are built at once and without
+Verilator's gate optimization, which took about 480 s of the 517 s that each
+form's translation took with it and saves under a tenth of its run time.
 
 Rate-distortion sets
 --------------------
